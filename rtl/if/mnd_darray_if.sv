@@ -1,0 +1,48 @@
+// ============================================================================
+// mnd_darray_if.sv : hit and miss-path ports of the data array
+// ============================================================================
+
+interface mnd_darray_if;
+  import mnd_pkg::*;
+
+  // Hit operations from S5, never refused
+  logic             hit_valid;
+  mnd_darray_hit_t  hit;
+
+  // In-flight entry released when its array operation completes
+  logic             done_valid;
+  logic [2:0]       done_inflight;
+
+  // Fill writes and victim reads from the MSHR file
+  logic             miss_valid;
+  logic             miss_ready;
+  mnd_darray_miss_t miss;
+
+  // Fill written into its way
+  logic             fill_done;
+  logic [MSHR_W-1:0] fill_done_mshr;
+
+  // Victim line to the write-back unit
+  logic             victim_valid;
+  mnd_victim_t      victim;
+
+  modport array(
+      input hit_valid, input hit,
+      output done_valid, output done_inflight,
+      input miss_valid, input miss, output miss_ready,
+      output fill_done, output fill_done_mshr,
+      output victim_valid, output victim
+  );
+  modport pipe(output hit_valid, output hit, input done_valid, input done_inflight);
+  modport missq(
+      output miss_valid, output miss, input miss_ready,
+      input fill_done, input fill_done_mshr,
+      input victim_valid, input victim
+  );
+  modport mon(
+      input hit_valid, input hit, input done_valid, input done_inflight,
+      input miss_valid, input miss, input miss_ready,
+      input fill_done, input fill_done_mshr,
+      input victim_valid, input victim
+  );
+endinterface
