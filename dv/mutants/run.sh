@@ -1,0 +1,104 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run.sh : apply each mutant to a copy of rtl/ and run its test
+# ============================================================================
+
+set -uo pipefail
+
+root=$(cd "$(dirname "$0")/../.." && pwd)
+table=$root/dv/mutants/mutants.tsv
+waivers=$root/dv/mutants/waivers.list
+out=${BUILD_DIR:-build}/mutants
+[[ $out == /* ]] || out=$root/$out
+jobs=${JOBS:-$(nproc)}
+: "${SIM:?run through make, which sets the simulator}"
+cd "$root"
+
+# ============================================================================
+# One mutant
+# ============================================================================
+
+# A row whose line has moved is applied where its text now stands, if that
+# text is found exactly once.
+run_one() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 dir=$out/$1 found result
+  rm -rf "$dir" && mkdir -p "$dir" && cp -r rtl "$dir/rtl"
+  if grep -qx "$test" <<< "$known"; then
+    echo known-failure > "$dir/result"
+    return
+  fi
+  found=$(OLD=$old awk '{ gsub(/^[ \t]+|[ \t]+$/, "") } $0 == ENVIRON["OLD"] { print FNR }' "$file" 2> /dev/null)
+  if ! grep -qx "$line" <<< "$found"; then
+    [[ -n $found && $(wc -l <<< "$found") -eq 1 ]] || { echo gone > "$dir/result"; return; }
+    line=$found
+  fi
+  NEW=$new awk -v line="$line" 'FNR == line { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"] }
+                                { print }' "$file" > "$dir/$file"
+
+  RTL_DIR=$dir/rtl BUILD_DIR=$dir TEST_DIR=run TESTS=$test KNOWN_LIST=/dev/null JOBS=1 \
+    "$root/dv/run_tests.sh" > "$dir/runner.log" 2>&1
+  result=$(cat "$dir/run/$test/result" 2> /dev/null || echo "no-test")
+  echo "$result" > "$dir/result"
+}
+
+# ============================================================================
+# All rows
+# ============================================================================
+
+known=$(grep -v '^#' dv/known_failures.list 2> /dev/null | awk '{ print $1 }')
+declare -A waived=()
+if [[ -f $waivers ]]; then
+  while read -r id reason; do
+    [[ -z $id || $id == \#* ]] && continue
+    [[ -n $reason ]] || { echo "$waivers: $id has no reason"; exit 1; }
+    waived[$id]=$reason
+  done < "$waivers"
+fi
+if ((${#waived[@]} > 2)); then
+  echo "$waivers: ${#waived[@]} waivers, at most 2 are allowed"
+  exit 1
+fi
+
+ids=()
+declare -A where=()
+while IFS=$'\t' read -r id file line old new unit test; do
+  [[ -z $id || $id == \#* || $id == id ]] && continue
+  ids+=("$id")
+  where[$id]="$file:$line $unit ($test)"
+  while (($(jobs -rp | wc -l) >= jobs)); do wait -n; done
+  run_one "$id" "$file" "$line" "$old" "$new" "$test" &
+done < "$table"
+wait
+
+# ============================================================================
+# Summary
+# ============================================================================
+
+killed=0 survived=0 stale=0 stale_ids=" "
+for id in "${ids[@]}"; do
+  result=$(cat "$out/$id/result")
+  case $result in
+    fail)
+      killed=$((killed + 1))
+      echo "KILLED    $id ${where[$id]}" ;;
+    gone | build-error)
+      stale=$((stale + 1))
+      stale_ids+="$id "
+      echo "STALE     $id ${where[$id]}: $result, so the row leaves the table (PRUNE=1)" ;;
+    *)
+      if [[ -n ${waived[$id]:-} ]]; then
+        echo "WAIVED    $id ${where[$id]}: $result, ${waived[$id]}"
+      else
+        survived=$((survived + 1))
+        echo "SURVIVED  $id ${where[$id]}: $result, see ${out#"$root"/}/$id"
+      fi ;;
+  esac
+done
+
+if [[ ${PRUNE:-0} == 1 && -n $stale_ids ]]; then
+  awk -F '\t' -v ids="$stale_ids" 'index(ids, " " $1 " ") == 0' "$table" > "$table.new" && mv "$table.new" "$table"
+  echo "mutants: removed stale rows$stale_ids"
+fi
+((${#ids[@]})) || echo "mutants: the table has no rows yet"
+echo "mutants: $killed killed, $survived survived, $stale stale"
+((survived == 0 && stale == 0))

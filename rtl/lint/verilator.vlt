@@ -1,0 +1,13 @@
+// ============================================================================
+// rtl/lint/verilator.vlt : lint waivers, each with its reason
+// ============================================================================
+
+`verilator_config
+
+// The package holds the constants of every build and unit, and no single
+// build reads all of them.
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/mnd_pkg.sv"
+
+// The line address helpers take a whole line address and read only the
+// field that each returns.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/mnd_pkg.sv" -match "*'line'*"
