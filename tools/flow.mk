@@ -1,0 +1,50 @@
+# ============================================================================
+# flow.mk : tool commands and options for the top Makefile
+# ============================================================================
+
+# ============================================================================
+# Lint
+# ============================================================================
+
+# $(1) top, $(2) NAME=VALUE parameters, $(3) file lists, $(4) macro model folder,
+# $(5) waiver file
+lint_verilator = verilator --lint-only -Wall --quiet --top-module $(1) \
+  $(addprefix -G,$(2)) -y $(4) $(5) $(addprefix -f ,$(3))
+
+lint_slang = slang -q -Wextra -Werror -f $(5) --top $(1) \
+  $(addprefix -G,$(2)) -y $(4) $(addprefix -f ,$(3))
+
+# ============================================================================
+# Elaboration check
+# ============================================================================
+
+# $(1) top, $(2) NAME=VALUE parameters, $(3) file lists, $(4) macro model files
+elab_check = gatesyn lint --rules chip --no-latches --top $(1) \
+  $(addprefix -G,$(2)) $(addprefix --ours ,$(4)) $(addprefix -f ,$(3))
+
+# ============================================================================
+# Simulation
+# ============================================================================
+
+# Assertions are on by default and stay on.  The status file tells a refused
+# build apart from a run that failed a check.
+SIM             := poppy sim
+SIM_FLAGS       :=
+SIM_LIST_OPT    := -f
+SIM_TOP_OPT     := --top
+SIM_SEED_OPT    := --seed
+SIM_STATUS_OPT  := --status-ended --status
+SIM_REFUSED     := refused
+SIM_RANDOM_INIT := --two-state=random:@SEED@ --two-state-module @MODULE@
+
+export SIM SIM_FLAGS SIM_LIST_OPT SIM_TOP_OPT SIM_SEED_OPT
+export SIM_STATUS_OPT SIM_REFUSED SIM_RANDOM_INIT
+
+# ============================================================================
+# Synthesis
+# ============================================================================
+
+# $(1) top, $(2) NAME=VALUE parameters, $(3) file list, $(4) constraints,
+# $(5) output folder, $(6) threads
+synth_run = gatesyn tools/synth.tcl top=$(1) list=$(3) sdc=$(4) out=$(5) \
+  platform=$(FLOW_HOME)/platforms/asap7 threads=$(6) $(2)

@@ -1,0 +1,133 @@
+# ============================================================================
+# synth.tcl : gatesyn synthesis on ASAP7 at the slow corner
+# ============================================================================
+
+# ============================================================================
+# Settings
+# ============================================================================
+
+# Words other than the settings below are parameters of the top.
+array set setting {threads 1 depth 3}
+set parameters {}
+foreach word $argv {
+  if {![regexp {^([A-Za-z_][A-Za-z0-9_]*)=(.*)$} $word -> name value]} {
+    error "synth.tcl: not NAME=VALUE: $word"
+  }
+  if {$name in {top list sdc out platform threads depth}} {
+    set setting($name) $value
+  } else {
+    lappend parameters $name=$value
+  }
+}
+foreach name {top list sdc out platform} {
+  if {![info exists setting($name)]} {
+    error "synth.tcl: $name=... is missing"
+  }
+}
+file mkdir $setting(out)
+set lib_dir $setting(platform)/lib/NLDM
+set lef_dir $setting(platform)/lef
+
+# ============================================================================
+# Libraries: RVT cells at SS, macros as black boxes
+# ============================================================================
+
+foreach name {
+  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz
+  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
+  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
+  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+} {
+  read_liberty $lib_dir/$name
+}
+set macro_libs [lsort [glob -directory $lib_dir fakeram*.lib fakeregfile*.lib]]
+foreach lib $macro_libs {
+  read_liberty $lib
+}
+
+read_lef -tech $lef_dir/asap7_tech_1x_201209.lef
+read_lef -library $lef_dir/asap7sc7p5t_28_R_1x_220121a.lef
+foreach lib $macro_libs {
+  read_lef -library $lef_dir/[file rootname [file tail $lib]].lef
+}
+flow_source $setting(platform)/setRC.tcl
+
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+set_tie_cells -high {TIEHIx1_ASAP7_75t_R H} -low {TIELOx1_ASAP7_75t_R L}
+set_port_buffer BUFx2_ASAP7_75t_R
+set_thread_count $setting(threads)
+
+# ============================================================================
+# Design
+# ============================================================================
+
+set sources {}
+set list_file [open $setting(list)]
+foreach line [split [read $list_file] \n] {
+  regsub {//.*$} $line {} line
+  set line [string trim $line]
+  if {$line ne ""} {
+    lappend sources $line
+  }
+}
+close $list_file
+
+set read_words [list -top $setting(top) -ignore_assertions]
+foreach parameter $parameters {
+  lappend read_words -parameter $parameter
+}
+read_rtl {*}$read_words {*}$sources
+set_reset_inputs rst_n
+
+read_sdc $setting(sdc)
+synthesize
+
+# ============================================================================
+# Reports
+# ============================================================================
+
+set out $setting(out)
+report_results > $out/results.txt
+report_cell_usage > $out/cells.txt
+report_memories > $out/memories.txt
+report_estimate -path_count 4 > $out/estimate.txt
+report_checks -group_path_count 20 -format end > $out/worst_endpoints.txt
+report_checks -path_count 1 > $out/worst_path.txt
+
+# Endpoints are grouped by the first instance levels of their names, with
+# array and generate indexes folded, so the eight slices share one group.
+set endpoints [all_registers -data_pins]
+foreach macro [get_cells -hierarchical -filter "is_macro == 1"] {
+  foreach pin [get_pins -of_objects $macro -filter "direction == input"] {
+    if {![get_property $pin is_register_clock]} {
+      lappend endpoints $pin
+    }
+  }
+}
+array set unit_pins {}
+foreach pin $endpoints {
+  set levels [lrange [split [lindex [split [get_full_name $pin] /] 0] .] 0 end-1]
+  set unit [join [lrange $levels 0 [expr {$setting(depth) - 1}]] .]
+  regsub -all {\[[0-9]+\]} $unit {[*]} unit
+  if {$unit eq ""} {
+    set unit top
+  }
+  lappend unit_pins($unit) $pin
+}
+set unit_pins(outputs) [all_outputs]
+
+set summary [open $out/units.txt w]
+puts $summary [format "%-48s %10s %12s" unit endpoints worst_slack]
+foreach unit [lsort [array names unit_pins]] {
+  set worst 1e30
+  foreach pin $unit_pins($unit) {
+    set worst [expr {min($worst, [get_property $pin slack_max])}]
+  }
+  puts $summary [format "%-48s %10d %12.1f" $unit [llength $unit_pins($unit)] $worst]
+  regsub -all {[^A-Za-z0-9_]+} $unit {_} file_name
+  report_checks -path_count 3 -to $unit_pins($unit) > $out/paths_[string trim $file_name _].txt
+}
+close $summary
+
+write_netlist $out/$setting(top).v
