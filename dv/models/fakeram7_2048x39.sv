@@ -1,0 +1,28 @@
+// ============================================================================
+// fakeram7_2048x39.sv : simulation model of the ASAP7 2048x39 SRAM
+// ============================================================================
+
+// Liberty: rd_out launched on the rising edge of clk (218 ps), inputs set up
+// 50 ps before that edge.
+module fakeram7_2048x39 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [10:0] addr_in,
+    input  logic [38:0] wd_in,
+    output logic [38:0] rd_out
+);
+
+  mnd_model_sram_1rw #(
+      .DEPTH(2048),
+      .WIDTH(39)
+  ) u_core (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
+
+endmodule

@@ -1,0 +1,28 @@
+// ============================================================================
+// fakeram7_64x21.sv : simulation model of the ASAP7 64x21 SRAM
+// ============================================================================
+
+// Liberty: rd_out launched on the rising edge of clk (218 ps), inputs set up
+// 50 ps before that edge.
+module fakeram7_64x21 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 5:0] addr_in,
+    input  logic [20:0] wd_in,
+    output logic [20:0] rd_out
+);
+
+  mnd_model_sram_1rw #(
+      .DEPTH(64),
+      .WIDTH(21)
+  ) u_core (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
+
+endmodule

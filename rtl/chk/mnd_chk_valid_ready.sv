@@ -1,0 +1,35 @@
+// ============================================================================
+// mnd_chk_valid_ready.sv : valid/ready handshake rules
+// ============================================================================
+
+module mnd_chk_valid_ready #(
+    parameter int unsigned WIDTH = 1
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             valid,
+    input logic             ready,
+    input logic [WIDTH-1:0] payload
+);
+
+  // Valid known out of reset
+  a_valid_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(valid))
+  else $error("valid is unknown");
+
+  // Ready known while offered
+  a_ready_known :
+  assert property (@(posedge clk) disable iff (!rst_n) valid |-> !$isunknown(ready))
+  else $error("ready is unknown while valid is asserted");
+
+  // Offer held until taken
+  a_valid_held :
+  assert property (@(posedge clk) disable iff (!rst_n) valid && !ready |=> valid)
+  else $error("valid dropped before ready");
+
+  // Payload stable while stalled
+  a_payload_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) valid && !ready |=> $stable(payload))
+  else $error("payload changed while valid and not ready");
+
+endmodule
