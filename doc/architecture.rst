@@ -1,0 +1,606 @@
+=============================
+Minden-LLC Microarchitecture
+=============================
+
+1 Block structure
+=================
+
+The block is built from the units below, all with the prefix mnd\_ and joined
+by SystemVerilog interfaces with modports. The top, mnd_llc, has flat ports
+and instantiates the units for its build parameters. One clock and one
+synchronous reset drive everything. What the ports and registers show is
+specified in the interface specification, and this document describes how the
+block produces it.
+
+::
+
+          APB4                                                       irq
+            |                                                         ^
+   +--------v---------------------------------------------------------+-+
+   | register file: tables, epochs, generation, counters, error log     |
+   +---+--------------------+----------------------+-------------------+
+       | cfg                | commands             ^ events
+       v                    v                      |
+   +----------+       +-------------+        +-----+-------------------+
+   | port     | req   | slice       | slice  | slice x8                |
+   | adapter  |------>| router      | req    |  scheduler              |
+   | x4       | x3    |  input      |------->|  lookup S1..S5          |
+   |          |       |  stages     |        |  tag, state, in-flight  |
+   |  AXI4    |<------|  4x8 / 8x4  |<-------|  data array             |
+   |  slave   | rdata |  crossbars  | rdata  |  MSHR file, write-back  |
+   +----------+ wack  +-------------+ wack   |  response queues        |
+        ^                                    |  walker, aging sweep    |
+        |                                    +-----------+-------------+
+    AXI4 x4                                              | mem x8
+   (requesters)                                          v
+                                           +-------------+-------------+
+                                           | memory crossbar 8 x 4     |
+                                           +-------------+-------------+
+                                                         |
+                                           +-------------v-------------+
+                                           | memory port x4, AXI4      |
+                                           +-------------+-------------+
+                                                         |
+                                                     LPDDR x4
+
+The units are listed below with their modules and instance counts at full
+size.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 32 8 42
+
+   * - Unit
+     - Modules
+     - Count
+     - Function
+   * - Port adapter
+     - mnd_port_adapter and its mnd_pa\_ submodules
+     - 4
+     - AXI4 slave, partition lookup and stamp, burst split, write collection,
+       reorder buffer, B tracking, admission generation count
+   * - Slice router
+     - mnd_slice_router, mnd_router_input, mnd_router_xbar, mnd_router_rsp
+     - 1
+     - Region decode and slice hash, request crossbar with credits, response
+       crossbar
+   * - Slice
+     - mnd_slice
+     - 8
+     - One cache slice with the units below
+   * - Scheduler
+     - mnd_slice_sched
+     - 8
+     - Input queues by class, replay and park queues, injection, aging,
+       response-space reservation
+   * - Lookup pipeline
+     - mnd_lookup_pipe
+     - 8
+     - Stages S1 to S5, conflict checks, victim selection, dispatch
+   * - Tag store
+     - mnd_tag_store, mnd_inflight_table
+     - 8
+     - Tag and state row arrays with SECDED, initialization sweep, in-flight
+       table
+   * - Data array
+     - mnd_data_array
+     - 8
+     - Four banks, SECDED per word, read-modify-write, fill and victim
+       transfers
+   * - MSHR file
+     - mnd_mshr_file
+     - 8
+     - 32 miss entries with merging, line buffers, fill forwarding
+   * - Write-back
+     - mnd_writeback
+     - 8
+     - Victim buffer, write-back and no-allocate writes, per-line memory order,
+       poison table
+   * - Slice response
+     - mnd_slice_rsp
+     - 8
+     - Per-port read-beat and write-ack queues towards the router
+   * - Memory crossbar
+     - mnd_mem_xbar
+     - 1
+     - Slices to memory ports by the memory-port function
+   * - Memory port
+     - mnd_mem_port
+     - 4
+     - AXI4 master for whole lines
+   * - Maintenance engine
+     - maintenance engine and per-slice walkers
+     - 1
+     - Clean and invalidate operations, remap sequence, reclaim walk
+   * - Register file
+     - mnd_regfile
+     - 1
+     - APB4 registers, epochs, generation and drain, counters, error log,
+       interrupt
+
+The common library provides the FIFO, round-robin arbiter, age matrix,
+priority encoder, population count and SECDED encoder and decoder. Each RAM
+sits behind one of two wrappers, mnd_ram_1rw and mnd_ram_1r1w (section 7).
+
+2 Interfaces
+============
+
+The units are joined by the interfaces below, one file each. The modport
+names show the direction.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Interface
+     - Between
+     - Carries
+   * - mnd_cfg_if
+     - register file to the units
+     - Active partition settings, PART_EN, generation, QoS maps, region
+       table, accept, epoch pulses
+   * - mnd_req_if
+     - port adapter to router, one per port and class
+     - Line request (mnd_req_t) with its write data, valid and ready
+   * - mnd_slice_req_if
+     - router to slice
+     - Line request into a slice input queue, and one credit pulse per class
+       when an entry frees
+   * - mnd_rdata_if
+     - data array and MSHR file to slice response, slice response to router,
+       router to port adapter
+     - Read beats (mnd_rdata_t) with port, reorder slot, beat, last and
+       response
+   * - mnd_wack_if
+     - pipeline to slice response, slice response to router, router to port
+       adapter
+     - Write acknowledgements (mnd_wack_t)
+   * - mnd_rsp_credit_if
+     - scheduler and pipeline to slice response
+     - Response-queue space taken at issue and given back on replay, park or
+       miss
+   * - mnd_inject_if
+     - MSHR file, data array, scrub, walker and aging sweep to scheduler
+     - Injected operations (fix-ups, maintenance, sweep, scrub)
+   * - mnd_mshr_if
+     - pipeline to MSHR file
+     - S4 lookup answered in the same cycle, S5 command, wake pulse
+   * - mnd_darray_if
+     - pipeline and MSHR file to data array
+     - Hit operations, in-flight release, fill writes, victim reads and
+       victim data
+   * - mnd_ser_if
+     - pipeline to monitors
+     - Serialization record of each operation leaving S4
+   * - mnd_evt_if
+     - slice to register file
+     - Counter events, error events, init done, poison table full
+   * - mnd_maint_if
+     - maintenance engine to slice walker
+     - Maintenance command, ready and done
+   * - mnd_mem_if
+     - slice to memory crossbar to memory port
+     - Line-level AR, R, AW (with line data and byte enables) and B, with the
+       slice index
+
+3 Hit path
+==========
+
+The unloaded read hit takes 12 cycles from the AR handshake (cycle 0) to the
+first valid R beat. The cycles are allotted as below.
+
+=====  ===================  ==================================================
+Cycle  Unit                 Work
+=====  ===================  ==================================================
+0      Port adapter         AR handshake, AR captured
+1      Port adapter         QoS lookup, stamp, split of the first line,
+                            reorder slot reserved, line request registered
+2      Router input stage   req handshake, region decode and slice hash,
+                            registered
+3      Router crossbar      Arbitration with credits, registered into the
+                            slice request
+4      Scheduler, S1        Empty-queue bypass, set presented to the tag and
+                            state arrays
+5      S2                   Row data, SECDED check and correction
+6      S3                   16-way compare, hit way, candidate mask
+7      S4                   Conflict checks, replay or park, serialization
+8      S5                   Row writes, victim selection, dispatch
+9      Data array           Bank address presented to the macros
+10     Data array           Macro data, SECDED correction, registered
+11     Slice response       Queue bypass, rdata valid, registered by the
+                            router's response crossbar
+12     Port adapter         RVALID from the router's register through the
+                            empty reorder-buffer bypass
+=====  ===================  ==================================================
+
+At the interfaces this means that req_if.valid follows the AR handshake by two
+cycles, slice_req.valid follows the req_if handshake by two cycles, the
+slice's rdata.valid follows slice_req.valid by seven cycles for an unloaded
+hit, and the router's port-side rdata follows the slice-side handshake by one
+cycle. The port adapter drives RVALID combinationally from the router's
+register when the ID has nothing older in the reorder buffer.
+
+On a miss, the memory port raises ARVALID at most 3 cycles after S5, and a
+fill beat reaches RVALID at most 4 cycles after the memory's RVALID.
+
+4 Front end
+===========
+
+4.1 Port adapter
+----------------
+
+An accepted AR or AW is registered, and in the next cycle its partition is
+looked up in the port's 128-entry QoS map (flops) and the transaction is
+stamped with the partition's active settings, PART_EN and the generation.
+Transactions then wait in small per-class transaction queues. One burst
+splitter per channel takes one line per cycle, critical first, and computes
+the transfers of each line with shifts and masks for all burst types and
+sizes. Reads reserve a reorder-buffer slot before issue. Writes collect their W
+beats into a line of data and byte enables and are issued when the line is
+complete. Each class has its own mnd_req_if to the router, so a bulk request
+waiting for a credit never blocks a critical one.
+
+The reorder buffer holds 64 lines of two beats with their responses
+(mnd_ram_1r1w of 128 x 258). Lines are returned per ID in acceptance order,
+and the beats of one line go out back to back. When a line arrives for an ID
+with nothing older outstanding, it bypasses the RAM. B tracking counts the
+acknowledged lines of each write and returns B in order per ID.
+
+The adapter enforces the same-ID class rule at the channel, gates ARREADY and
+AWREADY with cfg.accept and its limits, and counts outstanding transactions by
+admission generation. Its old_gen_busy output tells the register file when the
+previous generation has drained.
+
+4.2 Slice router
+----------------
+
+The router has one input stage per port and class (12 at full size). The
+input stage registers the request together with its slice: 16 range compares
+on 28-bit page numbers with a lowest-index pick, or the XOR hash. Doing this
+in the port adapter's second cycle keeps the crossbar cycle short.
+
+The request crossbar has one arbiter per slice. It picks among the inputs that
+target the slice and hold a credit for the slice and class, critical first,
+then real-time, then bulk, round robin among ports within a class, and sends
+one request per slice per cycle. The router holds 4 credits per slice and
+class, one per input-queue entry, and the slice returns one with a credit
+pulse when an entry frees. Requests of one port and class keep their order to
+each slice.
+
+The response crossbar has one read arbiter and one acknowledgement arbiter per
+port, each round robin over the slices. A read grant stays with its slice
+until the last beat of the line, so the beats of one line reach the port back
+to back. Each port takes one beat and one acknowledgement per cycle.
+
+5 Slice
+=======
+
+5.1 Scheduler
+-------------
+
+The scheduler holds one input queue per class of SLICE_QUEUE_DEPTH (4)
+entries, with the write data stored in the entry, a replay queue, a park queue
+and five inject ports (MSHR fix-ups, data-array fix-ups, scrub, maintenance
+walker, aging sweep). Each cycle it issues one operation into S1 in this
+order:
+
+1. Aged operations that can proceed, oldest first.
+2. The replay queue. Replayed operations keep their age.
+3. Critical, then real-time, then bulk input queues.
+4. Injected operations.
+
+An operation is aged when its wait reaches the aging threshold. The threshold
+sits below 64 cycles by a margin that covers all other operations that can
+age in the same window (the twelve input-queue entries, the replay queue and
+the five injectors), so no request waits more than 64 cycles while the
+pipeline accepts. A parked operation is not eligible until woken, which keeps
+an operation that cannot proceed from taking aged slots ahead of critical
+hits.
+
+A request is issued only when mnd_rsp_credit_if shows space in its port's
+response queue (rd_space for a read, wr_space for a write), and it takes that
+space. The pipeline gives the space back when the request is replayed, parked
+or turned into a miss. Parked requests wait for the MSHR file's wake pulse and
+are then re-issued oldest first. While any request is parked for an MSHR,
+newer requests that need one park too, so a freed MSHR always goes to the
+oldest waiter. The replay and park queues are sized, and issue is held when
+they could not take all operations in S1 to S4, so that at most 32
+operations wait in a slice at once. A request that arrives while all queues
+are empty and nothing older is eligible enters S1 in its arrival cycle.
+
+5.2 Lookup pipeline
+-------------------
+
+The pipeline accepts one operation per cycle and never stalls. Its stages are
+listed below.
+
+=====  =======================================================================
+Stage  Work
+=====  =======================================================================
+S1     Read the set's tag row and state row
+S2     SECDED check and correction of all tag and state entries
+S3     16-way tag compare, hit way, candidate-victim mask
+S4     Compare the line with the MSHRs, the in-flight table, the poison table
+       and the replay and park markers, then replay, park or serialize
+S5     Write both rows whole, select the victim of a miss, dispatch
+=====  =======================================================================
+
+S4 is the serialization point. It replays an operation whose line is in the
+in-flight table or behind a replay marker of the same line, and the operation
+goes to the replay queue with its age. It parks an operation that needs an
+MSHR when none is free, that matches an MSHR whose merge is closed, or whose
+line has a park marker. Markers make later operations to the same line follow
+the earlier one in order. Each operation that leaves S4 without replay or
+park is recorded on mnd_ser_if.
+
+S5 never refuses an operation. It dispatches a read hit to the data array as
+a read and a write hit as a write. A miss goes to the MSHR file as
+MSHR_ALLOC_FILL, MSHR_ALLOC_NOFILL (full-line write allocation),
+MSHR_BYPASS_READ, MSHR_BYPASS_WRITE or MSHR_MERGE. A fill-done fix-up
+validates the way, clears pending, sets dirty if writes were merged and sends
+MSHR_RETIRE. Each write that leaves S4 is acknowledged on mnd_wack_if, with
+space reserved by the scheduler. A victim is replaced at once, since its tag
+entry takes the new line with pending set, and the victim's line and dirty
+bit go with the MSHR command.
+
+Each hit, read or write, takes one of 8 in-flight table entries from S5 until
+the data array reports the operation done. A line in the table is replayed
+in S4 and is never a victim, which keeps a read-modify-write or a clean-line
+refetch from being overtaken.
+
+Row writes of S5 are forwarded to all younger operations of the same set in
+S1 to S4. This includes the operation whose array read happens in the cycle
+of the write, because the 1R1W arrays return the old row for a read and a
+write of one address in the same cycle. No lookup slot is ever given up for a
+row write.
+
+5.3 Tag and state rows
+----------------------
+
+Each slice holds one tag row and one state row per set, both in mnd_ram_1r1w.
+The entries (mnd_tag_t and mnd_state_t) are listed below. The tag field is sized for 64 sets, and its
+upper bits are zero at 512 sets.
+
+==============  ==============================================  =====  =====
+Entry           Fields                                          Data   Check
+==============  ==============================================  =====  =====
+Tag             valid, dirty, owner[2:0], tag[27:0]             33     7
+State           rrpv[1:0], pending, prot, readers[1:0],         10     5
+                age[3:0]
+==============  ==============================================  =====  =====
+
+A tag row is 16 x 40 = 640 bits and a state row 16 x 15 = 240 bits. After
+reset the tag store writes each row invalid, one set per cycle, and raises
+init_done after the last. The scheduler issues nothing before that.
+
+5.4 Victim selection and protection
+-----------------------------------
+
+The candidate mask of a miss holds the ways of the stamped way mask that are
+not pending, not in the in-flight table and not protected. With PART_EN
+stamped, a candidate must also be invalid or owned by the requesting
+partition. S5 picks the lowest invalid candidate, else the lowest candidate
+with the highest RRPV. If no candidate has RRPV 3, all candidates are aged by
+the difference in the same row write. A new line is inserted with RRPV 2 and a
+hit sets RRPV 0. The pick is a priority encode over a 16-bit mask, with no
+search loop. An empty candidate mask turns the miss into a bypass.
+
+A stash sets prot, readers and age 0 in S5 unless the partition already holds
+PROT_CAP protected lines in the set, which S5 counts from the state and tag
+rows. Reads of other partitions decrement readers in S5, or at the fill-done
+fix-up for reads merged into the fill. The aging sweep injects one operation
+per set after an epoch boundary of a partition with protected lines and
+advances their ages.
+
+5.5 Data array
+--------------
+
+The data array has four single-port banks of NUM_SETS x 8 rows of 288 bits,
+each row four 64-bit words with (72,64) SECDED. Set bit 0 selects a bank
+pair, the beat selects the bank in the pair, and the row is {set >> 1, way}.
+A line read or line write takes both banks of a pair for one cycle.
+
+A hit read reads and corrects both beats before the first goes out on the
+slice's rdata interface, and sends only the beats the request asked for. A hit
+write writes fully covered beats directly. A partly covered beat is read,
+merged with the byte enables, re-encoded and written, which takes the pair for
+two cycles. Fill writes and victim reads from the MSHR file share each pair
+with hits. Hits go first, but a miss operation that has waited more than 8
+cycles goes ahead. done_valid releases the hit's in-flight entry, fill_done
+reports a completed fill write, and victim data goes to the write-back unit.
+Corrected and uncorrectable errors are reported with the data and lead to a
+scrub, refetch, SLVERR or poison entry as the interface specification
+describes.
+
+5.6 MSHR file
+-------------
+
+The MSHR file has 32 entries. An entry is FREE, ACTIVE (it matches its line),
+or RETIRED (the line is back in the tags and only its write-back is
+outstanding). It holds the line, set and way, whether it allocates or
+bypasses, the victim's line and dirty bit, a list of up to four merged reads
+in order (port, reorder slot, beats and an after-write flag), and a line
+buffer of 512 data bits and 64 byte enables in a 32 x 576 mnd_ram_1r1w.
+
+Merges follow the order reads, writes, reads. A write after a read that
+followed a merged write cannot merge, a bypass-read entry takes reads only,
+and a bypass-write entry takes nothing. A full target list closes the entry
+to reads. Once the fill is written into the data array, the entry is closed
+until MSHR_RETIRE. The S4 answers (s4_match, s4_merge_ok, s4_alloc_ok)
+already include the S5 command of the same cycle, so the pipeline needs no
+forwarding for MSHR state.
+
+Memory R beats fill the line buffer, keeping bytes already written by merged
+writes. Waiting reads get their beats as they arrive, and reads after a merged
+write wait for the beat so that they see the merged bytes. An allocating entry
+then waits until its victim has been read out, writes the whole line into
+its way and injects FIXUP_FILL_DONE. S5 answers with MSHR_RETIRE. A full-line
+write allocation skips the fill read. A bypass-read entry frees after its
+last beat is delivered. On a fill error, waiting reads get the memory's
+response, FIXUP_FILL_ERROR invalidates the way, and merged bytes are written
+to memory with their byte enables once the entry's victim-buffer slot is free.
+The wake pulse fires whenever an entry retires or frees.
+
+5.7 Write-back
+--------------
+
+The victim buffer has one 576-bit entry per MSHR (mnd_ram_1r1w of 32 x 576).
+It holds a dirty victim, or the data and byte enables of a no-allocate write,
+so a write-back never waits for a buffer and never blocks a fill. An MSHR
+frees only when both its fill and its write-back are done, and a bypass
+write's MSHR frees on its B. A memory operation of a line waits for the B
+of all earlier memory writes of the line from the slice. The slice uses
+the MSHR index as its memory ID, one read and one write at a time per MSHR.
+The write-back unit also holds the slice's poison table of four lines, which
+S4 checks for each request.
+
+5.8 Slice response
+------------------
+
+The response unit keeps one read-beat queue and one acknowledgement queue per
+port. Reads reserve two beats at issue, so data-array beats are never
+refused. MSHR fill beats use a valid and ready handshake. The two beats of
+one line stay together on a port's output, and an empty queue is bypassed on
+the hit path.
+
+6 Memory side
+=============
+
+The memory crossbar connects the NUM_SLICES mnd_mem_if masters to the
+NUM_MEM_PORTS memory ports by the memory-port function of each line. It
+arbitrates round robin per memory port, separately on AR and AW, and prefixes
+the slice index to the MSHR index to form the 8-bit AXI ID. R and B are routed
+back by the slice bits of the ID. The memory port turns a line-level AR into a
+two-beat INCR read and a line-level AW into a two-beat INCR write with WSTRB
+from the byte enables, and it holds RREADY and BREADY high. Because each
+fill has a reserved line buffer, R is always accepted.
+
+7 Configuration and maintenance
+===============================
+
+The register file holds the shadow and active partition settings, QoS maps,
+region tables, epoch timers and counters, and drives the active values on
+mnd_cfg_if. At an epoch boundary it copies committed shadow settings to the
+active set and pulses epoch_pulse. A change that affects admission sets a
+pending generation flip, which happens once the ports report no transaction
+of the previous generation outstanding. Counter increments from all slices are
+registered once and summed, so several slices can count in one cycle.
+
+The maintenance engine runs one operation at a time: a software clean or
+invalidate, the clean step of a region remap, or a reclaim walk. It sends a
+mnd_maint_if command to the walker of each slice concerned. A walker injects
+one maintenance operation per set through the scheduler, and the pipeline
+compares the set's 16 ways against the selection in S4 and S5. Dirty lines
+are written back through the MSHR and victim-buffer path, and the walker
+reports done once all write-backs of the walk are acknowledged. The remap
+sequence (hold, drain, clean both ranges, apply, release) is sequenced by the
+register file with the engine doing the clean step.
+
+8 RAMs
+======
+
+Arrays of 4,096 bits or fewer are flops. Larger arrays are tiled from the
+ASAP7 macros, fakeram7 for single-port (1RW) and fakeregfile for one-read
+one-write (1R1W) arrays. The wrapper picks the macro whose tiles use at least
+half their bits, then the fewest tiles, then the least area, and keeps the read
+latency at one cycle. The macros have no write mask, which is why rows are
+written whole and partial beats are read-modify-writes. A 1R1W macro returns
+the old data for a read and a write of one address in the same cycle, and the
+users forward around it. The arrays and their macros are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 16 8 24 24
+
+   * - Array
+     - Per
+     - Depth x width
+     - Type
+     - Full build
+     - Layout build
+   * - Tag rows
+     - slice
+     - NUM_SETS x 640
+     - 1R1W
+     - 40 fakeregfile_128x64
+     - 10 fakeregfile_64x64
+   * - State rows
+     - slice
+     - NUM_SETS x 240
+     - 1R1W
+     - 16 fakeregfile_128x64
+     - 4 fakeregfile_64x64
+   * - Data bank (4)
+     - slice
+     - NUM_SETS * 8 x 288
+     - 1RW
+     - 16 fakeram7_2048x39 per bank (4096 rows)
+     - 4 fakeram7_256x256 per bank (512 rows)
+   * - MSHR line buffer
+     - slice
+     - 32 x 576
+     - 1R1W
+     - 9 fakeregfile_64x64
+     - 9 fakeregfile_64x64
+   * - Victim buffer
+     - slice
+     - 32 x 576
+     - 1R1W
+     - 9 fakeregfile_64x64
+     - 9 fakeregfile_64x64
+   * - Reorder buffer
+     - port
+     - 128 x 258
+     - 1R1W
+     - 5 fakeregfile_128x64
+     - 5 fakeregfile_128x64
+
+A slice uses 138 macros at full size and 48 in the layout build. With the
+reorder buffers, the full build has 1,124 macros and the layout build 116.
+Queues, the in-flight table, the poison table and the QoS maps are flops.
+
+9 Budgets
+=========
+
+9.1 Hit and miss path
+---------------------
+
+The hit path of section 3 spends its 12 cycles as below, against a target of
+12 or fewer.
+
+===================================================  ======
+Step                                                 Cycles
+===================================================  ======
+Port adapter (lookup, stamp, split, reorder slot)    2
+Router (input stage, crossbar)                       2
+Scheduler bypass and lookup S1 to S5                 5
+Data array read and correction                       2
+Response queue and router response register          1
+Total                                                12
+===================================================  ======
+
+A miss leaves S5 in cycle 8, the memory port raises ARVALID by cycle 11, and
+the first fill beat reaches RVALID at most 4 cycles after the memory's first R
+beat. An unloaded miss therefore takes at most the hit latency plus the DRAM
+latency plus 3 cycles, against the allowance of 8.
+
+9.2 Bandwidth
+-------------
+
+A slice performs one lookup per cycle and returns one 256-bit beat per cycle,
+half a line. Eight slices give 8 x 32 bytes x 384 MHz, about 98 GB/s, against
+about 49 GB/s at the four requester ports and the same at the four memory
+ports. The data array has two bank pairs, each moving one line per cycle, so
+fills and victim reads fit beside the hits.
+
+9.3 MSHR and reorder-buffer coverage
+------------------------------------
+
+A miss holds its MSHR for about 58 cycles of DRAM latency and about 16 cycles
+inside the block. The 32 MSHRs of a slice therefore sustain about 0.43 misses
+per cycle, against 0.25 line requests per cycle per slice at full port load
+if every request missed. Write misses with dirty victims also hold their MSHR
+until the write-back's B, so a full read and write miss load needs about 37
+MSHRs. That load is throughput-limited, and misses park while hits keep their
+slots. The 60% load point needs about 22. The 64-line reorder buffer covers
+one port's half line per cycle over a 128-cycle miss.

@@ -1,0 +1,1299 @@
+==================================
+Minden-LLC Interface Specification
+==================================
+
+1 Overview
+==========
+
+Minden-LLC is a memory-side last-level cache for an autonomous-driving
+perception SoC. It is placed between the SoC's coherent interconnect and the
+LPDDR controllers, keeps no coherence state, and is the ordering point for
+every address it serves. Four AXI4 requester ports (camera ISP, NPU, CPU
+cluster, and a bulk port shared by the GPU and DMA) reach eight cache slices,
+and four AXI4 memory ports reach the LPDDR controllers. Software configures
+the block and reads its counters and error log over APB4. One level interrupt
+is driven out.
+
+The full-size cache holds 4 MiB in eight slices of 512 sets by 16 ways of
+64-byte lines. Each transaction is assigned to one of eight partitions by its
+AxQOS and a partition ID in AxUSER. A partition has its own way mask,
+allocation policy, latency class and stash settings. With partitioning on, the
+way masks are also an isolation boundary, and no request of one partition
+evicts a line of another. An ISP write can stash a line, which allocates it
+and protects it from eviction until the NPU has read it.
+
+The whole block runs on one clock (clk, 384 MHz target) with one synchronous
+active-low reset (rst_n). There is no clock-domain crossing inside the block.
+
+1.1 Builds
+----------
+
+The top module mnd_llc is built in the three configurations below. This
+document holds for all three unless a build is named. The
+full build is the product and is timed by make synth. The layout build is
+taken through place and route by make pnr. The single build joins one port to
+one slice and one memory port.
+
+=================  ==========  ==========  ==========
+Parameter          Full        Layout      Single
+=================  ==========  ==========  ==========
+NUM_PORTS          4           4           1
+NUM_SLICES         8           2           1
+NUM_MEM_PORTS      4           1           1
+NUM_SETS           512         64          512
+NUM_WAYS           16          16          16
+NUM_MSHRS          32          32          32
+Capacity           4 MiB       128 KiB     512 KiB
+=================  ==========  ==========  ==========
+
+1.2 Fixed values
+----------------
+
+The values below are the same in all builds.
+
+==============================================  ==============================
+Item                                            Value
+==============================================  ==============================
+Physical address                                40 bits
+Data width, requester and memory ports          256 bits
+Line                                            64 bytes, two 256-bit beats
+Partitions                                      8
+Address regions                                 16
+Latency classes                                 3 (critical, real-time, bulk)
+Outstanding transactions per requester port     64 reads and 32 writes
+Reorder buffer per requester port               64 lines
+AXI ID, requester and memory ports              8 bits
+AxUSER, requester ports                         6 bits
+APB4 address and data                           16 bits and 32 bits
+==============================================  ==============================
+
+1.3 Address functions
+---------------------
+
+A line address is addr[39:6], written line[33:0] below, so line[i] is
+addr[i+6]. The set index of a line is line[log2(NUM_SETS)-1:0] and its tag is
+the line address shifted right by log2(NUM_SETS). The slice and the memory
+port of a line are given by the two functions in this section.
+
+**Slice.** When the line's 4 KiB page (addr[39:12]) lies inside an enabled
+entry of the active region table (START <= page <= LIMIT), the entry with the
+lowest index decides. If that entry is pinned, the line belongs to the entry's
+SLICE, of which the block uses the low log2(NUM_SLICES) bits. In all other
+cases the line belongs to its hashed slice, an XOR fold of the 34 line-address
+bits into k = log2(NUM_SLICES) bits::
+
+    slice[j] = XOR of line[i] for all i in 0..33 with (i mod k) == j
+
+    eight slices:  slice[0] = addr[6] ^ addr[9]  ^ addr[12] ^ ... ^ addr[39]
+                   slice[1] = addr[7] ^ addr[10] ^ addr[13] ^ ... ^ addr[37]
+                   slice[2] = addr[8] ^ addr[11] ^ addr[14] ^ ... ^ addr[38]
+    two slices:    slice[0] = XOR of addr[39:6]
+    one slice:     slice    = 0
+
+An enabled entry that is not pinned selects the hashed slice, and it hides
+higher-numbered entries for the pages it covers.
+
+**Memory port.** The memory port of a line is a fixed function of its
+address. It does not depend on the region table, so a line always reaches the
+same LPDDR controller whichever slice holds it. With k = log2(NUM_MEM_PORTS),
+it is an XOR fold of addr[39:8], which interleaves the memory ports on 256-byte
+blocks::
+
+    port[j] = XOR of line[i] for all i in 2..33 with ((i - 2) mod k) == j
+
+    four ports:    port[0] = addr[8] ^ addr[10] ^ ... ^ addr[38]
+                   port[1] = addr[9] ^ addr[11] ^ ... ^ addr[39]
+    one port:      port    = 0
+
+2 Ports
+=======
+
+The top has flat ports. Signals of the requester and memory ports are packed
+arrays indexed by port number, for example
+``input logic [NUM_PORTS-1:0][39:0] s_araddr`` and
+``output logic [NUM_MEM_PORTS-1:0] m_arvalid``. The widths below are per port.
+
+2.1 Clock, reset and interrupt
+------------------------------
+
+The block has one clock, one reset and one interrupt output.
+
+==========  =========  =====  ================================================
+Port        Direction  Width  Description
+==========  =========  =====  ================================================
+clk         in         1      Clock of all logic, APB4 included
+rst_n       in         1      Synchronous reset, active low (section 10)
+irq         out        1      Interrupt, level, active high (section 8.4)
+==========  =========  =====  ================================================
+
+2.2 Requester ports
+-------------------
+
+Each requester port is an AXI4 slave with the signals below (prefix ``s_``).
+By convention port 0 serves the ISP, port 1 the NPU, port 2 the CPU cluster
+and port 3 the bulk GPU and DMA traffic. The hardware treats the four ports
+alike, and the roles are set by the QoS maps and partition settings.
+
+============  =========  =====  ==============================================
+Signal        Direction  Width  Use
+============  =========  =====  ==============================================
+s_awid        in         8
+s_awaddr      in         40
+s_awlen       in         8
+s_awsize      in         3      1 to 32 bytes
+s_awburst     in         2      FIXED, INCR or WRAP
+s_awlock      in         1      Served as a normal access
+s_awcache     in         4      Ignored
+s_awprot      in         3      Ignored
+s_awqos       in         4      Partition lookup
+s_awuser      in         6      Section 2.3
+s_awvalid     in         1
+s_awready     out        1
+s_wdata       in         256
+s_wstrb       in         32
+s_wlast       in         1
+s_wvalid      in         1
+s_wready      out        1
+s_bid         out        8
+s_bresp       out        2      Always OKAY
+s_bvalid      out        1
+s_bready      in         1
+s_arid        in         8
+s_araddr      in         40
+s_arlen       in         8
+s_arsize      in         3      1 to 32 bytes
+s_arburst     in         2      FIXED, INCR or WRAP
+s_arlock      in         1      Served as a normal access
+s_arcache     in         4      Ignored
+s_arprot      in         3      Ignored
+s_arqos       in         4      Partition lookup
+s_aruser      in         6      Section 2.3
+s_arvalid     in         1
+s_arready     out        1
+s_rid         out        8
+s_rdata       out        256
+s_rresp       out        2      OKAY, SLVERR or DECERR
+s_rlast       out        1
+s_rvalid      out        1
+s_rready      in         1
+============  =========  =====  ==============================================
+
+2.3 AxUSER
+----------
+
+AxUSER carries the partition ID and, on writes, the stash request. The fields
+are listed below.
+
+==========  ========  ========================================================
+Bits        Channel   Field
+==========  ========  ========================================================
+[2:0]       AR, AW    Partition ID, used with AxQOS for the partition lookup
+[3]         AW        Stash hint
+[5:4]       AW        Reader count of a stash, 1 to 3 (0 means unprotected)
+[5:3]       AR        Ignored
+==========  ========  ========================================================
+
+2.4 Memory ports
+----------------
+
+Each memory port is an AXI4 master with the signals below (prefix ``m_``).
+The memory ports carry no USER signals.
+
+============  =========  =====  ==============================================
+Signal        Direction  Width  Use
+============  =========  =====  ==============================================
+m_awid        out        8      {slice, MSHR} (section 4.2)
+m_awaddr      out        40     Line aligned
+m_awlen       out        8      Always 1
+m_awsize      out        3      Always 5
+m_awburst     out        2      Always INCR
+m_awlock      out        1      Always 0
+m_awcache     out        4      Always 4'b0011
+m_awprot      out        3      Always 3'b000
+m_awqos       out        4      Always 0
+m_awvalid     out        1
+m_awready     in         1
+m_wdata       out        256
+m_wstrb       out        32     Byte enables of the line
+m_wlast       out        1      On the second beat
+m_wvalid      out        1
+m_wready      in         1
+m_bid         in         8
+m_bresp       in         2
+m_bvalid      in         1
+m_bready      out        1      High out of reset
+m_arid        out        8      {slice, MSHR}
+m_araddr      out        40     Line aligned
+m_arlen       out        8      Always 1
+m_arsize      out        3      Always 5
+m_arburst     out        2      Always INCR
+m_arlock      out        1      Always 0
+m_arcache     out        4      Always 4'b0011
+m_arprot      out        3      Always 3'b000
+m_arqos       out        4      Always 0
+m_arvalid     out        1
+m_arready     in         1
+m_rid         in         8
+m_rdata       in         256
+m_rresp       in         2
+m_rlast       in         1
+m_rvalid      in         1
+m_rready      out        1      High out of reset
+============  =========  =====  ==============================================
+
+2.5 APB4
+--------
+
+The register file is an APB4 slave on clk with the signals below.
+
+==========  =========  =====  ================================================
+Signal      Direction  Width  Use
+==========  =========  =====  ================================================
+paddr       in         16     Byte address, bits [1:0] must be zero
+psel        in         1
+penable     in         1
+pwrite      in         1
+pwdata      in         32
+pstrb       in         4      Bytes with PSTRB low are not written
+pprot       in         3      PPROT[1] == 0 is a secure access
+prdata      out        32
+pready      out        1      High in every access phase out of reset
+pslverr     out        1      Section 11.1
+==========  =========  =====  ================================================
+
+3 Requester port behaviour
+==========================
+
+3.1 Acceptance
+--------------
+
+A port raises ARREADY and AWREADY only when the block accepts new
+transactions (STATUS.INIT_DONE set and no region remap holding the ports) and
+the port is below its limits. A read is outstanding from its AR handshake to
+its last R handshake, and a write from its AW handshake to its B handshake.
+Each port holds at most 64 reads and 32 writes outstanding. ARREADY can also be
+low while the reorder buffer has no free line, and either ready is low while
+the head transaction waits under the latency-class rule of section 3.6.
+WREADY can stay low until the write's AW has been accepted, so a master must
+not wait for WREADY before presenting AW.
+
+3.2 Bursts and line requests
+----------------------------
+
+All burst types (FIXED, INCR, WRAP), all lengths the type allows and all
+sizes from 1 to 32 bytes are served, aligned or unaligned. A burst must not cross
+a 4 KiB boundary, as AXI4 requires. The port does not check this, and the
+result of a burst that crosses one is undefined.
+
+The port splits each burst into line requests. Consecutive transfers of the
+burst that fall in one line form one line request. An INCR burst therefore
+gives one request per line it touches, a FIXED burst gives one request for
+all its transfers, and a WRAP burst gives one request per line in wrap order
+(a WRAP burst over two lines that starts in the middle of the second line
+gives three requests, two of them to the second line). Each line request
+carries the beats of the line it needs, and is performed atomically in its
+slice. A burst that touches several lines is not atomic, and its line
+requests are served independently, possibly in different slices.
+
+A write line request is issued once all W beats of its line have been
+accepted. It writes the bytes whose WSTRB bit is set in its transfers. When
+several transfers of one request write the same byte (a FIXED burst), the
+last of them wins.
+
+Each R transfer carries the whole 256-bit beat of the line that contains the
+transfer's address, as read at the line request's serialization point.
+Byte lanes outside the transfer carry the rest of that beat.
+
+3.3 Attributes
+--------------
+
+AxLOCK is ignored and an exclusive access is served as a normal access with
+OKAY, so an exclusive sequence always reports failure to its master. AxCACHE is
+ignored, and all accesses are cacheable under the allocation policy of its
+partition. A write response means the write is visible to all later accesses
+through the block, whatever AWCACHE says, because the block is the ordering
+point for its addresses. AxPROT is ignored for data, since partitioning is by
+partition ID. AxQOS is used only for the partition lookup (section 6.1), and
+scheduling follows the partition's latency class.
+
+3.4 Read responses
+------------------
+
+R transfers of one ARID are returned in AR order, with RLAST on the last
+transfer of each burst. Transactions with different IDs are interleaved only
+at line-request boundaries. The transfers of one transaction that belong to
+one line request are returned in consecutive R handshakes of the port, with
+no transfer of another ID between them.
+
+RRESP is given per transfer, and RDATA is undefined when RRESP is not OKAY.
+The responses are listed below.
+
+===========  =================================================================
+RRESP        Cause
+===========  =================================================================
+OKAY         Normal completion, including a refetch after a clean-line error
+SLVERR       Uncorrectable data error in a dirty line (section 9)
+SLVERR       The line is in its slice's poison table (section 8.3)
+SLVERR       The memory returned SLVERR on the fill beat the transfer uses
+DECERR       The memory returned DECERR on the fill beat the transfer uses
+===========  =================================================================
+
+EXOKAY is never returned.
+
+3.5 Write responses
+-------------------
+
+BVALID for a write is raised once all W beats of the burst have been accepted
+and all line requests of the burst have been serialized in their slices. The B
+responses of one AWID are returned in AW order. BRESP is always OKAY. A write
+is acknowledged at its serialization point, before any memory operation of
+its line, so errors found later are reported through the error log and the
+interrupt (section 9).
+
+Once a master has received B for a write, any read accepted after that on
+any port returns the written bytes or newer data. The data of a read is fixed
+at the serialization point of each of its line requests.
+
+3.6 Same-ID rules and latency classes
+-------------------------------------
+
+A transaction takes the latency class of its partition (section 6.6). All
+transactions with one ID on one channel must share a class. When an AR (AW)
+arrives whose ID has outstanding reads (writes) of another class, ARREADY
+(AWREADY) stays low until those have completed.
+
+Each port keeps one line-request queue per latency class, from the burst
+splitter through the router to the slice. A request of one class therefore
+never waits for a queue entry or a credit held by another class of the same
+port. Within one class and channel, a port issues line requests in the order
+its transactions were accepted, and the router keeps the order of one port
+and one class towards each slice. Two line requests of one port, one class
+and one line are therefore serialized in issue order. In particular, writes
+with one AWID to one line are serialized in AW order, and reads with one ARID
+to one line in AR order. The order between classes, between channels and
+between different IDs is free.
+
+4 Memory port behaviour
+=======================
+
+4.1 Operations
+--------------
+
+Each memory port reads and writes whole lines. The operations are fill reads
+(a line for a miss or for a bypass read), write-backs (a dirty victim, or a
+dirty line written by a clean operation), no-allocate writes (a write miss
+that does not allocate, whole or partial) and fill-error writes (the merged
+bytes of a failed fill, section 5.2). Each operation is one burst with the
+fixed attributes of section 2.4. ARADDR and AWADDR are the line address with
+bits [5:0] zero. A write has two W beats. Write-backs set all WSTRB bits.
+No-allocate and fill-error writes carry their byte enables, and a beat with no
+byte enable set is still sent, with WSTRB zero.
+
+4.2 IDs
+-------
+
+The AXI ID of a memory operation is {slice index, MSHR index}, with the
+slice in bits [7:5] and the MSHR in bits [4:0]. Bits that a build does not use
+are zero. At any time each ID has at most one read and at most one write
+outstanding on each memory port. RREADY and BREADY are always high out of
+reset, so the memory may return R and B in any order across IDs and may
+interleave the R beats of different IDs. AR, AW and W follow the memory's
+backpressure, and write data never waits behind read traffic.
+
+4.3 Per-line order
+------------------
+
+Every memory operation of a line (fill read, write-back, no-allocate write,
+fill-error write) is issued only after all earlier memory writes of the same
+line have received their B. Together with the fixed memory-port function, this
+keeps two writes of one line from being in flight at once. The memory may
+therefore commit writes of different IDs in any order.
+
+4.4 Memory responses
+--------------------
+
+OKAY is the normal response. SLVERR or DECERR on a fill read is a fill error,
+and SLVERR or DECERR on a write is lost data (section 9). EXOKAY is not
+expected, since ARLOCK and AWLOCK are always 0.
+
+5 Ordering
+==========
+
+5.1 Serialization
+-----------------
+
+Each slice serializes the line requests it serves. A request is serialized
+when it leaves stage S4 of the slice's lookup pipeline without being replayed
+or parked, and each slice has one serialization order. A line belongs to one
+slice at a time, so this order is the order of all requests to the line.
+A line request is performed atomically at its serialization point. A read
+returns, for each byte, the value of the last write to that byte before it in
+the order, or the memory's content if there is none. A write is visible to
+all requests serialized after it.
+
+The serialization record of section 5.3 shows this order to a testbench, and
+the outcomes below are stated in its terms.
+
+5.2 Cases
+---------
+
+The table below gives the outcome wherever requests can meet on one address
+or one resource, or states that the order is free.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Case
+     - Outcome
+   * - Same line from two ports, or from one port on different channels or
+       classes
+     - The requests are serialized in the order they reach S4, and which one
+       goes first is free. Each line request sees another one whole or not at
+       all.
+   * - Same ID on one channel
+     - Responses return in acceptance order. Requests to one line are
+       serialized in acceptance order (section 3.6). Requests to different
+       lines may be serialized in any order.
+   * - Two stores to one 64-bit word
+     - Both are applied in serialization order, and the bytes of both are
+       kept. A store that covers only part of a 256-bit beat is a
+       read-modify-write, and the line stays busy until it completes.
+   * - Read against write
+     - The order is free unless the master waits. A read accepted after the
+       write's B returns the written data or newer. A write accepted after the
+       read's last R transfer does not affect the read. In all other cases
+       each line request of the read sees the write's line request whole or
+       not at all.
+   * - Hit against fill
+     - A request to a line whose fill is in flight never reads the data array
+       before the fill is written. It merges into the fill or waits. A
+       request to the line that the fill evicts misses if it is serialized
+       after the miss, and its fill read is issued after the evicted line's
+       write-back B, so it returns the written-back data. If it is serialized
+       before the miss, it hits the old copy, and the way is not replaced
+       until that hit's array access has completed.
+   * - Secondary miss merging
+     - Requests that meet the MSHR of their line merge in serialization
+       order. Reads merged before the first merged write get the fill data.
+       Merged writes are applied over the fill data in order and are
+       acknowledged when serialized. Reads merged after a merged write get the
+       fill data with the earlier merged writes applied. A write that arrives
+       after such a read does not merge and waits until the MSHR retires. A
+       read waits in the same way when four reads are already merged. An MSHR
+       of a bypass read takes further reads only, and one of a no-allocate
+       write takes nothing.
+   * - Stash against a read miss in flight
+     - A stash write to a line with an allocating read miss in flight merges
+       into it as a write. Reads merged before the stash get the fill data and
+       reads after it get the stash data. The line is not protected when the
+       fill was allocated by another partition. If the read miss is a bypass,
+       the stash waits for it to complete and then allocates as usual. A read
+       that meets a stash's fill in flight merges after the stash, gets the
+       stash data, and decrements the reader count when the fill completes if
+       its partition is not the owner.
+   * - Maintenance against traffic
+     - Maintenance operations are serialized line by line with the requests.
+       A clean writes back the data of the last write before it, and a later
+       write makes the line dirty again. An operation that meets a line with a
+       fill or a hit in progress waits for it. Section 7 gives the completion
+       guarantee.
+   * - Uncorrectable error on a clean line against younger requests
+     - The read that finds the error is turned into a refetch in its own
+       place in the order. Younger requests to the line wait behind it and
+       then merge into the refetch, so nothing is reordered.
+   * - Write-back against refetch
+     - A miss to a line whose write-back is not yet acknowledged issues its
+       fill read only after the write-back's B, and returns the written-back
+       data.
+   * - No-allocate write against an older write-back of the same line
+     - The no-allocate write is issued only after the write-back's B, so the
+       memory commits the two in serialization order, even if it reorders
+       writes of different IDs.
+   * - Fill error against merged writes
+     - Each read waiting on the fill gets, on each transfer, the memory's
+       response for the fill beat it uses. The line is not allocated. The
+       bytes of merged writes, already acknowledged, are written to memory
+       with their byte enables, so a later read of the line returns them. If
+       that write fails too, the bytes are reported as lost data
+       (ERR_MERGE_LOST and IRQ_STATUS.LOST_DATA).
+   * - Epoch change against requests in flight
+     - All line requests of a transaction are served under the settings in
+       force when the transaction was accepted, whatever boundaries pass
+       while it is in flight. A transaction accepted before the cycle of the
+       boundary carries the old settings, one accepted two or more cycles
+       after it carries the new settings, and one in between carries either.
+   * - Region remap against traffic
+     - The remap sequence of section 6.8 holds new transactions at AXI
+       acceptance, drains, clean-invalidates the old and the new range of the
+       region in every slice, applies the new entry and releases. A
+       transaction accepted before the hold completes under the old table,
+       and one accepted after the release uses the new table. W beats of a
+       write accepted before the hold are still accepted during the hold, so
+       the sequence cannot deadlock. No line is held by two slices at once.
+   * - Requests of different latency classes from one port
+     - They use separate queues and never block each other. Their order is
+       free, also on one line.
+
+5.3 Serialization record
+------------------------
+
+Each slice drives a serialization record on an instance of the interface
+mnd_ser_if named ``ser`` inside the slice. The top names the slice instances
+``u_slice`` in a generate block ``slice_gen``, so the record of slice s is
+reached at ``mnd_llc.slice_gen[s].u_slice.ser``. The record (type mnd_ser_t)
+is valid for one cycle for each operation that leaves S4 without replay or
+park, in serialization order. Its fields are listed below.
+
+=========  ===================================================================
+Field      Content
+=========  ===================================================================
+op         OP_READ, OP_WRITE, or an injected operation (fix-up, maintenance,
+           aging sweep, scrub)
+outcome    SER_HIT, SER_MISS_ALLOC, SER_MISS_MERGE, SER_BYPASS, SER_POISONED
+           or SER_OTHER
+line       Line address
+write      Write request
+full       The write covers the whole line
+stash      Stash write
+port       Requester port
+axi_id     AXI ID of the transaction
+tag        Reorder-buffer slot of a read
+part       Partition of the request
+way        Way hit or allocated
+=========  ===================================================================
+
+A testbench matches the records to AXI transactions by (port, AXI ID, line)
+in order, applies each write's bytes at its record and takes each read's
+expected data at its record.
+
+6 Partitions and configuration
+==============================
+
+6.1 Partition lookup
+--------------------
+
+Each requester port has a QoS map of 128 entries indexed by
+{AxUSER[2:0], AxQOS}, and each entry holds a partition number. The partition
+of a transaction is QOS_MAP[port][{AxUSER[2:0], AxQOS}], read when the
+transaction is accepted. The transaction is then stamped with that partition's
+active settings, CTRL.PART_EN and the admission generation, and all its line
+requests carry the stamp. The QoS maps are not shadowed. A
+transaction accepted two or more cycles after the access phase of a map write
+uses the new entry, so software changes a port's map only while the port is
+idle or when either mapping is acceptable.
+
+6.2 Settings, epochs and commit
+-------------------------------
+
+Each partition has shadow and active settings: way mask, read-allocate and
+write-allocate flags, stash enable, protection cap, maximum stash age and
+latency class. New transactions are stamped with the active settings.
+Software writes the shadow registers and then sets the partition's bit in
+COMMIT. At the partition's next epoch boundary the active settings take the
+shadow values if the bit is set, the bit clears, and EPOCH increments. An
+epoch boundary of partition p is a write of EPOCH_ADVANCE with bit p set, or
+the expiry of p's epoch timer. With EPOCH_TIMER = N > 0, partition p has a
+boundary every N cycles, and the count restarts at each boundary of p. With
+EPOCH_TIMER = 0 the timer is off.
+
+PROT_CAP values above 8 act as 8. A CLASS value of 3 is stored as 2 (bulk).
+With an active way mask of zero, all misses of the partition are bypasses.
+
+6.3 Admission generation
+------------------------
+
+A commit that changes an active setting, a change of CTRL.PART_EN and a region
+remap each start a new admission generation. STATUS.GEN toggles once the change
+is made and no transaction of the previous generation is outstanding, so two
+quick changes never mix generations. STATUS.DRAIN_BUSY is high while any port
+has outstanding transactions admitted under a generation other than the
+current one. Work that must follow a change (the reclaim walk of section 6.4,
+the clean step of a remap) starts only after GEN has toggled and DRAIN_BUSY is
+low, which means all transactions admitted under the old settings have
+completed.
+
+6.4 Way masks and isolation
+---------------------------
+
+A miss allocates only in ways of its partition's stamped way mask. With
+CTRL.PART_EN set, a way is a candidate only if it is also invalid or holds a
+line owned by the requesting partition. Any partition hits in any way. Each
+line records its owner partition at allocation, also while PART_EN is clear.
+
+While PART_EN is set, no request of one partition evicts a line owned by
+another partition. This holds through mask changes. When a commit removes ways
+from a partition's active mask, or PART_EN changes from 0 to 1, the block runs a reclaim
+walk once DRAIN_BUSY is low. The walk clean-invalidates, in all slices, each
+valid line that lies in a way outside its owner's active mask. Such a line
+stays readable until the walk reaches it, and its way becomes usable by the
+partitions that now own it once it is invalid. MAINT_BUSY is high during the
+walk. Maintenance operations and the reclaim walk are not requests and are
+not evictions in the sense of this rule.
+
+6.5 Allocation policies
+-----------------------
+
+A read that misses allocates when its partition has READ_ALLOC set, and a
+write that misses allocates when it has WRITE_ALLOC set. With neither flag the
+partition is no-allocate. Hits are served from the cache under all policies,
+and a write hit makes the line dirty.
+
+An allocating read miss, or a partial write miss, fetches the line from memory
+(a fill). A write that covers the whole line allocates without a fill. A miss
+that does not allocate is a bypass. A bypass read returns the memory's data
+without allocating. A bypass write is acknowledged when serialized and is
+written to memory with its byte enables. A miss that should allocate becomes a
+bypass when it has no candidate way, which happens when each way of the mask
+is protected, has a fill pending, has an array access in progress, or (with
+PART_EN set) belongs to another partition.
+
+Replacement is 2-bit RRIP within the candidate ways. Replacement state is not
+visible at the ports, and no test may depend on which way is chosen.
+
+6.6 Latency classes
+-------------------
+
+The CLASS field of a partition selects critical (0), real-time (1) or bulk
+(2). Each slice serves its input queues by strict priority, critical first,
+with one exception. A request that has waited in its slice for the aging
+threshold and can proceed goes ahead of all classes, oldest first. The
+threshold is set so that no request waits more than 64 cycles in a slice's
+input queues before it is issued into the lookup pipeline, as long as the
+response queues of its port have space (section 12.4).
+
+6.7 Stash and protection
+------------------------
+
+A write with AWUSER[3] set, in a partition with STASH_EN set, is a stash. A
+stash allocates in the slice that the region table gives for its line (the
+ISP's stash region is normally pinned to the NPU's slice), within its
+partition's way mask, even when WRITE_ALLOC is clear. A full-line stash
+allocates without a fill, and a partial one merges with a fill. With
+STASH_EN clear the hint is ignored and the write follows the partition's
+policy.
+
+A stash with a reader count of 1 to 3 in AWUSER[5:4] makes the line protected,
+with that count and age 0, and a count of 0 allocates it unprotected. A stash
+that hits a line owned by its own partition updates the data and protects the
+line in the same way. A stash that hits a line of another partition is an
+ordinary write hit.
+
+Each read from a partition other than the owner that is serialized after the
+stash decrements the count, including reads merged into the stash's fill,
+which count when the fill completes. Reads of the owner partition do not
+count. The age of a protected line counts the epoch boundaries of its owner
+partition, saturating at 15. A slice applies each boundary to its lines
+through a low-priority sweep over its sets, so the age can lag the boundary by
+the length of the sweep. Protection ends when the count reaches 0 or the age
+reaches the owner's MAX_AGE. A MAX_AGE of 0 therefore leaves stashes
+unprotected.
+
+A protected line is never chosen as a victim. If the partition already has
+PROT_CAP protected lines in the set, a new stash line is allocated unprotected
+and PROT_OVERFLOW counts it. If every candidate way is protected, the stash is
+a bypass. A stash that merges into a fill allocated by another partition
+leaves the line unprotected, because the line is not in the stashing
+partition's ways.
+
+6.8 Region table and remap
+--------------------------
+
+The region table has 16 entries, each with a START and a LIMIT page
+(addr[39:12], both inclusive), an enable, a pinned flag and a slice. Software
+writes the shadow entry and then writes REMAP_CTRL with the region index and
+START. The remap runs as follows, with STATUS.REMAP_BUSY and REMAP_CTRL.BUSY
+high throughout:
+
+1. Hold. All ports stop accepting AR and AW. Transactions already accepted
+   continue, and the W beats of accepted writes are still accepted.
+2. Drain. A new admission generation starts, and the sequence waits until
+   all transactions accepted before the hold have completed.
+3. Clean. All slices clean-invalidate each line of the old range (the
+   active entry, if enabled) and of the new range (the shadow entry, if
+   enabled), and the sequence waits for the B of each resulting write-back. Both
+   ranges are cleaned because a remap moves lines of either range between
+   slices.
+4. Apply. The active entry takes the shadow values.
+5. Release. The ports accept transactions again.
+
+A START written while a remap runs is ignored. If a maintenance operation is
+running, the clean step starts after it completes. Shadow entries have no
+effect outside this sequence.
+
+7 Maintenance operations
+========================
+
+Software selects an operation in MAINT_CTRL (OP and KIND), its operands in
+MAINT_BASE, MAINT_LIMIT and MAINT_SEL, and starts it by writing MAINT_CTRL
+with START set. MAINT_CTRL.BUSY and STATUS.MAINT_BUSY are high while it runs,
+and IRQ_STATUS.MAINT_DONE is set when it completes. A START written while
+MAINT_BUSY is high starts nothing. The operations are listed below.
+
+=====  ==========  ===========================================================
+OP     Name        Action on each selected line
+=====  ==========  ===========================================================
+0      CLEAN       A dirty line is written to memory and stays valid and clean
+1      INVALIDATE  The line is invalidated, and dirty data is discarded
+2      CLEAN_INV   A dirty line is written to memory, then the line is
+                   invalidated
+=====  ==========  ===========================================================
+
+OP value 3 acts as CLEAN_INV. The selections are listed below. KIND value 3 is
+reserved.
+
+=====  =========  ============================================================
+KIND   Name       Selected lines
+=====  =========  ============================================================
+0      RANGE      Lines with MAINT_BASE <= line address <= MAINT_LIMIT, in
+                  every slice. Address bits [5:0] of both are ignored.
+1      PART       Lines owned by partition MAINT_SEL.PART, in every slice
+2      SET_WAY    The line in MAINT_SEL.SLICE, MAINT_SEL.SET and
+                  MAINT_SEL.WAY. A slice or set beyond the build selects
+                  nothing.
+=====  =========  ============================================================
+
+Range and partition operations visit all sets of all slices, so they take at
+least NUM_SETS cycles whatever the range. Operations run against live traffic.
+Each slice injects them into its scheduler, and they are serialized with the
+requests line by line (section 5.2).
+
+When MAINT_BUSY falls, the following holds for each selected line. After
+CLEAN or CLEAN_INV, all writes to the line that were serialized before the
+operation visited it, and so all writes whose B was returned before the
+START write, are in memory and acknowledged. After INVALIDATE or CLEAN_INV, the
+line was invalid at the operation's visit, and it is valid only if a request
+serialized after the visit brought it back. Protection ends with the
+invalidation of a protected line.
+
+8 Counters, error log, poison table and interrupt
+=================================================
+
+8.1 Counters
+------------
+
+Each partition has six 32-bit counters. They saturate at 0xFFFFFFFF, and a
+secure write of any value to a counter clears it. A clear and an increment in
+the same cycle leave the counter zero. Each serialized read or write line
+request counts once, for the partition it was stamped with, in HIT, MISS or
+BYPASS. The counters are listed below.
+
+==============  ==============================================================
+Counter         Counts
+==============  ==============================================================
+HIT             Line requests that hit
+MISS            Line requests that miss and allocate, merge into an
+                allocating MSHR, or meet a poisoned line
+BYPASS          Line requests served without allocating (no-allocate policy,
+                no candidate way, or a merge into a bypass MSHR)
+PROT_OVERFLOW   Stash lines allocated unprotected because of the cap
+ERR_CORR        Corrected errors (kinds DATA_CORR, TAG_CORR)
+ERR_UNCORR      Uncorrectable errors (kinds DATA_UNCORR_CLEAN,
+                DATA_UNCORR_DIRTY, TAG_UNCORR)
+==============  ==============================================================
+
+Error counts go to the partition recorded with the error, which is the owner
+of the line concerned.
+
+8.2 Error log
+-------------
+
+The error log holds the first error reported after it was last cleared. If
+several slices report in one cycle, the lowest slice index is held. Any
+further error sets OVERFLOW. Writing 1 to ERRLOG_STATUS.VALID clears VALID and
+OVERFLOW, after which the next error is held. The error kinds are listed
+below.
+
+=====  ===================  ==================================================
+Kind   Name                 Event
+=====  ===================  ==================================================
+1      DATA_CORR            Single-bit error in a data word, corrected
+2      TAG_CORR             Single-bit error in a tag or state entry, corrected
+3      DATA_UNCORR_CLEAN    Double-bit data error in a clean line
+4      DATA_UNCORR_DIRTY    Double-bit data error in a dirty line
+5      TAG_UNCORR           Double-bit error in a tag or state entry
+6      POISON_ENTER         Line entered in a poison table
+7      POISON_FULL          Poisoned line not recorded, table full
+8      FILL_RESP            Memory SLVERR or DECERR on a fill read
+9      WB_RESP              Memory SLVERR or DECERR on a write-back or
+                            no-allocate write
+10     MERGE_LOST           Memory error on a fill-error write
+=====  ===================  ==================================================
+
+8.3 Poison table
+----------------
+
+Each slice has a poison table of four line addresses. A dirty line whose data
+is uncorrectable when it leaves the data array (as a victim or through a clean
+operation) is written to memory as read, and its address is entered in the
+table. While a line is in the table, all reads of it return SLVERR, whether
+it hits or misses. A write that covers the whole line clears the entry, and
+partial writes are performed and leave it. When the table is full, the line is
+written back without an entry, ERR_POISON_FULL is logged and
+IRQ_STATUS.POISON_FULL is set. STATUS.POISON_FULL is high while the table of
+any slice is full. Software treats it as fatal, since a later read of an
+unrecorded line can return the bad data with OKAY.
+
+8.4 Interrupt
+-------------
+
+irq is high while any IRQ_STATUS bit is set together with its IRQ_ENABLE bit.
+IRQ_STATUS bits are set by the events below and cleared by writing 1.
+
+=============  ===============================================================
+Bit            Set by
+=============  ===============================================================
+ERR_UNCORR     Error kinds DATA_UNCORR_DIRTY, TAG_UNCORR and POISON_ENTER
+LOST_DATA      Error kinds WB_RESP and MERGE_LOST
+POISON_FULL    Error kind POISON_FULL, and each cycle in which a poison
+               table is full
+MAINT_DONE     Completion of an operation started through MAINT_CTRL
+=============  ===============================================================
+
+9 Errors
+========
+
+Tag and state entries carry SECDED per entry, and data carries SECDED per
+64-bit word. The table below gives the handling of each error. All error
+events are logged (section 8.2). Corrected and uncorrectable data and tag
+errors are counted (section 8.1).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 52 18
+
+   * - Event
+     - Action
+     - Interrupt
+   * - Single-bit error in a tag or state entry, or in a data word
+     - Corrected in use. A scrub operation writes the corrected value back.
+     - None
+   * - Double-bit error in a data word of a clean line, read hit
+     - The line is invalidated and the read is refetched in its own place.
+       The read completes with OKAY and the memory's data.
+     - None
+   * - Double-bit error in a data word of a clean line, partial store hit
+     - The line is invalidated and the store becomes an allocating miss that
+       merges with a refetch.
+     - None
+   * - Double-bit error in a data word of a dirty line, read hit
+     - The read returns SLVERR for that line request. The line stays valid
+       and dirty.
+     - ERR_UNCORR
+   * - Double-bit error in a data word of a dirty line, partial store hit
+     - The store's bytes are merged and the word is written back with its
+       check bits kept uncorrectable, so later reads return SLVERR. B is
+       OKAY.
+     - ERR_UNCORR
+   * - Uncorrectable dirty data leaving the data array (victim or clean)
+     - The line is written to memory as read and entered in the poison table
+       (section 8.3).
+     - ERR_UNCORR
+   * - Poison table full
+     - The line is written back without an entry. STATUS.POISON_FULL is set.
+     - POISON_FULL
+   * - Double-bit error in a tag or state entry
+     - The way is invalidated. Its data is lost if it was dirty. The request
+       that found it is served as a miss.
+     - ERR_UNCORR
+   * - Memory SLVERR or DECERR on a fill read
+     - Waiting reads get that response on the transfers that use the failed
+       beat. The line is not allocated, and merged write bytes are written to
+       memory with their byte enables.
+     - None
+   * - Memory SLVERR or DECERR on a fill-error write
+     - The merged bytes are lost.
+     - LOST_DATA
+   * - Memory SLVERR or DECERR on a write-back or no-allocate write
+     - The data is lost. The write's B was already OKAY.
+     - LOST_DATA
+   * - Non-secure APB write, write to a read-only register, or access to an
+       unmapped or misaligned address
+     - PSLVERR, no effect, read data zero
+     - None
+   * - Non-secure APB read of a secure-read register
+     - PSLVERR, read data zero
+     - None
+   * - AxLOCK exclusive access
+     - Served as a normal access with OKAY
+     - None
+   * - Burst crossing a 4 KiB boundary
+     - Not checked, result undefined
+     - None
+
+10 Reset and initialization
+===========================
+
+The block has one clock domain and one reset. rst_n is synchronous and active
+low, and it must be held low for at least one clock cycle. A reset clears all
+control state in one cycle. RAM contents are not reset. A reset of the block
+is also a reset of the AXI4 masters and memory models and of the APB4 master
+attached to it, as AXI4 requires, and transactions in flight are dropped on
+both sides.
+
+No port accepts a transfer while the logic behind it is in reset. While rst_n
+is low, ARREADY, AWREADY, WREADY and PREADY are low. From the first clock edge
+at which rst_n is sampled low until reset ends, RVALID, BVALID, all memory
+port VALID signals, RREADY and BREADY of the memory ports, and irq are low. The
+effect of a reset on each part of the block is listed below.
+
+===================================  =========================================
+Part                                 After reset
+===================================  =========================================
+Requester ports                      Idle. No transaction outstanding. AR and
+                                     AW accepted only after INIT_DONE.
+Memory ports                         Idle. No operation outstanding.
+APB4                                 Accepts transfers from the first cycle
+                                     after reset.
+Registers                            Reset values of section 11
+QoS maps                             All entries partition 0
+Partition settings                   Shadow and active at reset values,
+                                     EPOCH 0, COMMIT clear, timers off
+Region table                         All entries disabled
+Counters, error log, IRQ_STATUS      Zero
+Poison tables                        Empty
+Tag and state arrays                 Swept invalid after reset. Cached data,
+                                     dirty lines included, is lost.
+Data array, MSHR line buffers,       Not reset. Never read before written.
+victim buffers, reorder buffers
+===================================  =========================================
+
+After reset each slice sweeps its tag and state arrays, writing one set
+invalid per cycle. The sweep takes NUM_SETS cycles (512 at full size, 64 in
+the layout build), and all slices sweep in parallel. STATUS.INIT_DONE rises no
+later than NUM_SETS + 4 cycles after rst_n rises. ARREADY and AWREADY stay low
+until then, so an AR or AW presented in the first cycle after reset is
+accepted only after INIT_DONE and then completes normally.
+
+11 Register map
+===============
+
+11.1 Access rules
+-----------------
+
+The registers occupy 0x0000 to 0x05FF of the APB4 space, and all transfers
+complete with zero wait states. An access is secure when PPROT[1] is 0. All
+writes must be secure. A non-secure write is refused with PSLVERR and has no
+effect. Registers marked secure-read in the tables below refuse non-secure
+reads with PSLVERR and return zero. An access to an unmapped address or with
+PADDR[1:0] not zero, and a write to a read-only register, are refused with
+PSLVERR, and read data is zero. Bits not listed read as zero and ignore
+writes. A write changes only the bytes whose PSTRB bit is set, and takes
+effect at the end of its access phase.
+
+The access codes used in the tables are listed below.
+
+=====  =======================================================================
+Code   Meaning
+=====  =======================================================================
+RO     Read only
+RW     Read and write
+WO     Write only, reads return zero
+W1S    Writing 1 sets the bit, writing 0 has no effect
+W1C    Writing 1 clears the bit, writing 0 has no effect
+WC     Any write clears the register
+CMD    Writing 1 starts an operation, reads return 1 while it runs
+=====  =======================================================================
+
+The SR and SW columns give whether a read and a write must be secure. A write
+to a read-only register is refused for all requesters, shown as n/a.
+
+11.2 Global registers
+---------------------
+
+The global registers are listed below. BUILD reads 0x09040408 in the full
+build, 0x06010402 in the layout build and 0x09010101 in the single build.
+
+======  ==============  =====  ===========  ====  ==============  ===  ===
+Offset  Register        Bits   Field        Acc   Reset           SR   SW
+======  ==============  =====  ===========  ====  ==============  ===  ===
+0x0000  ID              31:0   ID           RO    0x4D4E4443      no   n/a
+0x0004  VERSION         31:0   VERSION      RO    0x00010000      no   n/a
+0x0008  BUILD           7:0    SLICES       RO    NUM_SLICES      no   n/a
+0x0008  BUILD           15:8   PORTS        RO    NUM_PORTS       no   n/a
+0x0008  BUILD           23:16  MEM_PORTS    RO    NUM_MEM_PORTS   no   n/a
+0x0008  BUILD           31:24  LOG2_SETS    RO    log2(NUM_SETS)  no   n/a
+0x000C  GEOMETRY        7:0    WAYS         RO    NUM_WAYS        no   n/a
+0x000C  GEOMETRY        15:8   MSHRS        RO    NUM_MSHRS       no   n/a
+0x0010  STATUS          0      INIT_DONE    RO    0               no   n/a
+0x0010  STATUS          1      DRAIN_BUSY   RO    0               no   n/a
+0x0010  STATUS          2      REMAP_BUSY   RO    0               no   n/a
+0x0010  STATUS          3      MAINT_BUSY   RO    0               no   n/a
+0x0010  STATUS          4      POISON_FULL  RO    0               no   n/a
+0x0010  STATUS          5      GEN          RO    0               no   n/a
+0x0014  CTRL            0      PART_EN      RW    0               no   yes
+0x0018  EPOCH_ADVANCE   7:0    PARTITIONS   WO    0               no   yes
+0x001C  COMMIT          7:0    PARTITIONS   W1S   0               no   yes
+0x0020  IRQ_STATUS      0      ERR_UNCORR   W1C   0               no   yes
+0x0020  IRQ_STATUS      1      LOST_DATA    W1C   0               no   yes
+0x0020  IRQ_STATUS      2      POISON_FULL  W1C   0               no   yes
+0x0020  IRQ_STATUS      3      MAINT_DONE   W1C   0               no   yes
+0x0024  IRQ_ENABLE      3:0    ENABLE       RW    0               no   yes
+0x0030  MAINT_CTRL      1:0    OP           RW    0               no   yes
+0x0030  MAINT_CTRL      3:2    KIND         RW    0               no   yes
+0x0030  MAINT_CTRL      31     START/BUSY   CMD   0               no   yes
+0x0034  MAINT_BASE_LO   31:6   ADDR[31:6]   RW    0               no   yes
+0x0038  MAINT_BASE_HI   7:0    ADDR[39:32]  RW    0               no   yes
+0x003C  MAINT_LIMIT_LO  31:6   ADDR[31:6]   RW    0               no   yes
+0x0040  MAINT_LIMIT_HI  7:0    ADDR[39:32]  RW    0               no   yes
+0x0044  MAINT_SEL       2:0    PART         RW    0               no   yes
+0x0044  MAINT_SEL       7:4    WAY          RW    0               no   yes
+0x0044  MAINT_SEL       24:16  SET          RW    0               no   yes
+0x0044  MAINT_SEL       30:28  SLICE        RW    0               no   yes
+0x0048  REMAP_CTRL      3:0    REGION       RW    0               no   yes
+0x0048  REMAP_CTRL      31     START/BUSY   CMD   0               no   yes
+0x0050  ERRLOG_STATUS   0      VALID        W1C   0               yes  yes
+0x0050  ERRLOG_STATUS   1      OVERFLOW     RO    0               yes  yes
+0x0050  ERRLOG_STATUS   7:4    KIND         RO    0               yes  yes
+0x0050  ERRLOG_STATUS   10:8   SLICE        RO    0               yes  yes
+0x0050  ERRLOG_STATUS   14:12  PART         RO    0               yes  yes
+0x0050  ERRLOG_STATUS   19:16  WAY          RO    0               yes  yes
+0x0050  ERRLOG_STATUS   28:20  SET          RO    0               yes  yes
+0x0054  ERRLOG_ADDR_LO  31:6   ADDR[31:6]   RO    0               yes  n/a
+0x0058  ERRLOG_ADDR_HI  7:0    ADDR[39:32]  RO    0               yes  n/a
+======  ==============  =====  ===========  ====  ==============  ===  ===
+
+Bit p of EPOCH_ADVANCE makes an epoch boundary of partition p. Bit p of COMMIT
+reads 1 while partition p has a commit pending, and is cleared at p's next
+boundary. REMAP_CTRL.REGION is taken when START is written, and reads return
+the region of the last remap started. ERRLOG_STATUS is writable (to clear
+VALID and OVERFLOW) while its other fields are read-only. ERRLOG_ADDR holds the
+line address of the logged error.
+
+11.3 Partition settings
+-----------------------
+
+Partition p (0 to 7) has a block of registers at 0x0100 + 0x20 * p, listed
+below with their offsets in the block. The ACTIVE registers show the settings
+in force and have the fields of their shadow registers. Offsets 0x18 and 0x1C
+of each block are unmapped.
+
+======  ===============  =====  ============  ====  ==========  ===  ===
+Offset  Register         Bits   Field         Acc   Reset       SR   SW
+======  ===============  =====  ============  ====  ==========  ===  ===
+0x00    WAY_MASK         15:0   MASK          RW    0xFFFF      yes  yes
+0x04    POLICY           0      READ_ALLOC    RW    1           yes  yes
+0x04    POLICY           1      WRITE_ALLOC   RW    1           yes  yes
+0x04    POLICY           2      STASH_EN      RW    0           yes  yes
+0x04    POLICY           7:4    PROT_CAP      RW    0           yes  yes
+0x04    POLICY           11:8   MAX_AGE       RW    0           yes  yes
+0x04    POLICY           13:12  CLASS         RW    2           yes  yes
+0x08    EPOCH_TIMER      31:0   CYCLES        RW    0           yes  yes
+0x0C    ACTIVE_WAY_MASK  15:0   MASK          RO    0xFFFF      yes  n/a
+0x10    ACTIVE_POLICY    13:0   as POLICY     RO    0x00002003  yes  n/a
+0x14    EPOCH            15:0   COUNT         RO    0           yes  n/a
+======  ===============  =====  ============  ====  ==========  ===  ===
+
+POLICY resets to 0x00002003. EPOCH counts p's boundaries and wraps at 16
+bits.
+
+11.4 QoS maps
+-------------
+
+Port q (0 to NUM_PORTS-1) has its QoS map at 0x0200 + 0x40 * q, in 16 words.
+Word w, at offset 4 * w, holds entries 8 * w to 8 * w + 7, and entry i is the
+partition for {AxUSER[2:0], AxQOS} = i, that is i = 16 * partition ID + AxQOS.
+The fields of word w are listed below. Maps of ports at or above NUM_PORTS are
+unmapped.
+
+======  ===============  =====  ============  ====  ==========  ===  ===
+Offset  Register         Bits   Field         Acc   Reset       SR   SW
+======  ===============  =====  ============  ====  ==========  ===  ===
+4 * w   QOS_MAP[w]       2:0    ENTRY 8w      RW    0           yes  yes
+4 * w   QOS_MAP[w]       6:4    ENTRY 8w+1    RW    0           yes  yes
+4 * w   QOS_MAP[w]       10:8   ENTRY 8w+2    RW    0           yes  yes
+4 * w   QOS_MAP[w]       14:12  ENTRY 8w+3    RW    0           yes  yes
+4 * w   QOS_MAP[w]       18:16  ENTRY 8w+4    RW    0           yes  yes
+4 * w   QOS_MAP[w]       22:20  ENTRY 8w+5    RW    0           yes  yes
+4 * w   QOS_MAP[w]       26:24  ENTRY 8w+6    RW    0           yes  yes
+4 * w   QOS_MAP[w]       30:28  ENTRY 8w+7    RW    0           yes  yes
+======  ===============  =====  ============  ====  ==========  ===  ===
+
+11.5 Region table
+-----------------
+
+Region r (0 to 15) has its registers at 0x0300 + 0x10 * r, listed below. START,
+LIMIT and CTRL form the shadow entry, which goes live only through the remap
+sequence of section 6.8. ACTIVE_CTRL shows the enable, pinned flag and slice
+of the active entry.
+
+======  ===============  =====  ============  ====  ==========  ===  ===
+Offset  Register         Bits   Field         Acc   Reset       SR   SW
+======  ===============  =====  ============  ====  ==========  ===  ===
+0x0     START            27:0   PAGE          RW    0           no   yes
+0x4     LIMIT            27:0   PAGE          RW    0           no   yes
+0x8     CTRL             0      ENABLE        RW    0           no   yes
+0x8     CTRL             1      PINNED        RW    0           no   yes
+0x8     CTRL             6:4    SLICE         RW    0           no   yes
+0xC     ACTIVE_CTRL      0      ENABLE        RO    0           no   n/a
+0xC     ACTIVE_CTRL      1      PINNED        RO    0           no   n/a
+0xC     ACTIVE_CTRL      6:4    SLICE         RO    0           no   n/a
+======  ===============  =====  ============  ====  ==========  ===  ===
+
+PAGE is a 4 KiB page number, addr[39:12].
+
+11.6 Counters
+-------------
+
+Partition p has its counters at 0x0400 + 0x20 * p, listed below. Offsets 0x18
+and 0x1C of each block are unmapped.
+
+======  ===============  =====  ============  ====  ==========  ===  ===
+Offset  Register         Bits   Field         Acc   Reset       SR   SW
+======  ===============  =====  ============  ====  ==========  ===  ===
+0x00    HIT              31:0   COUNT         WC    0           yes  yes
+0x04    MISS             31:0   COUNT         WC    0           yes  yes
+0x08    BYPASS           31:0   COUNT         WC    0           yes  yes
+0x0C    PROT_OVERFLOW    31:0   COUNT         WC    0           yes  yes
+0x10    ERR_CORR         31:0   COUNT         WC    0           yes  yes
+0x14    ERR_UNCORR       31:0   COUNT         WC    0           yes  yes
+======  ===============  =====  ============  ====  ==========  ===  ===
+
+11.7 Poison table
+-----------------
+
+Entry e (0 to 3) of slice s has two registers at 0x0500 + 0x20 * s + 0x8 * e,
+listed below. Slices at or above NUM_SLICES are unmapped.
+
+======  ===============  =====  ============  ====  ==========  ===  ===
+Offset  Register         Bits   Field         Acc   Reset       SR   SW
+======  ===============  =====  ============  ====  ==========  ===  ===
+0x0     POISON_LO        0      VALID         RO    0           yes  n/a
+0x0     POISON_LO        31:6   ADDR[31:6]    RO    0           yes  n/a
+0x4     POISON_HI        7:0    ADDR[39:32]   RO    0           yes  n/a
+======  ===============  =====  ============  ====  ==========  ===  ===
+
+12 Targets and measurement
+==========================
+
+Each target below is measured by make test exactly as defined here. A cycle
+count between two events is the difference of the clock cycles in which they
+occur. A handshake occurs in the cycle in which VALID and READY are both
+high. The DRAM model's latency is counted from the AR handshake of a memory
+read to its first R beat. Unless a target says otherwise, all requesters
+keep RREADY and BREADY high and the DRAM model applies no backpressure.
+
+12.1 Unloaded read hit
+----------------------
+
+The latency of a read is the number of cycles from its AR handshake to the
+first cycle in which RVALID is high with its ID. With no other traffic in the
+block for at least 100 cycles before, a read whose first line request hits
+must have a latency of 12 or fewer cycles, for any burst type and size and
+any latency class.
+
+12.2 Unloaded miss
+------------------
+
+Under the same conditions, a single-line read that misses in a partition that
+allocates, with an invalid or clean victim, must have a latency no greater
+than the unloaded hit latency measured in the same test plus the DRAM model's
+latency for its fill plus 8 cycles. The DRAM model uses a fixed latency for
+this test.
+
+12.3 Critical read hits under load
+----------------------------------
+
+Each port offers 60% load, which is 0.6 data beats per cycle on average over
+the measurement, with R and W beats counted together. Each port issues
+single-line INCR transactions of 32-byte transfers, line aligned, two reads
+to one write, at random intervals, to uniformly random lines of a 2 MiB
+footprint. The CPU port's partition has the critical class. The other ports
+use real-time (NPU) and bulk (ISP and bulk port) partitions. Each outstanding
+critical read has its own ID. Before the measurement each line of the
+footprint is read once. The DRAM model has a fixed latency of 58 cycles.
+
+The measurement takes the latency (section 12.1) of at least 5,000 CPU-port
+reads whose serialization record has outcome SER_HIT. Its 99.9th percentile
+must be at most 32 cycles and its maximum at most 48 cycles.
+
+12.4 Scheduler wait
+-------------------
+
+The wait of a request is the number of cycles from its arrival in a slice
+input queue to its first issue into stage S1. It must be at most 64 cycles for
+all requests of all classes, while the response queues of the request's
+port have space. The scheduler's own test measures it under saturating
+critical traffic mixed with bulk requests and all kinds of injected
+operations.
+
+12.5 Isolation
+--------------
+
+Partitioning is on. Partition 1 (NPU port, real-time class, way mask
+0x00FF, read-allocate) runs a fixed trace of 16,384 single-line reads, drawn
+once with a fixed seed from a 3 MiB footprint, after a warm-up pass of the same
+trace. Partition 2 (bulk port, bulk class, way mask 0xFF00, read and write
+allocate) streams 4-line INCR bursts, reads and writes alternating, over
+sequential addresses of a 16 MiB footprint disjoint from partition 1's, at 60%
+load. The trace is run once with partition 1 alone and once with both. For
+each run, the hit rate is the fraction of partition 1's serialized reads with
+outcome SER_HIT, and the hit latency is the 99th percentile of the latency
+(section 12.1) of those reads. The two hit rates must differ by no more than 2
+percentage points, and the 99th-percentile hit latency with the stream must
+exceed the one without by no more than 4 cycles.
+
+12.6 Stash
+----------
+
+Partitioning is on. The ISP partition (way mask 0x00FF, STASH_EN set,
+PROT_CAP 8, MAX_AGE 15) writes a stream of full-line stash writes with a
+reader count of 1 to a region pinned to one slice. The NPU partition (way mask
+0xFF00) reads each stashed line once, in order, lagging the ISP by fewer lines
+than PROT_CAP times NUM_SETS (4,096 at full size), while the bulk port streams
+a thrashing pattern at 60% load in a third partition. A read of a stashed line
+counts as a hit when no memory read of that line is issued between the
+stash's serialization and the read's. At least 98% of the NPU's reads of
+stashed lines must hit.
+
+12.7 Completion bound
+---------------------
+
+Each line request completes within T_req cycles of its arrival in a slice,
+where completion is the last R beat or the write acknowledgement leaving the
+slice. The bound is built from the terms below.
+
+======  ========================================================  ===========
+Symbol  Meaning                                                   Full size
+======  ========================================================  ===========
+L       DRAM model's maximum latency, from the AR handshake to    parameter
+        the last R beat, or from the last W beat to B
+B       DRAM model's backpressure bound, the longest run of       parameter
+        cycles with a VALID high and its READY low on any memory
+        channel
+S       NUM_SLICES                                                8
+M       NUM_MSHRS                                                 32
+W       Scheduler wait bound (section 12.4)                       64
+P       Most operations waiting in one slice at once (input,      32
+        replay and park queues, injected operations)
+H       Longest time a hit holds its in-flight entry              24
+R       Transfer of a response to its port (2 x 64 lines + 8)     136
+======  ========================================================  ===========
+
+A memory operation waits at its memory port behind at most every other MSHR of
+the block, each holding a channel for at most two handshakes of B + 1 cycles,
+and then takes at most L cycles. The per-line rule of section 4.3 adds at most
+one earlier write of the same line. An MSHR is held for at most one fill and
+one write-back, each including that wait, plus a fill-error write and two
+injected fix-up operations. A request waits in its slice for the requests to
+its line ahead of it (at most P), for the MSHR of its line to retire, for a
+free MSHR (at most 31 older waiters, so one MSHR lifetime), and for at most
+one refetch after an uncorrectable error. It then needs its own fill and the
+response transfer::
+
+    T_mem  = 2 * S * M * (B + 1) + L
+    T_mshr = 4 * T_mem + 2 * (W + 5) + 2 * H
+    T_req  = P * (W + 5 + H) + 3 * T_mshr + 2 * T_mem + H + R
+
+    full size:     T_req = 10862 + 14 * L + 7168 * B
+    layout build:  T_req =  5486 + 14 * L + 1792 * B
+    single build:  T_req =  4590 + 14 * L +  896 * B
+
+A transaction completes within (A + N + 1) * T_req cycles of its AR handshake,
+or for a write of the later of its AW handshake and its last W handshake.
+Here N is the number of its line requests, and A is the number of line
+requests of earlier transactions of the same port, in any class and on either
+channel, that are still outstanding when it is accepted. Each cycle in which
+a requester port holds RVALID high with RREADY low, or BVALID high with BREADY
+low, extends the bound by one cycle. The testbench watchdog checks this bound
+for each transaction.
