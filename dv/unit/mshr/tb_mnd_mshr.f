@@ -1,0 +1,33 @@
+rtl/pkg/mnd_pkg.sv
+rtl/if/mnd_darray_if.sv
+rtl/if/mnd_inject_if.sv
+rtl/if/mnd_mem_if.sv
+rtl/if/mnd_mshr_if.sv
+rtl/if/mnd_rdata_if.sv
+rtl/common/mnd_onehot_to_bin.sv
+rtl/common/mnd_prio_enc.sv
+rtl/common/mnd_fifo.sv
+rtl/common/mnd_rr_arb.sv
+rtl/ram/mnd_ram_1r1w.sv
+dv/models/mnd_model_sram_1r1w.sv
+dv/models/fakeregfile_128x64.sv
+dv/models/fakeregfile_64x64.sv
+dv/models/fakeregfile_32x46.sv
+rtl/slice/mnd_mshr_buffer.sv
+rtl/slice/mnd_mshr_targets.sv
+rtl/slice/mnd_mshr_lookup.sv
+rtl/slice/mnd_mshr_file.sv
+rtl/slice/mnd_writeback.sv
+rtl/mem/mnd_mem_xbar.sv
+rtl/mem/mnd_mem_port.sv
+rtl/chk/mnd_chk_valid_ready.sv
+rtl/chk/mnd_chk_fifo.sv
+rtl/chk/mnd_chk_onehot.sv
+rtl/chk/mnd_chk_mshr.sv
+rtl/chk/mnd_chk_mem_port.sv
+rtl/chk/mnd_common_bind.sv
+rtl/chk/mnd_miss_bind.sv
+dv/unit/mem_port/mnd_miss_tb_pkg.sv
+dv/unit/mem_port/mnd_miss_dram.sv
+dv/unit/mem_port/mnd_miss_axi_memory.sv
+dv/unit/mshr/tb_mnd_mshr.sv

@@ -1,0 +1,904 @@
+// ============================================================================
+// tb_mnd_mshr.sv : MSHR file and write-back with a behavioural pipeline
+// ============================================================================
+
+module tb_mnd_mshr;
+  import mnd_pkg::*;
+  import mnd_miss_tb_pkg::*;
+
+  localparam int unsigned NUM_MSHRS = 8;
+  localparam int unsigned NUM_PORTS = 4;
+  localparam int unsigned SET_BITS = 2;
+  localparam int unsigned NUM_SETS = 1 << SET_BITS;
+  localparam int unsigned NUM_WAYS = 2;
+  localparam int unsigned POOL_LINES = 16;
+  localparam int unsigned INDEX_W = $clog2(NUM_MSHRS);
+  localparam int unsigned WATCHDOG_CYCLES = 400000;
+
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // ==========================================================================
+  // Design: MSHR file, write-back, memory crossbar and port
+  // ==========================================================================
+  mnd_mshr_if mshr ();
+  mnd_darray_if darray ();
+  mnd_inject_if inject ();
+  mnd_rdata_if rdata ();
+  mnd_mem_if slice_mem[1] ();
+  mnd_mem_if port_mem[1] ();
+
+  logic                           line_poisoned;
+  logic                           poison_full;
+  logic                           fill_req_valid;
+  logic         [    INDEX_W-1:0] fill_req_entry;
+  logic         [LINE_ADDR_W-1:0] fill_req_line;
+  logic                           victim_req_valid;
+  logic         [    INDEX_W-1:0] victim_req_entry;
+  logic         [LINE_ADDR_W-1:0] victim_req_line;
+  logic         [      SET_W-1:0] victim_req_set;
+  logic         [      WAY_W-1:0] victim_req_way;
+  logic         [     PART_W-1:0] victim_req_part;
+  logic                           xfer_valid;
+  logic                           xfer_ready;
+  logic         [    INDEX_W-1:0] xfer_entry;
+  logic         [LINE_ADDR_W-1:0] xfer_line;
+  logic         [      SET_W-1:0] xfer_set;
+  logic         [      WAY_W-1:0] xfer_way;
+  logic         [     PART_W-1:0] xfer_part;
+  logic                           xfer_lost;
+  mnd_wdata_t                     xfer_data;
+  logic         [  NUM_MSHRS-1:0] write_busy;
+  logic                           mem_r_valid;
+  mnd_mem_r_t                     mem_r;
+  mnd_err_evt_t                   mshr_err;
+  mnd_err_evt_t                   writeback_err;
+
+  mnd_mshr_file #(
+      .NUM_MSHRS(NUM_MSHRS),
+      .NUM_PORTS(NUM_PORTS)
+  ) dut_mshr (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .mshr            (mshr),
+      .darray          (darray),
+      .inject          (inject),
+      .rdata           (rdata),
+      .line_poisoned   (line_poisoned),
+      .fill_req_valid  (fill_req_valid),
+      .fill_req_entry  (fill_req_entry),
+      .fill_req_line   (fill_req_line),
+      .victim_req_valid(victim_req_valid),
+      .victim_req_entry(victim_req_entry),
+      .victim_req_line (victim_req_line),
+      .victim_req_set  (victim_req_set),
+      .victim_req_way  (victim_req_way),
+      .victim_req_part (victim_req_part),
+      .xfer_valid      (xfer_valid),
+      .xfer_ready      (xfer_ready),
+      .xfer_entry      (xfer_entry),
+      .xfer_line       (xfer_line),
+      .xfer_set        (xfer_set),
+      .xfer_way        (xfer_way),
+      .xfer_part       (xfer_part),
+      .xfer_lost       (xfer_lost),
+      .xfer_data       (xfer_data),
+      .write_busy      (write_busy),
+      .mem_r_valid     (mem_r_valid),
+      .mem_r           (mem_r),
+      .err             (mshr_err)
+  );
+
+  mnd_writeback #(
+      .NUM_MSHRS  (NUM_MSHRS),
+      .SLICE_INDEX(0)
+  ) dut_writeback (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .mem             (slice_mem[0]),
+      .darray          (darray),
+      .s4_line         (mshr.s4_line),
+      .s4_poisoned     (line_poisoned),
+      .poison_add_valid(1'b0),
+      .poison_add_line ('0),
+      .poison_full     (poison_full),
+      .fill_req_valid  (fill_req_valid),
+      .fill_req_entry  (fill_req_entry),
+      .fill_req_line   (fill_req_line),
+      .victim_req_valid(victim_req_valid),
+      .victim_req_entry(victim_req_entry),
+      .victim_req_line (victim_req_line),
+      .victim_req_set  (victim_req_set),
+      .victim_req_way  (victim_req_way),
+      .victim_req_part (victim_req_part),
+      .xfer_valid      (xfer_valid),
+      .xfer_ready      (xfer_ready),
+      .xfer_entry      (xfer_entry),
+      .xfer_line       (xfer_line),
+      .xfer_set        (xfer_set),
+      .xfer_way        (xfer_way),
+      .xfer_part       (xfer_part),
+      .xfer_lost       (xfer_lost),
+      .xfer_data       (xfer_data),
+      .write_busy      (write_busy),
+      .mem_r_valid     (mem_r_valid),
+      .mem_r           (mem_r),
+      .err             (writeback_err)
+  );
+
+  mnd_mem_xbar #(
+      .NUM_SLICES   (1),
+      .NUM_MEM_PORTS(1)
+  ) dut_xbar (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .slice_mem(slice_mem),
+      .port_mem (port_mem)
+  );
+
+  mnd_miss_axi_memory u_memory (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .mem  (port_mem[0])
+  );
+
+  mnd_chk_mshr #(
+      .NUM_MSHRS(NUM_MSHRS)
+  ) u_chk_mshr (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cmd_valid       (mshr.cmd_valid),
+      .cmd_kind        (mshr.cmd.cmd),
+      .cmd_line        (mshr.cmd.line),
+      .cmd_set         (mshr.cmd.set),
+      .cmd_way         (mshr.cmd.way),
+      .cmd_victim_dirty(mshr.cmd.victim_dirty),
+      .cmd_victim_line (mshr.cmd.victim_line),
+      .alloc_entry     (dut_mshr.alloc_entry),
+      .entry_free      (dut_mshr.free),
+      .entry_active    (dut_mshr.active),
+      .entry_line      (dut_mshr.line_q),
+      .miss_valid      (darray.miss_valid),
+      .miss_ready      (darray.miss_ready),
+      .miss_fill       (darray.miss.fill),
+      .miss_mshr       (darray.miss.mshr),
+      .miss_set        (darray.miss.set),
+      .miss_way        (darray.miss.way),
+      .victim_valid    (darray.victim_valid),
+      .victim_mshr     (darray.victim.mshr),
+      .xfer_valid      (xfer_valid),
+      .xfer_ready      (xfer_ready),
+      .xfer_entry      (xfer_entry),
+      .xfer_line       (xfer_line),
+      .ar_valid        (slice_mem[0].ar_valid),
+      .ar_ready        (slice_mem[0].ar_ready),
+      .ar_line         (slice_mem[0].ar.line),
+      .ar_id           (slice_mem[0].ar.id),
+      .aw_valid        (slice_mem[0].aw_valid),
+      .aw_ready        (slice_mem[0].aw_ready),
+      .aw_line         (slice_mem[0].aw.line),
+      .aw_id           (slice_mem[0].aw.id),
+      .b_valid         (slice_mem[0].b_valid),
+      .b_ready         (slice_mem[0].b_ready),
+      .b_id            (slice_mem[0].b.id)
+  );
+
+  // ==========================================================================
+  // Knobs
+  // ==========================================================================
+  int unsigned request_percent;
+  int unsigned write_percent;
+  int unsigned allocate_percent;
+  int unsigned hot_lines;
+  int unsigned miss_ready_percent;
+  int unsigned array_delay_max;
+  int unsigned inject_ready_percent;
+  int unsigned rdata_ready_percent;
+  bit          traffic_on;
+
+  // ==========================================================================
+  // Reference state
+  // ==========================================================================
+  typedef struct {
+    bit    valid;
+    bit    dirty;
+    bit    pending;
+    line_t line;
+  } way_t;
+
+  typedef struct {
+    bit          write;
+    bit          full;
+    line_t       line;
+    logic [1:0]  beats;
+    int unsigned port;
+    int unsigned tag;
+    line_data_t  data;
+    line_be_t    be;
+    bit          is_fixup;
+    bit          replayed;
+    mnd_inject_t fixup;
+  } op_t;
+
+  typedef enum {
+    HOLDER_FILL,
+    HOLDER_NOFILL,
+    HOLDER_BYPASS
+  } holder_e;
+
+  line_t             pool               [POOL_LINES];
+  way_t              tags               [  NUM_SETS] [NUM_WAYS];
+  line_data_t        array_data         [  NUM_SETS] [NUM_WAYS];
+  line_data_t        reference          [    line_t];
+  holder_e           holder             [    line_t];
+
+  // Victim owed per way: line and data the array will hand out
+  bit                victim_owed        [  NUM_SETS] [NUM_WAYS];
+  line_t             victim_line        [  NUM_SETS] [NUM_WAYS];
+
+  // Reads waiting for data, by port and tag
+  bit                read_open          [ NUM_PORTS] [1<<ROB_W];
+  line_data_t        read_value         [ NUM_PORTS] [1<<ROB_W];
+  logic        [1:0] read_beats         [ NUM_PORTS] [1<<ROB_W];
+  logic        [1:0] read_seen          [ NUM_PORTS] [1<<ROB_W];
+  bit                read_error         [ NUM_PORTS] [1<<ROB_W];
+  int                port_open_tag      [ NUM_PORTS];
+  int unsigned       reads_open;
+
+  op_t               parked             [         $];
+  op_t               replay             [         $];
+  op_t               fixups             [         $];
+  bit                s4_busy;
+  op_t               s4_op;
+
+  // Counters proving the cases were reached
+  int unsigned       count_alloc;
+  int unsigned       count_nofill;
+  int unsigned       count_bypass_read;
+  int unsigned       count_bypass_write;
+  int unsigned       count_merge_read;
+  int unsigned       count_merge_write;
+  int unsigned       count_park_merge;
+  int unsigned       count_park_alloc;
+  int unsigned       count_wake;
+  int unsigned       count_dirty_victim;
+  int unsigned       count_fill_error;
+  int unsigned       count_lost_write;
+  int unsigned       count_hit;
+  int unsigned       count_beats;
+
+  function automatic line_data_t reference_value(line_t line);
+    if (reference.exists(line)) begin
+      return reference[line];
+    end
+    return initial_line(line);
+  endfunction
+
+  function automatic int unsigned set_of(line_t line);
+    return int'(line[SET_BITS-1:0]);
+  endfunction
+
+  function automatic int find_way(line_t line);
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      if (tags[set_of(line)][way].valid && tags[set_of(line)][way].line == line) begin
+        return way;
+      end
+    end
+    return -1;
+  endfunction
+
+  // An operation follows every older parked operation of its line. A woken
+  // operation is older than everything still waiting in the replay list.
+  function automatic bit line_parked(op_t op);
+    foreach (parked[index]) begin
+      if (parked[index].line == op.line) return 1'b1;
+    end
+    if (!op.replayed) begin
+      foreach (replay[index]) begin
+        if (replay[index].line == op.line) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // While an operation waits for a free MSHR, newer misses wait too
+  function automatic bit alloc_waiter(op_t op);
+    return !op.replayed && (parked.size() != 0 || replay.size() != 0);
+  endfunction
+
+  // ==========================================================================
+  // Request source
+  // ==========================================================================
+  function automatic op_t new_request();
+    op_t op;
+    int unsigned index;
+    index = (hot_lines != 0) ? $urandom_range(hot_lines - 1) : $urandom_range(POOL_LINES - 1);
+    op.is_fixup = 1'b0;
+    op.replayed = 1'b0;
+    op.line = pool[index];
+    op.write = ($urandom_range(99) < write_percent);
+    op.port = $urandom_range(NUM_PORTS - 1);
+    op.tag = 0;
+    op.beats = 2'($urandom_range(3, 1));
+    for (int word = 0; word < LINE_W / 32; word++) begin
+      op.data[word*32+:32] = $urandom;
+    end
+    case ($urandom_range(
+        3
+    ))
+      0: op.be = '1;
+      1: op.be = {32'h0, 32'($urandom)};
+      2: op.be = 64'(1) << $urandom_range(63);
+      default: op.be = {32'($urandom), 32'($urandom)};
+    endcase
+    op.full = (op.be == '1);
+    return op;
+  endfunction
+
+  function automatic int free_tag(int unsigned port);
+    for (int step = 0; step < (1 << ROB_W); step++) begin
+      int tag;
+      tag = (port_open_tag[port] + step) % (1 << ROB_W);
+      if (!read_open[port][tag]) begin
+        port_open_tag[port] = (tag + 1) % (1 << ROB_W);
+        return tag;
+      end
+    end
+    return -1;
+  endfunction
+
+  // ==========================================================================
+  // S4 decision and S5 command
+  // ==========================================================================
+  // The stand-in decides each operation in order when it leaves S4, updates
+  // its tag model at once and presents the command in S5 the next cycle.
+  mnd_mshr_cmd_t next_cmd;
+  bit            next_cmd_valid;
+
+  function automatic mnd_req_t request_fields(op_t op);
+    mnd_req_t req;
+    req = '0;
+    req.line = op.line;
+    req.write = op.write;
+    req.beats = op.write ? 2'b11 : op.beats;
+    req.full = op.full;
+    req.port = PORT_W'(op.port);
+    req.tag = ROB_W'(op.tag);
+    req.stamp.part = PART_W'(op.port);
+    return req;
+  endfunction
+
+  function automatic void open_read(op_t op, bit error);
+    read_open[op.port][op.tag]  = 1'b1;
+    read_value[op.port][op.tag] = reference_value(op.line);
+    read_beats[op.port][op.tag] = op.beats;
+    read_seen[op.port][op.tag]  = 2'b00;
+    read_error[op.port][op.tag] = error;
+    reads_open++;
+  endfunction
+
+  // Returns 1 when the operation leaves S4, 0 when it parks
+  function automatic bit decide(op_t op, bit match, int unsigned match_id, bit merge_ok,
+                                bit alloc_ok);
+    int unsigned set;
+    int          way;
+    set = set_of(op.line);
+    next_cmd_valid = 1'b0;
+    next_cmd = '0;
+
+    // Fix-up from the MSHR file
+    if (op.is_fixup) begin
+      int unsigned fix_set;
+      int unsigned fix_way;
+      fix_set = int'(op.fixup.set);
+      fix_way = int'(op.fixup.way);
+      if (!tags[fix_set][fix_way].pending || tags[fix_set][fix_way].line != op.fixup.line) begin
+        check_fail($sformatf(
+                   "fix-up for line %h at set %0d way %0d, which is not pending",
+                   op.fixup.line,
+                   fix_set,
+                   fix_way
+                   ));
+      end
+      tags[fix_set][fix_way].pending = 1'b0;
+      if (op.fixup.fixup == FIXUP_FILL_DONE) begin
+        tags[fix_set][fix_way].valid = 1'b1;
+        tags[fix_set][fix_way].dirty = op.fixup.dirty;
+      end else begin
+        tags[fix_set][fix_way].valid = 1'b0;
+        tags[fix_set][fix_way].dirty = 1'b0;
+      end
+      next_cmd_valid = 1'b1;
+      next_cmd.cmd = MSHR_RETIRE;
+      next_cmd.id = op.fixup.mshr;
+      return 1'b1;
+    end
+
+    way = find_way(op.line);
+
+    // Hit in the stand-in array
+    if (way >= 0 && !tags[set][way].pending) begin
+      if (line_parked(op)) return 1'b0;
+      count_hit++;
+      if (op.write) begin
+        reference[op.line]   = merge_line(reference_value(op.line), op.data, op.be);
+        array_data[set][way] = merge_line(array_data[set][way], op.data, op.be);
+        tags[set][way].dirty = 1'b1;
+      end else if (array_data[set][way] != reference_value(op.line)) begin
+        check_fail($sformatf("read hit on line %h: array holds a wrong line", op.line));
+      end
+      return 1'b1;
+    end
+
+    if (line_parked(op)) return 1'b0;
+
+    if (match) begin
+      if (!merge_ok) begin
+        count_park_merge++;
+        return 1'b0;
+      end
+      next_cmd_valid = 1'b1;
+      next_cmd.cmd = MSHR_MERGE;
+      next_cmd.id = MSHR_W'(match_id);
+      if (op.write) begin
+        count_merge_write++;
+      end else begin
+        count_merge_read++;
+        open_read(op, (holder[op.line] != HOLDER_NOFILL) && read_error_line(op.line));
+      end
+    end else begin
+      bit allocate;
+      int victim;
+      if (!alloc_ok || alloc_waiter(op)) begin
+        count_park_alloc++;
+        return 1'b0;
+      end
+      victim   = -1;
+      allocate = ($urandom_range(99) < allocate_percent);
+      if (allocate) begin
+        int candidates[$];
+        for (int index = 0; index < NUM_WAYS; index++) begin
+          if (!tags[set][index].valid) candidates.push_back(index);
+        end
+        if (candidates.size() == 0) begin
+          for (int index = 0; index < NUM_WAYS; index++) begin
+            if (!tags[set][index].pending) candidates.push_back(index);
+          end
+        end
+        if (candidates.size() != 0) begin
+          victim = candidates[$urandom_range(candidates.size()-1)];
+        end
+      end
+      next_cmd_valid = 1'b1;
+      if (victim >= 0) begin
+        next_cmd.cmd = (op.write && op.full) ? MSHR_ALLOC_NOFILL : MSHR_ALLOC_FILL;
+        next_cmd.way = WAY_W'(victim);
+        next_cmd.victim_dirty = tags[set][victim].valid & tags[set][victim].dirty;
+        next_cmd.victim_line = tags[set][victim].line;
+        if (next_cmd.victim_dirty) begin
+          victim_owed[set][victim] = 1'b1;
+          victim_line[set][victim] = tags[set][victim].line;
+          count_dirty_victim++;
+        end
+        tags[set][victim] = '{valid: 1'b1, dirty: 1'b0, pending: 1'b1, line: op.line};
+        holder[op.line]   = (op.write && op.full) ? HOLDER_NOFILL : HOLDER_FILL;
+        count_alloc++;
+        if (op.write && op.full) count_nofill++;
+        if (!op.write) open_read(op, read_error_line(op.line));
+      end else begin
+        next_cmd.cmd = op.write ? MSHR_BYPASS_WRITE : MSHR_BYPASS_READ;
+        holder[op.line] = HOLDER_BYPASS;
+        if (op.write) begin
+          count_bypass_write++;
+        end else begin
+          count_bypass_read++;
+          open_read(op, read_error_line(op.line));
+        end
+      end
+    end
+
+    if (op.write) begin
+      reference[op.line] = merge_line(reference_value(op.line), op.data, op.be);
+    end
+    next_cmd.line  = op.line;
+    next_cmd.set   = SET_W'(set);
+    next_cmd.req   = request_fields(op);
+    next_cmd.wdata = op.write ? mnd_wdata_t'{data: op.data, be: op.be} : '0;
+    return 1'b1;
+  endfunction
+
+  // ==========================================================================
+  // Pipeline stand-in
+  // ==========================================================================
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mshr.s4_valid  <= 1'b0;
+      mshr.s4_line   <= '0;
+      mshr.s4_write  <= 1'b0;
+      mshr.s4_full   <= 1'b0;
+      mshr.cmd_valid <= 1'b0;
+      mshr.cmd       <= '0;
+      s4_busy = 1'b0;
+    end else begin
+      bit  left;
+      op_t op;
+
+      // Decide the operation that sat in S4 this cycle
+      next_cmd_valid = 1'b0;
+      next_cmd = '0;
+      if (s4_busy) begin
+        left = decide(s4_op, mshr.s4_match, int'(mshr.s4_match_id), mshr.s4_merge_ok,
+                      mshr.s4_alloc_ok);
+        if (!left) begin
+          parked.push_back(s4_op);
+        end
+      end
+      mshr.cmd_valid <= next_cmd_valid;
+      mshr.cmd       <= next_cmd;
+
+      // Wake: parked operations go again, oldest first
+      if (mshr.wake) begin
+        count_wake++;
+        while (parked.size() != 0) begin
+          op = parked.pop_front();
+          op.replayed = 1'b1;
+          replay.push_back(op);
+        end
+      end
+
+      // Next operation into S4: fix-ups, then replays, then new requests
+      s4_busy = 1'b0;
+      if (fixups.size() != 0) begin
+        s4_op   = fixups.pop_front();
+        s4_busy = 1'b1;
+      end else if (replay.size() != 0) begin
+        s4_op   = replay.pop_front();
+        s4_busy = 1'b1;
+      end else if (traffic_on && $urandom_range(99) < request_percent) begin
+        op = new_request();
+        if (!op.write) begin
+          int tag;
+          tag = free_tag(op.port);
+          if (tag >= 0) begin
+            op.tag  = tag;
+            s4_op   = op;
+            s4_busy = 1'b1;
+          end
+        end else begin
+          s4_op   = op;
+          s4_busy = 1'b1;
+        end
+      end
+      mshr.s4_valid <= s4_busy;
+      mshr.s4_line  <= s4_op.is_fixup ? s4_op.fixup.line : s4_op.line;
+      mshr.s4_write <= s4_op.write & ~s4_op.is_fixup;
+      mshr.s4_full  <= s4_op.full & ~s4_op.is_fixup;
+    end
+  end
+
+  // Fix-ups are taken with random backpressure
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inject.ready <= 1'b0;
+      fixups.delete();
+    end else begin
+      if (inject.valid && inject.ready) begin
+        op_t op;
+        op = '{default: '0};
+        op.is_fixup = 1'b1;
+        op.fixup = inject.op;
+        if (inject.op.op != OP_FIXUP) begin
+          check_fail("injected operation is not a fix-up");
+        end
+        if (inject.op.fixup == FIXUP_FILL_ERROR) count_fill_error++;
+        fixups.push_back(op);
+      end
+      inject.ready <= ($urandom_range(99) < inject_ready_percent);
+    end
+  end
+
+  // ==========================================================================
+  // Data array stand-in
+  // ==========================================================================
+  typedef struct {
+    longint unsigned   due;
+    bit                fill;
+    logic [MSHR_W-1:0] mshr;
+    line_data_t        data;
+  } array_event_t;
+
+  array_event_t    array_events[$];
+  longint unsigned now;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      darray.miss_ready     <= 1'b0;
+      darray.fill_done      <= 1'b0;
+      darray.victim_valid   <= 1'b0;
+      darray.fill_done_mshr <= '0;
+      darray.victim         <= '0;
+      array_events.delete();
+      now = 0;
+    end else begin
+      now++;
+      if (darray.miss_valid && darray.miss_ready) begin
+        array_event_t event_entry;
+        int unsigned  set;
+        int unsigned  way;
+        set = int'(darray.miss.set);
+        way = int'(darray.miss.way);
+        event_entry.due = now + $urandom_range(array_delay_max);
+        event_entry.fill = darray.miss.fill;
+        event_entry.mshr = darray.miss.mshr;
+        if (darray.miss.fill) begin
+          if (!tags[set][way].pending) begin
+            check_fail($sformatf("fill write to set %0d way %0d, which is not pending", set, way));
+          end
+          if (victim_owed[set][way]) begin
+            check_fail($sformatf(
+                       "fill write to set %0d way %0d before its victim was read", set, way));
+          end
+          if (darray.miss.data != reference_value(tags[set][way].line)) begin
+            check_fail($sformatf(
+                       "fill of line %h carries wrong data %h expected %h mem %h",
+                       tags[set][way].line,
+                       darray.miss.data,
+                       reference_value(
+                           tags[set][way].line
+                       ),
+                       dram_read(
+                           tags[set][way].line
+                       )
+                       ));
+          end
+          array_data[set][way] = darray.miss.data;
+        end else begin
+          if (!victim_owed[set][way]) begin
+            check_fail($sformatf("victim read of set %0d way %0d, which owes none", set, way));
+          end
+          victim_owed[set][way] = 1'b0;
+          event_entry.data = array_data[set][way];
+        end
+        array_events.push_back(event_entry);
+      end
+
+      // Completions leave in order, one of each kind per cycle
+      darray.fill_done    <= 1'b0;
+      darray.victim_valid <= 1'b0;
+      begin
+        bit fill_sent;
+        bit victim_sent;
+        fill_sent   = 1'b0;
+        victim_sent = 1'b0;
+        for (int index = 0; index < array_events.size(); index++) begin
+          if (array_events[index].due <= now) begin
+            if (array_events[index].fill && !fill_sent) begin
+              darray.fill_done      <= 1'b1;
+              darray.fill_done_mshr <= array_events[index].mshr;
+              fill_sent = 1'b1;
+              array_events.delete(index);
+              index--;
+            end else if (!array_events[index].fill && !victim_sent) begin
+              darray.victim_valid <= 1'b1;
+              darray.victim <= mnd_victim_t'{
+                  mshr: array_events[index].mshr,
+                  data: array_events[index].data,
+                  corrected: 1'b0,
+                  uncorrectable: 1'b0
+              };
+              victim_sent = 1'b1;
+              array_events.delete(index);
+              index--;
+            end
+          end
+        end
+      end
+      darray.miss_ready <= ($urandom_range(99) < miss_ready_percent);
+    end
+  end
+
+  // ==========================================================================
+  // Read data checks
+  // ==========================================================================
+  int port_line_tag[NUM_PORTS];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rdata.ready <= 1'b0;
+      for (int port = 0; port < NUM_PORTS; port++) port_line_tag[port] = -1;
+    end else begin
+      if (rdata.valid && rdata.ready) begin
+        int unsigned port;
+        int unsigned tag;
+        int unsigned beat;
+        bit          last_expected;
+        port = int'(rdata.beat.port);
+        tag  = int'(rdata.beat.tag);
+        beat = int'(rdata.beat.beat);
+        count_beats++;
+        if (port_line_tag[port] >= 0 && port_line_tag[port] != int'(tag)) begin
+          check_fail(
+              $sformatf(
+              "port %0d: beat of tag %0d inside the line of tag %0d", port, tag, port_line_tag[port]
+              ));
+        end
+        if (!read_open[port][tag]) begin
+          check_fail($sformatf("port %0d tag %0d: data for no open read", port, tag));
+        end else begin
+          if (!read_beats[port][tag][beat] || read_seen[port][tag][beat] ||
+              (beat == 1 && read_beats[port][tag][0] && !read_seen[port][tag][0])) begin
+            check_fail($sformatf("port %0d tag %0d: beat %0d out of order", port, tag, beat));
+          end
+          read_seen[port][tag][beat] = 1'b1;
+          last_expected = (read_seen[port][tag] == read_beats[port][tag]);
+          if (rdata.beat.last != last_expected) begin
+            check_fail($sformatf("port %0d tag %0d: last %b", port, tag, rdata.beat.last));
+          end
+          if (read_error[port][tag]) begin
+            if (rdata.beat.resp != RESP_SLVERR) begin
+              check_fail(
+                  $sformatf(
+                  "port %0d tag %0d: response %0d, expected SLVERR", port, tag, rdata.beat.resp));
+            end
+          end else begin
+            if (rdata.beat.resp != RESP_OKAY) begin
+              check_fail($sformatf("port %0d tag %0d: response %0d", port, tag, rdata.beat.resp));
+            end
+            if (rdata.beat.data != read_value[port][tag][beat*DATA_W+:DATA_W]) begin
+              check_fail($sformatf("port %0d tag %0d beat %0d: data mismatch", port, tag, beat));
+            end
+          end
+          if (last_expected) begin
+            read_open[port][tag] = 1'b0;
+            reads_open--;
+          end
+        end
+        port_line_tag[port] = rdata.beat.last ? -1 : int'(tag);
+      end
+      rdata.ready <= ($urandom_range(99) < rdata_ready_percent);
+    end
+  end
+
+  // Lost merged bytes are reported with the write that carries them
+  always @(posedge clk) begin
+    if (rst_n && xfer_valid && xfer_ready && xfer_lost) begin
+      count_lost_write++;
+    end
+  end
+
+  // ==========================================================================
+  // Phases
+  // ==========================================================================
+  task automatic wait_cycles(int unsigned count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  function automatic bit quiet();
+    return !s4_busy && parked.size() == 0 && replay.size() == 0 && fixups.size() == 0 &&
+        reads_open == 0 && (&dut_mshr.free) && write_busy == '0 && !mshr.cmd_valid;
+  endfunction
+
+  task automatic drain();
+    traffic_on = 1'b0;
+    do begin
+      wait_cycles(20);
+    end while (!quiet());
+  endtask
+
+  task automatic final_check();
+    foreach (pool[index]) begin
+      line_t line;
+      int    way;
+      line = pool[index];
+      way  = find_way(line);
+      if (way >= 0 && tags[set_of(line)][way].dirty) begin
+        if (array_data[set_of(line)][way] != reference_value(line)) begin
+          check_fail($sformatf("dirty line %h in the array differs from the reference", line));
+        end
+      end else if (dram_read(line) != reference_value(line)) begin
+        check_fail($sformatf("memory holds a wrong value of line %h", line));
+      end
+    end
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    traffic_on = 1'b0;
+    request_percent = 70;
+    write_percent = 40;
+    allocate_percent = 85;
+    hot_lines = 0;
+    miss_ready_percent = 70;
+    array_delay_max = 4;
+    inject_ready_percent = 70;
+    rdata_ready_percent = 80;
+    reads_open = 0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      port_open_tag[port] = 0;
+      for (int tag = 0; tag < (1 << ROB_W); tag++) read_open[port][tag] = 1'b0;
+    end
+    for (int set = 0; set < NUM_SETS; set++) begin
+      for (int way = 0; way < NUM_WAYS; way++) begin
+        tags[set][way] = '{default: '0};
+        victim_owed[set][way] = 1'b0;
+      end
+    end
+    // Four lines per set, over both halves of the memory address space
+    for (int index = 0; index < POOL_LINES; index++) begin
+      pool[index] = {22'($urandom), 8'(index / NUM_SETS), 4'(index % NUM_SETS)};
+      pool[index][SET_BITS-1:0] = 2'(index % NUM_SETS);
+    end
+    wait_cycles(4);
+    rst_n <= 1'b1;
+    wait_cycles(2);
+
+    // Mixed traffic on all lines
+    traffic_on = 1'b1;
+    wait_cycles(20000);
+
+    // Hot lines: long target lists, merge order and full lists
+    hot_lines = 2;
+    write_percent = 30;
+    wait_cycles(10000);
+    write_percent = 70;
+    wait_cycles(10000);
+
+    // Exhaustion: slow memory and array, every request a new miss
+    hot_lines = 0;
+    u_memory.min_latency = 80;
+    u_memory.max_latency = 200;
+    miss_ready_percent = 30;
+    array_delay_max = 12;
+    rdata_ready_percent = 40;
+    wait_cycles(15000);
+    drain();
+    final_check();
+
+    // Memory errors: reads of some lines fail, merged writes go to memory
+    u_memory.min_latency = 5;
+    u_memory.max_latency = 60;
+    miss_ready_percent = 70;
+    array_delay_max = 4;
+    rdata_ready_percent = 80;
+    read_errors_on = 1'b1;
+    write_errors_on = 1'b1;
+    for (int index = 0; index < 4; index++) begin
+      pool[index][11:8] = 4'hA;
+    end
+    pool[4][11:8] = 4'h5;
+    hot_lines = 6;
+    traffic_on = 1'b1;
+    wait_cycles(20000);
+    drain();
+    final_check();
+
+    $display("alloc %0d nofill %0d bypass r/w %0d/%0d merge r/w %0d/%0d hits %0d", count_alloc,
+             count_nofill, count_bypass_read, count_bypass_write, count_merge_read,
+             count_merge_write, count_hit);
+    $display("parks merge/alloc %0d/%0d wakes %0d dirty victims %0d fill errors %0d lost %0d",
+             count_park_merge, count_park_alloc, count_wake, count_dirty_victim, count_fill_error,
+             count_lost_write);
+    if (count_nofill == 0 || count_bypass_read == 0 || count_bypass_write == 0 ||
+        count_merge_read == 0 || count_merge_write == 0 || count_park_merge == 0 ||
+        count_park_alloc == 0 || count_wake == 0 || count_dirty_victim == 0 ||
+        count_fill_error == 0 || count_lost_write == 0) begin
+      check_fail("a case was never reached");
+    end
+    if (errors != 0) begin
+      $fatal(1, "MSHR test failed with %0d errors", errors);
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    wait_cycles(WATCHDOG_CYCLES);
+    $fatal(1, "watchdog: MSHR test still running after %0d cycles", WATCHDOG_CYCLES);
+  end
+
+endmodule

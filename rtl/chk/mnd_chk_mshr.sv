@@ -1,0 +1,244 @@
+// ============================================================================
+// mnd_chk_mshr.sv : MSHR ownership, victim order and memory order rules
+// ============================================================================
+
+module mnd_chk_mshr
+  import mnd_pkg::*;
+#(
+    parameter  int unsigned NUM_MSHRS  = DEF_MSHRS,
+    // Cycles an entry may stay allocated before it counts as lost
+    parameter  int unsigned FREE_BOUND = 20000,
+    localparam int unsigned INDEX_W    = (NUM_MSHRS > 1) ? $clog2(NUM_MSHRS) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // S5 commands and the entry they allocate
+    input logic                            cmd_valid,
+    input mnd_mshr_cmd_e                   cmd_kind,
+    input logic          [LINE_ADDR_W-1:0] cmd_line,
+    input logic          [      SET_W-1:0] cmd_set,
+    input logic          [      WAY_W-1:0] cmd_way,
+    input logic                            cmd_victim_dirty,
+    input logic          [LINE_ADDR_W-1:0] cmd_victim_line,
+    input logic          [    INDEX_W-1:0] alloc_entry,
+
+    // Entry state
+    input logic [  NUM_MSHRS-1:0] entry_free,
+    input logic [  NUM_MSHRS-1:0] entry_active,
+    input logic [LINE_ADDR_W-1:0] entry_line  [NUM_MSHRS],
+
+    // Data array miss port
+    input logic              miss_valid,
+    input logic              miss_ready,
+    input logic              miss_fill,
+    input logic [MSHR_W-1:0] miss_mshr,
+    input logic [ SET_W-1:0] miss_set,
+    input logic [ WAY_W-1:0] miss_way,
+    input logic              victim_valid,
+    input logic [MSHR_W-1:0] victim_mshr,
+
+    // Rows handed to the write-back unit
+    input logic                   xfer_valid,
+    input logic                   xfer_ready,
+    input logic [    INDEX_W-1:0] xfer_entry,
+    input logic [LINE_ADDR_W-1:0] xfer_line,
+
+    // Slice memory channels
+    input logic                   ar_valid,
+    input logic                   ar_ready,
+    input logic [LINE_ADDR_W-1:0] ar_line,
+    input logic [     MSHR_W-1:0] ar_id,
+    input logic                   aw_valid,
+    input logic                   aw_ready,
+    input logic [LINE_ADDR_W-1:0] aw_line,
+    input logic [     MSHR_W-1:0] aw_id,
+    input logic                   b_valid,
+    input logic                   b_ready,
+    input logic [     MSHR_W-1:0] b_id
+);
+
+  localparam int unsigned COUNT_W = $clog2(FREE_BOUND + 1);
+
+  // ==========================================================================
+  // Command decode
+  // ==========================================================================
+  logic alloc;
+  logic alloc_fill;
+  logic alloc_victim;
+  logic alloc_bypass_write;
+
+  assign alloc = cmd_valid & (cmd_kind inside {MSHR_ALLOC_FILL, MSHR_ALLOC_NOFILL, MSHR_BYPASS_READ,
+                                              MSHR_BYPASS_WRITE, MSHR_REFETCH});
+  assign alloc_fill = cmd_valid & (cmd_kind inside {MSHR_ALLOC_FILL, MSHR_BYPASS_READ,
+                                                   MSHR_REFETCH});
+  assign alloc_victim = cmd_valid & cmd_victim_dirty &
+      (cmd_kind inside {MSHR_ALLOC_FILL, MSHR_ALLOC_NOFILL});
+  assign alloc_bypass_write = cmd_valid & (cmd_kind == MSHR_BYPASS_WRITE);
+
+  // ==========================================================================
+  // Shadow state
+  // ==========================================================================
+  longint unsigned                   now_q;
+  logic            [  NUM_MSHRS-1:0] victim_owed_q;
+  logic            [      SET_W-1:0] alloc_set_q   [NUM_MSHRS];
+  logic            [      WAY_W-1:0] alloc_way_q   [NUM_MSHRS];
+  logic            [  NUM_MSHRS-1:0] read_owed_q;
+  longint unsigned                   read_serial_q [NUM_MSHRS];
+  logic            [  NUM_MSHRS-1:0] write_open_q;
+  logic            [LINE_ADDR_W-1:0] write_line_q  [NUM_MSHRS];
+  longint unsigned                   write_serial_q[NUM_MSHRS];
+  logic            [    COUNT_W-1:0] busy_cycles_q [NUM_MSHRS];
+
+  logic                              ar_fire;
+  logic                              aw_fire;
+  logic                              b_fire;
+  logic                              xfer_fire;
+  logic                              miss_fire;
+
+  assign ar_fire   = ar_valid & ar_ready;
+  assign aw_fire   = aw_valid & aw_ready;
+  assign b_fire    = b_valid & b_ready;
+  assign xfer_fire = xfer_valid & xfer_ready;
+  assign miss_fire = miss_valid & miss_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      now_q         <= '0;
+      victim_owed_q <= '0;
+      read_owed_q   <= '0;
+      write_open_q  <= '0;
+      for (int unsigned entry = 0; entry < NUM_MSHRS; entry++) begin
+        busy_cycles_q[entry] <= '0;
+      end
+    end else begin
+      now_q <= now_q + 1;
+
+      for (int unsigned entry = 0; entry < NUM_MSHRS; entry++) begin
+        if (entry_free[entry]) begin
+          busy_cycles_q[entry] <= '0;
+        end else if (busy_cycles_q[entry] != COUNT_W'(FREE_BOUND)) begin
+          busy_cycles_q[entry] <= busy_cycles_q[entry] + 1'b1;
+        end
+      end
+
+      if (victim_valid) begin
+        victim_owed_q[INDEX_W'(victim_mshr)] <= 1'b0;
+      end
+      if (ar_fire) begin
+        read_owed_q[INDEX_W'(ar_id)] <= 1'b0;
+      end
+      if (b_fire) begin
+        write_open_q[INDEX_W'(b_id)] <= 1'b0;
+      end
+
+      if (alloc) begin
+        victim_owed_q[alloc_entry] <= alloc_victim;
+        alloc_set_q[alloc_entry]   <= cmd_set;
+        alloc_way_q[alloc_entry]   <= cmd_way;
+      end
+      if (alloc_fill) begin
+        read_owed_q[alloc_entry]   <= 1'b1;
+        read_serial_q[alloc_entry] <= now_q;
+      end
+      if (alloc_victim || alloc_bypass_write) begin
+        write_open_q[alloc_entry]   <= 1'b1;
+        write_line_q[alloc_entry]   <= alloc_victim ? cmd_victim_line : cmd_line;
+        write_serial_q[alloc_entry] <= now_q;
+      end
+
+      // Merged bytes of a failed fill are a write that no command announced
+      if (xfer_fire && !write_open_q[xfer_entry]) begin
+        write_open_q[xfer_entry]   <= 1'b1;
+        write_line_q[xfer_entry]   <= xfer_line;
+        write_serial_q[xfer_entry] <= now_q;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Rule evaluation
+  // ==========================================================================
+  logic same_line_active;
+  logic read_before_write;
+  logic write_before_write;
+  logic stuck_entry;
+
+  always_comb begin
+    same_line_active = 1'b0;
+    for (int unsigned first = 0; first < NUM_MSHRS; first++) begin
+      for (int unsigned second = first + 1; second < NUM_MSHRS; second++) begin
+        if (entry_active[first] && entry_active[second] &&
+            entry_line[first] == entry_line[second]) begin
+          same_line_active = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    read_before_write  = 1'b0;
+    write_before_write = 1'b0;
+    stuck_entry        = 1'b0;
+    for (int unsigned slot = 0; slot < NUM_MSHRS; slot++) begin
+      if (ar_fire && write_open_q[slot] && write_line_q[slot] == ar_line &&
+          write_serial_q[slot] < read_serial_q[INDEX_W'(ar_id)]) begin
+        read_before_write = 1'b1;
+      end
+      if (aw_fire && slot != int'(aw_id) && write_open_q[slot] && write_line_q[slot] == aw_line &&
+          write_serial_q[slot] < write_serial_q[INDEX_W'(aw_id)]) begin
+        write_before_write = 1'b1;
+      end
+      if (busy_cycles_q[slot] == COUNT_W'(FREE_BOUND)) begin
+        stuck_entry = 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> entry_free[alloc_entry])
+  else $error("MSHR %0d allocated while in use", alloc_entry);
+
+  a_alloc_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |=> !entry_free[$past(alloc_entry)])
+  else $error("MSHR allocation did not take the entry");
+
+  a_one_line_one_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) !same_line_active)
+  else $error("two active MSHRs hold the same line");
+
+  a_victim_before_fill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      miss_fire && miss_fill |-> !victim_owed_q[INDEX_W'(miss_mshr)])
+  else $error("MSHR %0d fill written before its victim was read", miss_mshr);
+
+  a_fill_to_own_way :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      miss_fire |-> miss_set == alloc_set_q[INDEX_W'(miss_mshr)] &&
+                    miss_way == alloc_way_q[INDEX_W'(miss_mshr)])
+  else $error("MSHR %0d miss operation on a way it does not own", miss_mshr);
+
+  a_read_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_fire |-> read_owed_q[INDEX_W'(ar_id)])
+  else $error("fill read for MSHR %0d that has none outstanding", ar_id);
+
+  a_read_after_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) !read_before_write)
+  else $error("fill read of line %h passed an earlier write of the line", ar_line);
+
+  a_write_after_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) !write_before_write)
+  else $error("write of line %h passed an earlier write of the line", aw_line);
+
+  a_write_announced :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_fire |-> write_open_q[INDEX_W'(aw_id)])
+  else $error("write from MSHR %0d with no write outstanding", aw_id);
+
+  a_entry_freed :
+  assert property (@(posedge clk) disable iff (!rst_n) !stuck_entry)
+  else $error("an MSHR stayed allocated for %0d cycles", FREE_BOUND);
+
+endmodule

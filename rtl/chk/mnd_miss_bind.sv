@@ -1,0 +1,149 @@
+// ============================================================================
+// mnd_miss_bind.sv : checker binds for the miss path
+// ============================================================================
+
+// ============================================================================
+// MSHR rules, seen from the slice
+// ============================================================================
+bind mnd_slice mnd_chk_mshr #(
+    .NUM_MSHRS(NUM_MSHRS)
+) u_chk_mshr (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .cmd_valid       (mshr.cmd_valid),
+    .cmd_kind        (mshr.cmd.cmd),
+    .cmd_line        (mshr.cmd.line),
+    .cmd_set         (mshr.cmd.set),
+    .cmd_way         (mshr.cmd.way),
+    .cmd_victim_dirty(mshr.cmd.victim_dirty),
+    .cmd_victim_line (mshr.cmd.victim_line),
+    .alloc_entry     (u_mshr.alloc_entry),
+    .entry_free      (u_mshr.free),
+    .entry_active    (u_mshr.active),
+    .entry_line      (u_mshr.line_q),
+    .miss_valid      (darray.miss_valid),
+    .miss_ready      (darray.miss_ready),
+    .miss_fill       (darray.miss.fill),
+    .miss_mshr       (darray.miss.mshr),
+    .miss_set        (darray.miss.set),
+    .miss_way        (darray.miss.way),
+    .victim_valid    (darray.victim_valid),
+    .victim_mshr     (darray.victim.mshr),
+    .xfer_valid      (xfer_valid),
+    .xfer_ready      (xfer_ready),
+    .xfer_entry      (xfer_entry),
+    .xfer_line       (xfer_line),
+    .ar_valid        (mem.ar_valid),
+    .ar_ready        (mem.ar_ready),
+    .ar_line         (mem.ar.line),
+    .ar_id           (mem.ar.id),
+    .aw_valid        (mem.aw_valid),
+    .aw_ready        (mem.aw_ready),
+    .aw_line         (mem.aw.line),
+    .aw_id           (mem.aw.id),
+    .b_valid         (mem.b_valid),
+    .b_ready         (mem.b_ready),
+    .b_id            (mem.b.id)
+);
+
+// ============================================================================
+// MSHR file handshakes
+// ============================================================================
+bind mnd_mshr_file mnd_chk_valid_ready #(
+    .WIDTH($bits(mnd_pkg::mnd_rdata_t))
+) u_chk_rdata (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (rdata.valid),
+    .ready  (rdata.ready),
+    .payload(rdata.beat)
+);
+
+bind mnd_mshr_file mnd_chk_valid_ready #(
+    .WIDTH($bits(mnd_pkg::mnd_inject_t))
+) u_chk_inject (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (inject.valid),
+    .ready  (inject.ready),
+    .payload(inject.op)
+);
+
+bind mnd_mshr_file mnd_chk_valid_ready #(
+    .WIDTH($bits(mnd_pkg::mnd_darray_miss_t))
+) u_chk_miss (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (darray.miss_valid),
+    .ready  (darray.miss_ready),
+    .payload(darray.miss)
+);
+
+bind mnd_mshr_file mnd_chk_valid_ready #(
+    .WIDTH($bits(mnd_pkg::mnd_wdata_t) + mnd_pkg::LINE_ADDR_W)
+) u_chk_xfer (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (xfer_valid),
+    .ready  (xfer_ready),
+    .payload({xfer_data, xfer_line})
+);
+
+// ============================================================================
+// Slice memory channels
+// ============================================================================
+bind mnd_writeback mnd_chk_valid_ready #(
+    .WIDTH($bits(mnd_pkg::mnd_mem_ar_t))
+) u_chk_ar (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (mem.ar_valid),
+    .ready  (mem.ar_ready),
+    .payload(mem.ar)
+);
+
+bind mnd_writeback mnd_chk_valid_ready #(
+    .WIDTH($bits(mnd_pkg::mnd_mem_aw_t))
+) u_chk_aw (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (mem.aw_valid),
+    .ready  (mem.aw_ready),
+    .payload(mem.aw)
+);
+
+// ============================================================================
+// Memory port
+// ============================================================================
+bind mnd_mem_port mnd_chk_mem_port u_chk_axi (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .m_awid   (m_awid),
+    .m_awaddr (m_awaddr),
+    .m_awlen  (m_awlen),
+    .m_awsize (m_awsize),
+    .m_awburst(m_awburst),
+    .m_awcache(m_awcache),
+    .m_awvalid(m_awvalid),
+    .m_awready(m_awready),
+    .m_wdata  (m_wdata),
+    .m_wstrb  (m_wstrb),
+    .m_wlast  (m_wlast),
+    .m_wvalid (m_wvalid),
+    .m_wready (m_wready),
+    .m_bid    (m_bid),
+    .m_bvalid (m_bvalid),
+    .m_bready (m_bready),
+    .m_arid   (m_arid),
+    .m_araddr (m_araddr),
+    .m_arlen  (m_arlen),
+    .m_arsize (m_arsize),
+    .m_arburst(m_arburst),
+    .m_arcache(m_arcache),
+    .m_arvalid(m_arvalid),
+    .m_arready(m_arready),
+    .m_rid    (m_rid),
+    .m_rlast  (m_rlast),
+    .m_rvalid (m_rvalid),
+    .m_rready (m_rready)
+);

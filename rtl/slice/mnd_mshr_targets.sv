@@ -1,0 +1,325 @@
+// ============================================================================
+// mnd_mshr_targets.sv : merged read targets and fill beat delivery
+// ============================================================================
+
+module mnd_mshr_targets
+  import mnd_pkg::*;
+#(
+    parameter  int unsigned NUM_MSHRS = DEF_MSHRS,
+    parameter  int unsigned NUM_PORTS = DEF_PORTS,
+    localparam int unsigned INDEX_W   = (NUM_MSHRS > 1) ? $clog2(NUM_MSHRS) : 1,
+    localparam int unsigned TARGETS   = 4,
+    localparam int unsigned SLOT_W    = 2,
+    localparam int unsigned COUNT_W   = 3
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // New read target from S5
+    input logic               push_valid,
+    input logic [INDEX_W-1:0] push_entry,
+    input logic [ PORT_W-1:0] push_port,
+    input logic [  ROB_W-1:0] push_tag,
+    input logic [  BEATS-1:0] push_beats,
+    input logic               push_after_write,
+
+    // Fill beats held in the buffer
+    input logic      [NUM_MSHRS-1:0][BEATS-1:0] beat_present,
+    input mnd_resp_e                            beat_resp   [NUM_MSHRS][BEATS],
+
+    // Memory read beat arriving this cycle
+    input logic                    arrive_valid,
+    input logic      [INDEX_W-1:0] arrive_entry,
+    input logic                    arrive_beat,
+    input mnd_resp_e               arrive_resp,
+    input logic      [ DATA_W-1:0] arrive_data,
+
+    // Buffer read port, data one cycle after the grant
+    output logic                     read_valid,
+    input  logic                     read_grant,
+    output logic       [INDEX_W-1:0] read_entry,
+    input  logic       [ LINE_W-1:0] read_fill,
+    input  mnd_wdata_t               read_merge,
+
+    // Targets held per entry
+    output logic [NUM_MSHRS-1:0][COUNT_W-1:0] target_count,
+
+    // Beats toward the slice response unit
+    output logic       out_valid,
+    input  logic       out_ready,
+    output mnd_rdata_t out_beat
+);
+
+  localparam int unsigned OUT_DEPTH = 3;
+  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+
+  typedef struct packed {
+    logic [PORT_W-1:0] port;
+    logic [ROB_W-1:0]  tag;
+    logic [BEATS-1:0]  beats;
+    logic              after_write;
+  } target_t;
+
+  // ==========================================================================
+  // Target lists
+  // ==========================================================================
+  target_t                              list_q      [NUM_MSHRS] [TARGETS];
+  logic    [NUM_MSHRS-1:0][ SLOT_W-1:0] head_q;
+  logic    [NUM_MSHRS-1:0][COUNT_W-1:0] count_q;
+  logic    [NUM_MSHRS-1:0]              second_q;
+
+  target_t                              head_target [NUM_MSHRS];
+  logic    [NUM_MSHRS-1:0]              cursor_beat;
+  logic    [NUM_MSHRS-1:0]              cursor_last;
+
+  // The cursor walks the beats of the head target in order. second_q marks
+  // that beat 0 of a two-beat target has been sent.
+  for (genvar entry = 0; entry < NUM_MSHRS; entry++) begin : g_cursor
+    assign head_target[entry] = list_q[entry][head_q[entry]];
+    assign cursor_beat[entry] = (head_target[entry].beats == 2'b10) |
+        ((head_target[entry].beats == 2'b11) & second_q[entry]);
+    assign cursor_last[entry] = (head_target[entry].beats != 2'b11) | second_q[entry];
+  end
+
+  assign target_count = count_q;
+
+  // ==========================================================================
+  // Port locks
+  // ==========================================================================
+  // The two beats of one line stay together on a port, so a port that has
+  // seen beat 0 of a line takes nothing else from this unit until beat 1.
+  logic [NUM_PORTS-1:0]              lock_valid_q;
+  logic [NUM_PORTS-1:0][INDEX_W-1:0] lock_entry_q;
+  logic [NUM_MSHRS-1:0]              lock_ok;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < NUM_MSHRS; entry++) begin
+      lock_ok[entry] = 1'b0;
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        if (head_target[entry].port == PORT_W'(port)) begin
+          lock_ok[entry] = ~lock_valid_q[port] | (lock_entry_q[port] == INDEX_W'(entry));
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Output queue space
+  // ==========================================================================
+  logic                         queue_push;
+  mnd_rdata_t                   queue_push_beat;
+  logic                         queue_ready;
+  logic       [OUT_COUNT_W-1:0] queue_count;
+  logic                         stage_valid_q;
+  logic                         direct_room;
+  logic                         buffered_room;
+
+  // A buffered read pushes one cycle after its grant, so its room counts the
+  // beat already in flight.
+  assign direct_room   = ~stage_valid_q & queue_ready;
+  assign buffered_room = (queue_count + OUT_COUNT_W'(stage_valid_q)) < OUT_COUNT_W'(OUT_DEPTH);
+
+  // ==========================================================================
+  // Direct delivery of an arriving beat
+  // ==========================================================================
+  // A beat goes straight from memory to the output when it is the next beat
+  // of its entry's head target and that target wants unmerged fill data.
+  logic direct_fire;
+
+  assign direct_fire = arrive_valid & (count_q[arrive_entry] != '0) &
+      (cursor_beat[arrive_entry] == arrive_beat) & ~head_target[arrive_entry].after_write &
+      lock_ok[arrive_entry] & direct_room;
+
+  // ==========================================================================
+  // Delivery from the buffer
+  // ==========================================================================
+  logic [NUM_MSHRS-1:0] eligible;
+  logic [NUM_MSHRS-1:0] pick_onehot;
+  logic [  INDEX_W-1:0] pick_index;
+  logic                 pick_any;
+
+  for (genvar entry = 0; entry < NUM_MSHRS; entry++) begin : g_eligible
+    assign eligible[entry] = (count_q[entry] != '0) & beat_present[entry][cursor_beat[entry]] &
+        lock_ok[entry];
+  end
+
+  mnd_rr_arb #(
+      .N(NUM_MSHRS)
+  ) u_pick (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (eligible),
+      .advance    (read_grant),
+      .grant      (pick_onehot),
+      .grant_index(pick_index),
+      .any        (pick_any)
+  );
+
+  assign read_valid = pick_any & buffered_room & ~direct_fire;
+  assign read_entry = pick_index;
+
+  // ==========================================================================
+  // Cursor advance
+  // ==========================================================================
+  logic                 issue_fire;
+  logic [  INDEX_W-1:0] issue_entry;
+  logic [NUM_MSHRS-1:0] issue_onehot;
+  logic [   PORT_W-1:0] issue_port;
+  logic [    ROB_W-1:0] issue_tag;
+  logic                 issue_after_write;
+  logic                 issue_beat;
+  logic                 issue_last;
+
+  assign issue_fire = direct_fire | read_grant;
+  assign issue_entry = direct_fire ? arrive_entry : pick_index;
+  assign issue_onehot = direct_fire ? (NUM_MSHRS'(1) << arrive_entry) : pick_onehot;
+  assign issue_port = head_target[issue_entry].port;
+  assign issue_tag = head_target[issue_entry].tag;
+  assign issue_after_write = head_target[issue_entry].after_write;
+  assign issue_beat = cursor_beat[issue_entry];
+  assign issue_last = cursor_last[issue_entry];
+
+  logic [NUM_MSHRS-1:0] push_onehot;
+  logic [NUM_MSHRS-1:0] pop_onehot;
+  logic [NUM_MSHRS-1:0] step_onehot;
+
+  assign push_onehot = push_valid ? (NUM_MSHRS'(1) << push_entry) : '0;
+  assign step_onehot = issue_fire ? issue_onehot : '0;
+  assign pop_onehot  = issue_last ? step_onehot : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_q   <= '0;
+      count_q  <= '0;
+      second_q <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < NUM_MSHRS; entry++) begin
+        count_q[entry] <= count_q[entry] + COUNT_W'(push_onehot[entry]) -
+            COUNT_W'(pop_onehot[entry]);
+        if (pop_onehot[entry]) begin
+          head_q[entry]   <= head_q[entry] + 1'b1;
+          second_q[entry] <= 1'b0;
+        end else if (step_onehot[entry]) begin
+          second_q[entry] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // List storage
+  // A push lands behind the current targets. A full list never takes a push,
+  // so the slot written is never the one being sent.
+  always_ff @(posedge clk) begin
+    if (push_valid) begin
+      list_q[push_entry][SLOT_W'(head_q[push_entry]+SLOT_W'(count_q[push_entry]))] <= target_t'{
+          port: push_port,
+          tag: push_tag,
+          beats: push_beats,
+          after_write: push_after_write
+      };
+    end
+  end
+
+  // Lock update
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lock_valid_q <= '0;
+      lock_entry_q <= '0;
+    end else if (issue_fire) begin
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        if (issue_port == PORT_W'(port)) begin
+          lock_valid_q[port] <= ~issue_last;
+          lock_entry_q[port] <= issue_entry;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Buffered read stage
+  // ==========================================================================
+  mnd_rdata_t              stage_beat_q;
+  logic                    stage_after_write_q;
+  logic       [DATA_W-1:0] stage_fill;
+  logic       [DATA_W-1:0] stage_written;
+  logic       [STRB_W-1:0] stage_enables;
+  logic       [DATA_W-1:0] stage_data;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid_q <= 1'b0;
+    end else begin
+      stage_valid_q <= read_grant;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_grant) begin
+      stage_beat_q <= mnd_rdata_t'{
+          port: issue_port,
+          tag: issue_tag,
+          beat: issue_beat,
+          last: issue_last,
+          resp: beat_resp[issue_entry][issue_beat],
+          data: '0
+      };
+      stage_after_write_q <= issue_after_write;
+    end
+  end
+
+  assign stage_fill    = read_fill[stage_beat_q.beat*DATA_W+:DATA_W];
+  assign stage_written = read_merge.data[stage_beat_q.beat*DATA_W+:DATA_W];
+  assign stage_enables = read_merge.be[stage_beat_q.beat*STRB_W+:STRB_W];
+
+  always_comb begin
+    stage_data = stage_fill;
+    if (stage_after_write_q) begin
+      for (int unsigned byte_index = 0; byte_index < STRB_W; byte_index++) begin
+        if (stage_enables[byte_index]) begin
+          stage_data[byte_index*8+:8] = stage_written[byte_index*8+:8];
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Output queue
+  // ==========================================================================
+  always_comb begin
+    queue_push_beat = stage_beat_q;
+    queue_push_beat.data = stage_data;
+    if (direct_fire) begin
+      queue_push_beat = mnd_rdata_t'{
+          port: head_target[arrive_entry].port,
+          tag: head_target[arrive_entry].tag,
+          beat: arrive_beat,
+          last: cursor_last[arrive_entry],
+          resp: arrive_resp,
+          data: arrive_data
+      };
+    end
+  end
+
+  assign queue_push = direct_fire | stage_valid_q;
+
+  // The room checks above use the count, so the flags stay open.
+  /* verilator lint_off PINCONNECTEMPTY */
+  mnd_fifo #(
+      .WIDTH($bits(mnd_rdata_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(queue_push),
+      .push_ready(queue_ready),
+      .push_data (queue_push_beat),
+      .pop_valid (out_valid),
+      .pop_ready (out_ready),
+      .pop_data  (out_beat),
+      .count     (queue_count),
+      .empty     (),
+      .full      ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+endmodule

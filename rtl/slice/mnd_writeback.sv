@@ -1,0 +1,451 @@
+// ============================================================================
+// mnd_writeback.sv : victim buffer, memory ordering and memory requests
+// ============================================================================
+
+module mnd_writeback
+  import mnd_pkg::*;
+#(
+    parameter  int unsigned NUM_MSHRS   = DEF_MSHRS,
+    parameter  int unsigned SLICE_INDEX = 0,
+    localparam int unsigned INDEX_W     = (NUM_MSHRS > 1) ? $clog2(NUM_MSHRS) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    mnd_mem_if.master mem,
+    mnd_darray_if.mon darray,
+
+    // Poison table
+    input  logic [LINE_ADDR_W-1:0] s4_line,
+    output logic                   s4_poisoned,
+    input  logic                   poison_add_valid,
+    input  logic [LINE_ADDR_W-1:0] poison_add_line,
+    output logic                   poison_full,
+
+    // Fill reads and dirty victims from the MSHR file
+    input logic                   fill_req_valid,
+    input logic [    INDEX_W-1:0] fill_req_entry,
+    input logic [LINE_ADDR_W-1:0] fill_req_line,
+    input logic                   victim_req_valid,
+    input logic [    INDEX_W-1:0] victim_req_entry,
+    input logic [LINE_ADDR_W-1:0] victim_req_line,
+    input logic [      SET_W-1:0] victim_req_set,
+    input logic [      WAY_W-1:0] victim_req_way,
+    input logic [     PART_W-1:0] victim_req_part,
+
+    // Bypass writes and merged bytes of failed fills
+    input  logic                         xfer_valid,
+    output logic                         xfer_ready,
+    input  logic       [    INDEX_W-1:0] xfer_entry,
+    input  logic       [LINE_ADDR_W-1:0] xfer_line,
+    input  logic       [      SET_W-1:0] xfer_set,
+    input  logic       [      WAY_W-1:0] xfer_way,
+    input  logic       [     PART_W-1:0] xfer_part,
+    input  logic                         xfer_lost,
+    input  mnd_wdata_t                   xfer_data,
+
+    // Write reservation per slot, held until its write response
+    output logic [NUM_MSHRS-1:0] write_busy,
+
+    // Memory read beats to the MSHR file
+    output logic       mem_r_valid,
+    output mnd_mem_r_t mem_r,
+
+    // Lost data on a failed write
+    output mnd_err_evt_t err
+);
+
+  localparam int unsigned ROW_W = $bits(mnd_wdata_t);
+  localparam int unsigned POISON_W = (POISON_ENTRIES > 1) ? $clog2(POISON_ENTRIES) : 1;
+
+  // ==========================================================================
+  // Slot state
+  // ==========================================================================
+  // Slot i belongs to MSHR i. It holds at most one fill read and one write,
+  // and each waits for the write responses of the slots in its dependency
+  // vector: the earlier writes of the same line.
+  logic [  NUM_MSHRS-1:0]                read_pending_q;
+  logic [  NUM_MSHRS-1:0][NUM_MSHRS-1:0] read_dep_q;
+  logic [LINE_ADDR_W-1:0]                read_line_q     [NUM_MSHRS];
+
+  logic [  NUM_MSHRS-1:0]                write_valid_q;
+  logic [  NUM_MSHRS-1:0]                write_dep_ok_q;
+  logic [  NUM_MSHRS-1:0]                write_data_ok_q;
+  logic [  NUM_MSHRS-1:0]                write_sent_q;
+  logic [  NUM_MSHRS-1:0]                write_lost_q;
+  logic [  NUM_MSHRS-1:0][NUM_MSHRS-1:0] write_dep_q;
+  logic [LINE_ADDR_W-1:0]                write_line_q    [NUM_MSHRS];
+  logic [      SET_W-1:0]                write_set_q     [NUM_MSHRS];
+  logic [      WAY_W-1:0]                write_way_q     [NUM_MSHRS];
+  logic [     PART_W-1:0]                write_part_q    [NUM_MSHRS];
+
+  assign write_busy = write_valid_q;
+
+  // ==========================================================================
+  // Write responses
+  // ==========================================================================
+  logic [  INDEX_W-1:0] response_entry;
+  logic [NUM_MSHRS-1:0] response_clear;
+
+  assign mem.b_ready    = 1'b1;
+  assign response_entry = INDEX_W'(mem.b.id);
+  assign response_clear = mem.b_valid ? (NUM_MSHRS'(1) << response_entry) : '0;
+
+  // ==========================================================================
+  // Same-line writes outstanding
+  // ==========================================================================
+  // Three lines are compared against every reserved write each cycle: the S5
+  // fill line, the victim reserved last cycle and the row being handed over.
+  logic                 victim_reg_valid_q;
+  logic [  INDEX_W-1:0] victim_reg_entry_q;
+  logic [NUM_MSHRS-1:0] fill_same_line;
+  logic [NUM_MSHRS-1:0] victim_same_line;
+  logic [NUM_MSHRS-1:0] xfer_same_line;
+
+  for (genvar slot = 0; slot < NUM_MSHRS; slot++) begin : g_compare
+    assign fill_same_line[slot] = write_valid_q[slot] & (write_line_q[slot] == fill_req_line);
+    assign victim_same_line[slot] = write_valid_q[slot] &
+        (INDEX_W'(slot) != victim_reg_entry_q) &
+        (write_line_q[slot] == write_line_q[victim_reg_entry_q]);
+    assign xfer_same_line[slot] = write_valid_q[slot] & (write_line_q[slot] == xfer_line);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      victim_reg_valid_q <= 1'b0;
+      victim_reg_entry_q <= '0;
+    end else begin
+      victim_reg_valid_q <= victim_req_valid;
+      victim_reg_entry_q <= victim_req_entry;
+    end
+  end
+
+  // ==========================================================================
+  // Victim buffer
+  // ==========================================================================
+  // Victims from the array are never held back, so a handed-over row waits
+  // for a cycle without one.
+  logic                     xfer_fire;
+  logic                     buffer_wen;
+  logic       [INDEX_W-1:0] buffer_waddr;
+  mnd_wdata_t               buffer_wdata;
+  logic                     buffer_ren;
+  logic       [INDEX_W-1:0] buffer_raddr;
+  logic       [  ROW_W-1:0] buffer_rdata;
+
+  assign xfer_ready = ~darray.victim_valid;
+  assign xfer_fire = xfer_valid & xfer_ready;
+  assign buffer_wen = darray.victim_valid | xfer_fire;
+  assign buffer_waddr = darray.victim_valid ? INDEX_W'(darray.victim.mshr) : xfer_entry;
+  assign buffer_wdata = darray.victim_valid ? mnd_wdata_t
+'{data: darray.victim.data, be: '1}
+      : xfer_data;
+
+  mnd_ram_1r1w #(
+      .DEPTH(NUM_MSHRS),
+      .WIDTH(ROW_W)
+  ) u_victim_buffer (
+      .clk  (clk),
+      .ren  (buffer_ren),
+      .raddr(buffer_raddr),
+      .rdata(buffer_rdata),
+      .wen  (buffer_wen),
+      .waddr(buffer_waddr),
+      .wdata(buffer_wdata)
+  );
+
+  // ==========================================================================
+  // Slot updates
+  // ==========================================================================
+  logic [NUM_MSHRS-1:0] fill_event;
+  logic [NUM_MSHRS-1:0] victim_event;
+  logic [NUM_MSHRS-1:0] victim_data_event;
+  logic [NUM_MSHRS-1:0] victim_dep_event;
+  logic [NUM_MSHRS-1:0] xfer_event;
+  logic [NUM_MSHRS-1:0] read_issue;
+  logic [NUM_MSHRS-1:0] write_issue;
+
+  assign fill_event = fill_req_valid ? (NUM_MSHRS'(1) << fill_req_entry) : '0;
+  assign victim_event = victim_req_valid ? (NUM_MSHRS'(1) << victim_req_entry) : '0;
+  assign victim_data_event = darray.victim_valid ?
+      (NUM_MSHRS'(1) << INDEX_W'(darray.victim.mshr)) : '0;
+  assign victim_dep_event = victim_reg_valid_q ? (NUM_MSHRS'(1) << victim_reg_entry_q) : '0;
+  assign xfer_event = xfer_fire ? (NUM_MSHRS'(1) << xfer_entry) : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_pending_q  <= '0;
+      read_dep_q      <= '0;
+      write_valid_q   <= '0;
+      write_dep_ok_q  <= '0;
+      write_data_ok_q <= '0;
+      write_sent_q    <= '0;
+      write_lost_q    <= '0;
+      write_dep_q     <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < NUM_MSHRS; slot++) begin
+        // Fill read
+        if (fill_event[slot]) begin
+          read_pending_q[slot] <= 1'b1;
+          read_dep_q[slot]     <= fill_same_line & ~response_clear;
+        end else begin
+          if (read_issue[slot]) begin
+            read_pending_q[slot] <= 1'b0;
+          end
+          read_dep_q[slot] <= read_dep_q[slot] & ~response_clear;
+        end
+
+        // Write
+        if (victim_event[slot]) begin
+          write_valid_q[slot]   <= 1'b1;
+          write_dep_ok_q[slot]  <= 1'b0;
+          write_data_ok_q[slot] <= 1'b0;
+          write_sent_q[slot]    <= 1'b0;
+          write_lost_q[slot]    <= 1'b0;
+          write_dep_q[slot]     <= '0;
+        end else if (xfer_event[slot]) begin
+          write_valid_q[slot]   <= 1'b1;
+          write_dep_ok_q[slot]  <= 1'b1;
+          write_data_ok_q[slot] <= 1'b1;
+          write_sent_q[slot]    <= 1'b0;
+          write_lost_q[slot]    <= xfer_lost;
+          write_dep_q[slot]     <= xfer_same_line & ~response_clear;
+        end else begin
+          if (victim_dep_event[slot]) begin
+            write_dep_ok_q[slot] <= 1'b1;
+            write_dep_q[slot]    <= victim_same_line & ~response_clear;
+          end else begin
+            write_dep_q[slot] <= write_dep_q[slot] & ~response_clear;
+          end
+          if (victim_data_event[slot]) begin
+            write_data_ok_q[slot] <= 1'b1;
+          end
+          if (write_issue[slot]) begin
+            write_sent_q[slot] <= 1'b1;
+          end
+          if (response_clear[slot]) begin
+            write_valid_q[slot] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned slot = 0; slot < NUM_MSHRS; slot++) begin
+      if (fill_event[slot]) begin
+        read_line_q[slot] <= fill_req_line;
+      end
+      if (victim_event[slot]) begin
+        write_line_q[slot] <= victim_req_line;
+        write_set_q[slot]  <= victim_req_set;
+        write_way_q[slot]  <= victim_req_way;
+        write_part_q[slot] <= victim_req_part;
+      end else if (xfer_event[slot]) begin
+        write_line_q[slot] <= xfer_line;
+        write_set_q[slot]  <= xfer_set;
+        write_way_q[slot]  <= xfer_way;
+        write_part_q[slot] <= xfer_part;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Fill read issue
+  // ==========================================================================
+  logic        [NUM_MSHRS-1:0] read_candidate;
+  logic        [NUM_MSHRS-1:0] read_pick;
+  logic        [  INDEX_W-1:0] read_pick_index;
+  logic                        read_any;
+  logic                        read_load;
+  logic                        ar_valid_q;
+  mnd_mem_ar_t                 ar_q;
+
+  for (genvar slot = 0; slot < NUM_MSHRS; slot++) begin : g_read_candidate
+    assign read_candidate[slot] = read_pending_q[slot] & (read_dep_q[slot] == '0);
+  end
+
+  assign read_load = read_any & (~ar_valid_q | mem.ar_ready);
+
+  mnd_rr_arb #(
+      .N(NUM_MSHRS)
+  ) u_read_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (read_candidate),
+      .advance    (read_load),
+      .grant      (read_pick),
+      .grant_index(read_pick_index),
+      .any        (read_any)
+  );
+
+  assign read_issue = read_load ? read_pick : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ar_valid_q <= 1'b0;
+    end else if (read_load) begin
+      ar_valid_q <= 1'b1;
+    end else if (mem.ar_ready) begin
+      ar_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_load) begin
+      ar_q <= mnd_mem_ar_t'{line: read_line_q[read_pick_index], id: MSHR_W'(read_pick_index)};
+    end
+  end
+
+  assign mem.ar_valid = ar_valid_q;
+  assign mem.ar       = ar_q;
+  assign mem.ar_slice = SLICE_W'(SLICE_INDEX);
+
+  // ==========================================================================
+  // Write issue
+  // ==========================================================================
+  // The victim buffer row is read one cycle before it enters the AW register,
+  // so one write leaves every two cycles, as fast as its two W beats.
+  logic        [NUM_MSHRS-1:0] write_candidate;
+  logic        [NUM_MSHRS-1:0] write_pick;
+  logic        [  INDEX_W-1:0] write_pick_index;
+  logic                        write_any;
+  logic                        write_load;
+  logic                        stage_valid_q;
+  logic        [  INDEX_W-1:0] stage_entry_q;
+  logic                        aw_valid_q;
+  mnd_mem_aw_t                 aw_q;
+  mnd_wdata_t                  stage_row;
+
+  for (genvar slot = 0; slot < NUM_MSHRS; slot++) begin : g_write_candidate
+    assign write_candidate[slot] = write_valid_q[slot] & write_dep_ok_q[slot] &
+        write_data_ok_q[slot] & ~write_sent_q[slot] & (write_dep_q[slot] == '0);
+  end
+
+  assign write_load = write_any & ~stage_valid_q & (~aw_valid_q | mem.aw_ready);
+
+  mnd_rr_arb #(
+      .N(NUM_MSHRS)
+  ) u_write_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (write_candidate),
+      .advance    (write_load),
+      .grant      (write_pick),
+      .grant_index(write_pick_index),
+      .any        (write_any)
+  );
+
+  assign write_issue  = write_load ? write_pick : '0;
+  assign buffer_ren   = write_load;
+  assign buffer_raddr = write_pick_index;
+  assign stage_row    = mnd_wdata_t'(buffer_rdata);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid_q <= 1'b0;
+      stage_entry_q <= '0;
+    end else begin
+      stage_valid_q <= write_load;
+      if (write_load) begin
+        stage_entry_q <= write_pick_index;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_valid_q <= 1'b0;
+    end else if (stage_valid_q) begin
+      aw_valid_q <= 1'b1;
+    end else if (mem.aw_ready) begin
+      aw_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_valid_q) begin
+      aw_q <= mnd_mem_aw_t'{
+          line: write_line_q[stage_entry_q],
+          id: MSHR_W'(stage_entry_q),
+          data: stage_row.data,
+          be: stage_row.be
+      };
+    end
+  end
+
+  assign mem.aw_valid = aw_valid_q;
+  assign mem.aw       = aw_q;
+  assign mem.aw_slice = SLICE_W'(SLICE_INDEX);
+
+  // ==========================================================================
+  // Read data to the MSHR file
+  // ==========================================================================
+  // Every fill has its line buffer reserved, so read data is always taken.
+  assign mem.r_ready  = 1'b1;
+  assign mem_r_valid  = mem.r_valid;
+  assign mem_r        = mem.r;
+
+  // ==========================================================================
+  // Write errors
+  // ==========================================================================
+  mnd_err_evt_t err_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      err_q <= '0;
+    end else begin
+      err_q <= mnd_err_evt_t'{
+          valid: mem.b_valid & mem.b.resp[1],
+          kind: write_lost_q[response_entry] ? ERR_MERGE_LOST : ERR_WB_RESP,
+          part: write_part_q[response_entry],
+          line: write_line_q[response_entry],
+          set: write_set_q[response_entry],
+          way: write_way_q[response_entry]
+      };
+    end
+  end
+
+  assign err = err_q;
+
+  // ==========================================================================
+  // Poison table
+  // ==========================================================================
+  logic [POISON_ENTRIES-1:0]                  poison_valid_q;
+  logic [POISON_ENTRIES-1:0][LINE_ADDR_W-1:0] poison_line_q;
+  logic [POISON_ENTRIES-1:0]                  poison_free_onehot;
+  logic [      POISON_W-1:0]                  poison_free_index;
+  logic                                       poison_free_any;
+  logic [POISON_ENTRIES-1:0]                  poison_hit;
+
+  mnd_prio_enc #(
+      .N(POISON_ENTRIES)
+  ) u_poison_free (
+      .bits  (~poison_valid_q),
+      .onehot(poison_free_onehot),
+      .index (poison_free_index),
+      .valid (poison_free_any)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      poison_valid_q <= '0;
+    end else if (poison_add_valid && poison_free_any) begin
+      poison_valid_q <= poison_valid_q | poison_free_onehot;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (poison_add_valid && poison_free_any) begin
+      poison_line_q[poison_free_index] <= poison_add_line;
+    end
+  end
+
+  for (genvar entry = 0; entry < POISON_ENTRIES; entry++) begin : g_poison
+    assign poison_hit[entry] = poison_valid_q[entry] & (poison_line_q[entry] == s4_line);
+  end
+
+  assign s4_poisoned = |poison_hit;
+  assign poison_full = &poison_valid_q;
+
+endmodule
