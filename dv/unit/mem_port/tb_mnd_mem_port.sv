@@ -1,0 +1,376 @@
+// ============================================================================
+// tb_mnd_mem_port.sv : memory crossbar and ports against AXI memory models
+// ============================================================================
+
+module tb_mnd_mem_port;
+  import mnd_pkg::*;
+  import mnd_miss_tb_pkg::*;
+
+  localparam int unsigned NUM_SLICES = 2;
+  localparam int unsigned NUM_MEM_PORTS = 2;
+  localparam int unsigned MEM_BITS = $clog2(NUM_MEM_PORTS);
+  localparam int unsigned WATCHDOG_CYCLES = 200000;
+
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // ==========================================================================
+  // Design
+  // ==========================================================================
+  mnd_mem_if slice_mem[NUM_SLICES] ();
+  mnd_mem_if port_mem[NUM_MEM_PORTS] ();
+
+  mnd_mem_xbar #(
+      .NUM_SLICES   (NUM_SLICES),
+      .NUM_MEM_PORTS(NUM_MEM_PORTS)
+  ) dut_xbar (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .slice_mem(slice_mem),
+      .port_mem (port_mem)
+  );
+
+  int unsigned source_request_percent;
+  int unsigned source_ready_percent;
+  bit          source_enable;
+  int unsigned memory_ready_percent;
+  int unsigned memory_response_percent;
+  int unsigned memory_min_latency;
+  int unsigned memory_max_latency;
+
+  int unsigned reads_done              [   NUM_SLICES];
+  int unsigned writes_done             [   NUM_SLICES];
+  int unsigned outstanding             [   NUM_SLICES];
+  int unsigned memory_interleave       [NUM_MEM_PORTS];
+
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_source
+    mnd_mem_port_source #(
+        .SLICE_INDEX(slice)
+    ) u_source (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .request_percent(source_request_percent),
+        .ready_percent  (source_ready_percent),
+        .enable         (source_enable),
+        .mem            (slice_mem[slice]),
+        .reads_done     (reads_done[slice]),
+        .writes_done    (writes_done[slice]),
+        .outstanding    (outstanding[slice])
+    );
+  end
+
+  for (genvar port = 0; port < NUM_MEM_PORTS; port++) begin : g_port
+    logic [ M_ID_W-1:0] awid;
+    logic [ ADDR_W-1:0] awaddr;
+    logic [  LEN_W-1:0] awlen;
+    logic [ SIZE_W-1:0] awsize;
+    logic [BURST_W-1:0] awburst;
+    logic               awlock;
+    logic [        3:0] awcache;
+    logic [        2:0] awprot;
+    logic [  QOS_W-1:0] awqos;
+    logic               awvalid;
+    logic               awready;
+    logic [ DATA_W-1:0] wdata;
+    logic [ STRB_W-1:0] wstrb;
+    logic               wlast;
+    logic               wvalid;
+    logic               wready;
+    logic [ M_ID_W-1:0] bid;
+    logic [        1:0] bresp;
+    logic               bvalid;
+    logic               bready;
+    logic [ M_ID_W-1:0] arid;
+    logic [ ADDR_W-1:0] araddr;
+    logic [  LEN_W-1:0] arlen;
+    logic [ SIZE_W-1:0] arsize;
+    logic [BURST_W-1:0] arburst;
+    logic               arlock;
+    logic [        3:0] arcache;
+    logic [        2:0] arprot;
+    logic [  QOS_W-1:0] arqos;
+    logic               arvalid;
+    logic               arready;
+    logic [ M_ID_W-1:0] rid;
+    logic [ DATA_W-1:0] rdata;
+    logic [        1:0] rresp;
+    logic               rlast;
+    logic               rvalid;
+    logic               rready;
+
+    mnd_mem_port dut_port (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .mem      (port_mem[port]),
+        .m_awid   (awid),
+        .m_awaddr (awaddr),
+        .m_awlen  (awlen),
+        .m_awsize (awsize),
+        .m_awburst(awburst),
+        .m_awlock (awlock),
+        .m_awcache(awcache),
+        .m_awprot (awprot),
+        .m_awqos  (awqos),
+        .m_awvalid(awvalid),
+        .m_awready(awready),
+        .m_wdata  (wdata),
+        .m_wstrb  (wstrb),
+        .m_wlast  (wlast),
+        .m_wvalid (wvalid),
+        .m_wready (wready),
+        .m_bid    (bid),
+        .m_bresp  (bresp),
+        .m_bvalid (bvalid),
+        .m_bready (bready),
+        .m_arid   (arid),
+        .m_araddr (araddr),
+        .m_arlen  (arlen),
+        .m_arsize (arsize),
+        .m_arburst(arburst),
+        .m_arlock (arlock),
+        .m_arcache(arcache),
+        .m_arprot (arprot),
+        .m_arqos  (arqos),
+        .m_arvalid(arvalid),
+        .m_arready(arready),
+        .m_rid    (rid),
+        .m_rdata  (rdata),
+        .m_rresp  (rresp),
+        .m_rlast  (rlast),
+        .m_rvalid (rvalid),
+        .m_rready (rready)
+    );
+
+    mnd_miss_dram #(
+        .PORT_INDEX(port),
+        .MEM_BITS  (MEM_BITS)
+    ) u_memory (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .ready_percent   (memory_ready_percent),
+        .response_percent(memory_response_percent),
+        .min_latency     (memory_min_latency),
+        .max_latency     (memory_max_latency),
+        .awid            (awid),
+        .awaddr          (awaddr),
+        .awlen           (awlen),
+        .awsize          (awsize),
+        .awburst         (awburst),
+        .awvalid         (awvalid),
+        .awready         (awready),
+        .wdata           (wdata),
+        .wstrb           (wstrb),
+        .wlast           (wlast),
+        .wvalid          (wvalid),
+        .wready          (wready),
+        .bid             (bid),
+        .bresp           (bresp),
+        .bvalid          (bvalid),
+        .bready          (bready),
+        .arid            (arid),
+        .araddr          (araddr),
+        .arlen           (arlen),
+        .arsize          (arsize),
+        .arburst         (arburst),
+        .arvalid         (arvalid),
+        .arready         (arready),
+        .rid             (rid),
+        .rdata           (rdata),
+        .rresp           (rresp),
+        .rlast           (rlast),
+        .rvalid          (rvalid),
+        .rready          (rready)
+    );
+
+    assign memory_interleave[port] = u_memory.interleaves;
+
+    // Fixed attributes the memory model does not look at
+    always @(posedge clk) begin
+      if (rst_n && arvalid && (arlock || arprot != 3'b000 || arqos != '0)) begin
+        check_fail($sformatf(
+                   "port %0d: read attributes lock %b prot %b qos %h", port, arlock, arprot, arqos
+                   ));
+      end
+      if (rst_n && awvalid && (awlock || awprot != 3'b000 || awqos != '0)) begin
+        check_fail($sformatf(
+                   "port %0d: write attributes lock %b prot %b qos %h", port, awlock, awprot, awqos
+                   ));
+      end
+      if (rst_n && wvalid && wdata === 'x) begin
+        check_fail($sformatf("port %0d: unknown write data", port));
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Latency through the crossbar and port
+  // ==========================================================================
+  // A read address leaves on the AXI side the cycle after the slice hands it
+  // over, and read data reaches the slice the cycle after its AXI handshake
+  // while nothing is queued ahead of it.
+  longint unsigned cycle;
+  longint unsigned slice_ar_cycle [NUM_SLICES][1<<MSHR_W];
+  int unsigned     latency_checks;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= 0;
+    end else begin
+      cycle <= cycle + 1;
+    end
+  end
+
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_ar_latency
+    always @(posedge clk) begin
+      if (rst_n && slice_mem[slice].ar_valid && slice_mem[slice].ar_ready) begin
+        slice_ar_cycle[slice][slice_mem[slice].ar.id] <= cycle;
+      end
+    end
+  end
+
+  for (genvar port = 0; port < NUM_MEM_PORTS; port++) begin : g_port_latency
+    logic first_q;
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        first_q <= 1'b1;
+      end else begin
+        // First cycle of each AXI read address
+        if (g_port[port].arvalid && first_q) begin
+          int slice;
+          slice = int'(g_port[port].arid[M_ID_W-1-:SLICE_W]);
+          if (cycle != slice_ar_cycle[slice][g_port[port].arid[MSHR_W-1:0]] + 1) begin
+            check_fail($sformatf("port %0d: ARVALID not one cycle after the slice request", port));
+          end
+          latency_checks++;
+        end
+        first_q <= !g_port[port].arvalid || g_port[port].arready;
+      end
+    end
+
+    // Read data waits one cycle in the port's input register
+    logic              handshake_q;
+    logic              was_empty_q;
+    logic [DATA_W-1:0] beat_q;
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        handshake_q <= 1'b0;
+      end else begin
+        if (handshake_q && was_empty_q &&
+            !(port_mem[port].r_valid && port_mem[port].r.data == beat_q)) begin
+          check_fail($sformatf("port %0d: read data not offered the cycle after RVALID", port));
+        end
+        handshake_q <= g_port[port].rvalid && g_port[port].rready;
+        was_empty_q <= !port_mem[port].r_valid;
+        beat_q      <= g_port[port].rdata;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stimulus
+  // ==========================================================================
+  task automatic wait_cycles(int unsigned count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic drain();
+    int unsigned total;
+    source_enable = 1'b0;
+    do begin
+      wait_cycles(10);
+      total = 0;
+      foreach (outstanding[slice]) total += outstanding[slice];
+    end while (total != 0);
+  endtask
+
+  task automatic reset_pulse();
+    @(posedge clk);
+    rst_n <= 1'b0;
+    wait_cycles(3);
+    rst_n <= 1'b1;
+  endtask
+
+  initial begin
+    int unsigned total_reads;
+    int unsigned total_writes;
+    int unsigned total_interleaves;
+
+    rst_n = 1'b0;
+    source_enable = 1'b0;
+    source_request_percent = 100;
+    source_ready_percent = 100;
+    memory_ready_percent = 100;
+    memory_response_percent = 100;
+    memory_min_latency = 4;
+    memory_max_latency = 4;
+    latency_checks = 0;
+    wait_cycles(4);
+    rst_n <= 1'b1;
+    wait_cycles(2);
+
+    // Full rate, no backpressure
+    source_enable = 1'b1;
+    wait_cycles(3000);
+
+    // Backpressure on every channel, long and reordered latencies
+    memory_min_latency = 2;
+    memory_max_latency = 60;
+    for (int phase = 0; phase < 8; phase++) begin
+      source_ready_percent = $urandom_range(100, 20);
+      memory_ready_percent = $urandom_range(100, 15);
+      memory_response_percent = $urandom_range(100, 30);
+      source_request_percent = $urandom_range(100, 40);
+      wait_cycles(2500);
+    end
+
+    // Reset in the middle of traffic, then an access right after it
+    reset_pulse();
+    source_request_percent = 100;
+    wait_cycles(2000);
+
+    // Error responses on reads and writes, switched while nothing is in flight
+    drain();
+    read_errors_on  = 1'b1;
+    write_errors_on = 1'b1;
+    source_enable   = 1'b1;
+    wait_cycles(4000);
+    drain();
+    read_errors_on = 1'b0;
+    write_errors_on = 1'b0;
+
+    // Final balance
+    total_reads = 0;
+    total_writes = 0;
+    total_interleaves = 0;
+    foreach (reads_done[slice]) total_reads += reads_done[slice];
+    foreach (writes_done[slice]) total_writes += writes_done[slice];
+    foreach (memory_interleave[port]) total_interleaves += memory_interleave[port];
+    $display("reads %0d, writes %0d, interleaved read beats %0d, latency checks %0d", total_reads,
+             total_writes, total_interleaves, latency_checks);
+    if (total_reads < 5000 || total_writes < 5000) begin
+      check_fail("too little traffic completed");
+    end
+    if (total_interleaves == 0) begin
+      check_fail("read beats of different IDs were never interleaved");
+    end
+    if (latency_checks == 0) begin
+      check_fail("read address latency never checked");
+    end
+    if (errors != 0) begin
+      $fatal(1, "memory port test failed with %0d errors", errors);
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    wait_cycles(WATCHDOG_CYCLES);
+    $fatal(1, "watchdog: memory port test still running after %0d cycles", WATCHDOG_CYCLES);
+  end
+
+endmodule

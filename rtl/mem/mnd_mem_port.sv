@@ -1,0 +1,227 @@
+// ============================================================================
+// mnd_mem_port.sv : AXI4 master for one memory channel
+// ============================================================================
+
+module mnd_mem_port
+  import mnd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    mnd_mem_if.slave mem,
+
+    // Write address
+    output logic [ M_ID_W-1:0] m_awid,
+    output logic [ ADDR_W-1:0] m_awaddr,
+    output logic [  LEN_W-1:0] m_awlen,
+    output logic [ SIZE_W-1:0] m_awsize,
+    output logic [BURST_W-1:0] m_awburst,
+    output logic               m_awlock,
+    output logic [        3:0] m_awcache,
+    output logic [        2:0] m_awprot,
+    output logic [  QOS_W-1:0] m_awqos,
+    output logic               m_awvalid,
+    input  logic               m_awready,
+
+    // Write data
+    output logic [DATA_W-1:0] m_wdata,
+    output logic [STRB_W-1:0] m_wstrb,
+    output logic              m_wlast,
+    output logic              m_wvalid,
+    input  logic              m_wready,
+
+    // Write response
+    input  logic [M_ID_W-1:0] m_bid,
+    input  logic [       1:0] m_bresp,
+    input  logic              m_bvalid,
+    output logic              m_bready,
+
+    // Read address
+    output logic [ M_ID_W-1:0] m_arid,
+    output logic [ ADDR_W-1:0] m_araddr,
+    output logic [  LEN_W-1:0] m_arlen,
+    output logic [ SIZE_W-1:0] m_arsize,
+    output logic [BURST_W-1:0] m_arburst,
+    output logic               m_arlock,
+    output logic [        3:0] m_arcache,
+    output logic [        2:0] m_arprot,
+    output logic [  QOS_W-1:0] m_arqos,
+    output logic               m_arvalid,
+    input  logic               m_arready,
+
+    // Read data
+    input  logic [M_ID_W-1:0] m_rid,
+    input  logic [DATA_W-1:0] m_rdata,
+    input  logic [       1:0] m_rresp,
+    input  logic              m_rlast,
+    input  logic              m_rvalid,
+    output logic              m_rready
+);
+
+  // ==========================================================================
+  // Fixed attributes
+  // ==========================================================================
+  // Every transfer is one whole line: two 32-byte beats, modifiable and
+  // bufferable, unprivileged, secure, normal access.
+  localparam logic [LEN_W-1:0] LINE_LEN = LEN_W'(BEATS - 1);
+  localparam logic [SIZE_W-1:0] BEAT_SIZE = SIZE_W'($clog2(STRB_W));
+  localparam logic [3:0] LINE_CACHE = 4'b0011;
+  localparam int unsigned RESPONSE_DEPTH = 2;
+
+  // ==========================================================================
+  // Read address
+  // ==========================================================================
+  assign m_arvalid    = rst_n & mem.ar_valid;
+  assign m_arid       = {mem.ar_slice, mem.ar.id};
+  assign m_araddr     = {mem.ar.line, LINE_OFFSET_W'(0)};
+  assign m_arlen      = LINE_LEN;
+  assign m_arsize     = BEAT_SIZE;
+  assign m_arburst    = BURST_INCR;
+  assign m_arlock     = 1'b0;
+  assign m_arcache    = LINE_CACHE;
+  assign m_arprot     = 3'b000;
+  assign m_arqos      = '0;
+  assign mem.ar_ready = m_arready;
+
+  // ==========================================================================
+  // Write address and data
+  // ==========================================================================
+  // A line is held until both its AW and its two W beats have left. The
+  // channels run independently, and the next line loads in the cycle the
+  // last of them completes.
+  logic                      line_valid_q;
+  mnd_mem_aw_t               line_q;
+  logic        [SLICE_W-1:0] line_slice_q;
+  logic                      address_done_q;
+  logic                      data_done_q;
+  logic                      beat_q;
+  logic                      address_fire;
+  logic                      data_fire;
+  logic                      address_sent;
+  logic                      data_sent;
+  logic                      line_finish;
+  logic                      line_load;
+
+  assign address_fire = m_awvalid & m_awready;
+  assign data_fire    = m_wvalid & m_wready;
+  assign address_sent = address_done_q | address_fire;
+  assign data_sent    = data_done_q | (data_fire & beat_q);
+  assign line_finish  = line_valid_q & address_sent & data_sent;
+  assign mem.aw_ready = rst_n & (~line_valid_q | line_finish);
+  assign line_load    = mem.aw_valid & mem.aw_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      line_valid_q   <= 1'b0;
+      address_done_q <= 1'b0;
+      data_done_q    <= 1'b0;
+      beat_q         <= 1'b0;
+    end else if (line_load) begin
+      line_valid_q   <= 1'b1;
+      address_done_q <= 1'b0;
+      data_done_q    <= 1'b0;
+      beat_q         <= 1'b0;
+    end else begin
+      if (line_finish) begin
+        line_valid_q <= 1'b0;
+      end
+      if (address_fire) begin
+        address_done_q <= 1'b1;
+      end
+      if (data_fire) begin
+        if (beat_q) begin
+          data_done_q <= 1'b1;
+        end else begin
+          beat_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (line_load) begin
+      line_q       <= mem.aw;
+      line_slice_q <= mem.aw_slice;
+    end
+  end
+
+  assign m_awvalid = rst_n & line_valid_q & ~address_done_q;
+  assign m_awid    = {line_slice_q, line_q.id};
+  assign m_awaddr  = {line_q.line, LINE_OFFSET_W'(0)};
+  assign m_awlen   = LINE_LEN;
+  assign m_awsize  = BEAT_SIZE;
+  assign m_awburst = BURST_INCR;
+  assign m_awlock  = 1'b0;
+  assign m_awcache = LINE_CACHE;
+  assign m_awprot  = 3'b000;
+  assign m_awqos   = '0;
+
+  // A beat with no byte enabled is still sent, with WSTRB zero.
+  assign m_wvalid  = rst_n & line_valid_q & ~data_done_q;
+  assign m_wdata   = line_q.data[beat_q*DATA_W+:DATA_W];
+  assign m_wstrb   = line_q.be[beat_q*STRB_W+:STRB_W];
+  assign m_wlast   = beat_q;
+
+  // ==========================================================================
+  // Read data and write responses
+  // ==========================================================================
+  // Both are registered on entry. The queues are two deep, so READY stays
+  // high unless another memory port is returning to the same slice.
+  localparam int unsigned R_W = M_ID_W + DATA_W + 2 + 1;
+  localparam int unsigned B_W = M_ID_W + 2;
+
+  logic [R_W-1:0] r_head;
+  logic           r_space;
+  logic [B_W-1:0] b_head;
+  logic           b_space;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  mnd_fifo #(
+      .WIDTH(R_W),
+      .DEPTH(RESPONSE_DEPTH)
+  ) u_r_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(m_rvalid & m_rready),
+      .push_ready(r_space),
+      .push_data ({m_rid, m_rdata, m_rresp, m_rlast}),
+      .pop_valid (mem.r_valid),
+      .pop_ready (mem.r_ready),
+      .pop_data  (r_head),
+      .count     (),
+      .empty     (),
+      .full      ()
+  );
+
+  mnd_fifo #(
+      .WIDTH(B_W),
+      .DEPTH(RESPONSE_DEPTH)
+  ) u_b_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(m_bvalid & m_bready),
+      .push_ready(b_space),
+      .push_data ({m_bid, m_bresp}),
+      .pop_valid (mem.b_valid),
+      .pop_ready (mem.b_ready),
+      .pop_data  (b_head),
+      .count     (),
+      .empty     (),
+      .full      ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign m_rready = rst_n & r_space;
+  assign m_bready = rst_n & b_space;
+
+  assign mem.r_slice = r_head[R_W-1-:SLICE_W];
+  assign mem.r = mnd_mem_r_t'{
+          id: r_head[R_W-SLICE_W-1-:MSHR_W],
+          data: r_head[3+:DATA_W],
+          resp: mnd_resp_e'(r_head[2:1]),
+          last: r_head[0]
+      };
+  assign mem.b_slice = b_head[B_W-1-:SLICE_W];
+  assign mem.b = mnd_mem_b_t'{id: b_head[B_W-SLICE_W-1-:MSHR_W], resp: mnd_resp_e'(b_head[1:0])};
+
+endmodule
