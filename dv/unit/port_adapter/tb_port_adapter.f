@@ -1,0 +1,29 @@
+rtl/pkg/mnd_pkg.sv
+rtl/if/mnd_cfg_if.sv
+rtl/if/mnd_req_if.sv
+rtl/if/mnd_rdata_if.sv
+rtl/if/mnd_wack_if.sv
+rtl/common/mnd_onehot_to_bin.sv
+rtl/common/mnd_prio_enc.sv
+rtl/common/mnd_fifo.sv
+rtl/common/mnd_rr_arb.sv
+rtl/ram/mnd_ram_1r1w.sv
+dv/models/mnd_model_sram_1r1w.sv
+dv/models/fakeregfile_128x64.sv
+dv/models/fakeregfile_64x64.sv
+dv/models/fakeregfile_32x46.sv
+rtl/front/mnd_pa_burst.sv
+rtl/front/mnd_pa_step.sv
+rtl/front/mnd_pa_lookup.sv
+rtl/front/mnd_pa_rob.sv
+rtl/front/mnd_pa_read.sv
+rtl/front/mnd_pa_write.sv
+rtl/front/mnd_port_adapter.sv
+rtl/chk/mnd_chk_valid_ready.sv
+rtl/chk/mnd_chk_fifo.sv
+rtl/chk/mnd_chk_onehot.sv
+rtl/chk/mnd_common_bind.sv
+rtl/chk/mnd_chk_port_adapter.sv
+rtl/chk/mnd_chk_router.sv
+rtl/chk/mnd_front_bind.sv
+dv/unit/port_adapter/tb_port_adapter.sv

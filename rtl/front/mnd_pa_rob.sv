@@ -1,0 +1,413 @@
+// ============================================================================
+// mnd_pa_rob.sv : read reorder buffer and R channel
+// ============================================================================
+
+module mnd_pa_rob
+  import mnd_pkg::*;
+#(
+    parameter int unsigned TXN_W = 6
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Slot reservation by the splitter
+    output logic                           alloc_ready,
+    output logic       [        ROB_W-1:0] alloc_slot,
+    input  logic                           alloc_valid,
+    input  logic       [       S_ID_W-1:0] alloc_id,
+    input  logic       [        TXN_W-1:0] alloc_txn,
+    input  logic       [LINE_OFFSET_W-1:0] alloc_offset,
+    input  logic       [        LEN_W-1:0] alloc_left,
+    input  mnd_burst_e                     alloc_mode,
+    input  logic       [       SIZE_W-1:0] alloc_size,
+    input  logic       [LINE_OFFSET_W-1:0] alloc_wrap_mask,
+    input  logic                           alloc_last,
+
+    // Line data from the router
+    input  logic       rsp_valid,
+    output logic       rsp_ready,
+    input  mnd_rdata_t rsp_beat,
+
+    // AXI R channel
+    output logic [S_ID_W-1:0] s_rid,
+    output logic [DATA_W-1:0] s_rdata,
+    output logic [       1:0] s_rresp,
+    output logic              s_rlast,
+    output logic              s_rvalid,
+    input  logic              s_rready,
+
+    // Transaction finished with its RLAST handshake
+    output logic             retire_valid,
+    output logic [TXN_W-1:0] retire_txn
+);
+
+  // ==========================================================================
+  // Types and sizes
+  // ==========================================================================
+  localparam int unsigned SLOTS = ROB_LINES;
+  localparam int unsigned RAM_DEPTH = ROB_LINES * BEATS;
+  localparam int unsigned RAM_WIDTH = DATA_W + 2;
+  localparam int unsigned OUT_DEPTH = 3;
+  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+
+  // Everything the R engine needs to walk one line segment
+  typedef struct packed {
+    logic [S_ID_W-1:0]        id;
+    logic [TXN_W-1:0]         txn;
+    logic [LINE_OFFSET_W-1:0] offset;
+    logic [LEN_W-1:0]         left;
+    mnd_burst_e               mode;
+    logic [SIZE_W-1:0]        size;
+    logic [LINE_OFFSET_W-1:0] wrap_mask;
+    logic                     last;
+  } segment_t;
+
+  typedef struct packed {
+    logic [DATA_W-1:0] data;
+    logic [1:0]        resp;
+    logic [S_ID_W-1:0] id;
+    logic              last;
+    logic [TXN_W-1:0]  txn;
+  } beat_out_t;
+
+  // ==========================================================================
+  // Slot table
+  // ==========================================================================
+  // Slots of one AXI ID form a list in issue order. head marks the oldest
+  // slot of its ID, the only one whose beats may be returned.
+  logic     [SLOTS-1:0] busy_q;
+  logic     [SLOTS-1:0] head_q;
+  logic     [SLOTS-1:0] has_next_q;
+  logic     [ROB_W-1:0] next_q        [SLOTS];
+  logic     [BEATS-1:0] arrived_q     [SLOTS];
+  segment_t             segment_q     [SLOTS];
+
+  logic     [SLOTS-1:0] first_arrived;
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_first
+    assign first_arrived[s] = arrived_q[s][segment_q[s].offset[LINE_OFFSET_W-1]];
+  end
+
+  // ==========================================================================
+  // Reservation
+  // ==========================================================================
+  logic     [SLOTS-1:0] alloc_onehot;
+  logic                 alloc_fire;
+  logic     [SLOTS-1:0] tail_hit;
+  logic                 tail_any;
+  logic     [SLOTS-1:0] free_onehot;
+  segment_t             alloc_segment;
+
+  mnd_prio_enc #(
+      .N(SLOTS)
+  ) u_free_slot (
+      .bits  (~busy_q),
+      .onehot(alloc_onehot),
+      .index (alloc_slot),
+      .valid (alloc_ready)
+  );
+
+  assign alloc_fire = alloc_valid & alloc_ready;
+
+  // The tail of the same ID gets the new slot as its successor. A tail freed
+  // in this cycle is skipped, so the new slot becomes head at once.
+  for (genvar s = 0; s < SLOTS; s++) begin : g_tail
+    assign tail_hit[s] = busy_q[s] & ~has_next_q[s] & ~free_onehot[s] &
+        (segment_q[s].id == alloc_id);
+  end
+
+  assign tail_any                = |tail_hit;
+
+  assign alloc_segment.id        = alloc_id;
+  assign alloc_segment.txn       = alloc_txn;
+  assign alloc_segment.offset    = alloc_offset;
+  assign alloc_segment.left      = alloc_left;
+  assign alloc_segment.mode      = alloc_mode;
+  assign alloc_segment.size      = alloc_size;
+  assign alloc_segment.wrap_mask = alloc_wrap_mask;
+  assign alloc_segment.last      = alloc_last;
+
+  // ==========================================================================
+  // Output queue and RAM read in flight
+  // ==========================================================================
+  logic                        out_push;
+  beat_out_t                   out_push_data;
+  logic                        out_valid;
+  beat_out_t                   out_head;
+  logic      [OUT_COUNT_W-1:0] out_count;
+  logic                        out_empty;
+  logic                        out_full;
+  logic                        out_push_ready;
+  logic                        out_idle;
+  logic                        out_space;
+
+  logic                        inflight_q;
+  logic      [     S_ID_W-1:0] inflight_id_q;
+  logic                        inflight_last_q;
+  logic      [      TXN_W-1:0] inflight_txn_q;
+
+  assign out_idle = out_empty & ~inflight_q;
+  assign out_space = ((OUT_COUNT_W + 1)'(out_count) + (OUT_COUNT_W + 1)'(inflight_q)) <
+      (OUT_COUNT_W + 1)'(OUT_DEPTH);
+
+  // ==========================================================================
+  // Segment in service
+  // ==========================================================================
+  logic                         seg_valid_q;
+  logic     [        ROB_W-1:0] seg_slot_q;
+  segment_t                     seg_q;
+
+  logic     [        ROB_W-1:0] arrive_slot;
+  segment_t                     arrive_segment;
+  logic     [        SLOTS-1:0] ready_base;
+  logic                         bypass_start;
+  logic                         bypass_hit;
+  logic                         bypass;
+  logic                         ram_issue;
+  logic                         issue;
+  logic                         finish;
+  logic     [        ROB_W-1:0] view_slot;
+  segment_t                     view;
+  logic                         view_beat;
+  logic     [LINE_OFFSET_W-1:0] step_offset;
+
+  assign arrive_slot    = rsp_beat.tag;
+  assign arrive_segment = segment_q[arrive_slot];
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_ready
+    assign ready_base[s] = busy_q[s] & head_q[s] & first_arrived[s] &
+        ~(seg_valid_q & (seg_slot_q == ROB_W'(s)));
+  end
+
+  // Empty-ROB bypass: the beat arriving now is the first one its ID owes,
+  // and nothing else is waiting to go out.
+  assign bypass_start = ~seg_valid_q & ~|ready_base & rsp_valid & out_idle &
+      busy_q[arrive_slot] & head_q[arrive_slot] &
+      (arrive_segment.offset[LINE_OFFSET_W-1] == rsp_beat.beat);
+
+  assign view_slot = seg_valid_q ? seg_slot_q : arrive_slot;
+  assign view = seg_valid_q ? seg_q : arrive_segment;
+  assign view_beat = view.offset[LINE_OFFSET_W-1];
+
+  assign bypass_hit = seg_valid_q & rsp_valid & out_idle & (rsp_beat.tag == seg_slot_q) &
+      (rsp_beat.beat == view_beat);
+  assign bypass = bypass_hit | bypass_start;
+  assign ram_issue = seg_valid_q & arrived_q[seg_slot_q][view_beat] & out_space;
+  assign issue = bypass | ram_issue;
+  assign finish = issue & (view.left == '0);
+
+  mnd_pa_step u_step (
+      .offset     (view.offset),
+      .size       (view.size),
+      .mode       (view.mode),
+      .wrap_mask  (view.wrap_mask),
+      .next_offset(step_offset)
+  );
+
+  // ==========================================================================
+  // Next segment
+  // ==========================================================================
+  // When a slot finishes, its successor of the same ID may follow in the next
+  // cycle, so it counts as head already.
+  logic [SLOTS-1:0] promote_onehot;
+  logic [SLOTS-1:0] chain;
+  logic [SLOTS-1:0] ready_select;
+  logic [SLOTS-1:0] select_onehot;
+  logic [ROB_W-1:0] select_slot;
+  logic             select_any;
+  logic             load;
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_chain
+    assign free_onehot[s]    = finish & (view_slot == ROB_W'(s));
+    assign promote_onehot[s] = finish & has_next_q[view_slot] & (next_q[view_slot] == ROB_W'(s));
+    assign chain[s]          = seg_valid_q & promote_onehot[s] & busy_q[s] & first_arrived[s];
+  end
+
+  assign ready_select = ready_base | chain;
+
+  mnd_rr_arb #(
+      .N(SLOTS)
+  ) u_select (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (ready_select),
+      .advance    (load),
+      .grant      (select_onehot),
+      .grant_index(select_slot),
+      .any        (select_any)
+  );
+
+  assign load = select_any & (~seg_valid_q | finish);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seg_valid_q <= 1'b0;
+    end else if (load) begin
+      seg_valid_q <= 1'b1;
+    end else if (finish) begin
+      seg_valid_q <= 1'b0;
+    end else if (bypass_start) begin
+      seg_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      seg_slot_q <= select_slot;
+      seg_q      <= segment_q[select_slot];
+    end else if (issue) begin
+      seg_slot_q   <= view_slot;
+      seg_q        <= view;
+      seg_q.offset <= step_offset;
+      seg_q.left   <= view.left - 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Slot state
+  // ==========================================================================
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot
+    logic allocate;
+    logic link;
+    logic arrive;
+
+    assign allocate = alloc_fire & alloc_onehot[s];
+    assign link     = alloc_fire & tail_hit[s];
+    assign arrive   = rsp_valid & (rsp_beat.tag == ROB_W'(s));
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        busy_q[s]     <= 1'b0;
+        head_q[s]     <= 1'b0;
+        has_next_q[s] <= 1'b0;
+        arrived_q[s]  <= '0;
+      end else if (allocate) begin
+        busy_q[s]     <= 1'b1;
+        head_q[s]     <= ~tail_any;
+        has_next_q[s] <= 1'b0;
+        arrived_q[s]  <= '0;
+      end else begin
+        if (free_onehot[s]) begin
+          busy_q[s] <= 1'b0;
+          head_q[s] <= 1'b0;
+        end
+        if (promote_onehot[s]) begin
+          head_q[s] <= 1'b1;
+        end
+        if (link) begin
+          has_next_q[s] <= 1'b1;
+        end
+        if (arrive) begin
+          arrived_q[s][rsp_beat.beat] <= 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (allocate) begin
+        segment_q[s] <= alloc_segment;
+      end
+      if (link) begin
+        next_q[s] <= alloc_slot;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Line data RAM
+  // ==========================================================================
+  logic [RAM_WIDTH-1:0] ram_rdata;
+
+  assign rsp_ready = 1'b1;
+
+  mnd_ram_1r1w #(
+      .DEPTH(RAM_DEPTH),
+      .WIDTH(RAM_WIDTH)
+  ) u_data (
+      .clk  (clk),
+      .ren  (ram_issue),
+      .raddr({seg_slot_q, view_beat}),
+      .rdata(ram_rdata),
+      .wen  (rsp_valid),
+      .waddr({rsp_beat.tag, rsp_beat.beat}),
+      .wdata({rsp_beat.resp, rsp_beat.data})
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      inflight_q <= 1'b0;
+    end else begin
+      inflight_q <= ram_issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ram_issue) begin
+      inflight_id_q   <= view.id;
+      inflight_last_q <= finish & view.last;
+      inflight_txn_q  <= view.txn;
+    end
+  end
+
+  // ==========================================================================
+  // R channel
+  // ==========================================================================
+  // A bypassed beat that is not taken at once waits in the output queue, so
+  // RVALID and RDATA hold until RREADY.
+  beat_out_t bypass_out;
+  beat_out_t r_out;
+
+  assign bypass_out.data = rsp_beat.data;
+  assign bypass_out.resp = rsp_beat.resp;
+  assign bypass_out.id   = view.id;
+  assign bypass_out.last = finish & view.last;
+  assign bypass_out.txn  = view.txn;
+
+  always_comb begin
+    if (inflight_q) begin
+      out_push_data.data = ram_rdata[DATA_W-1:0];
+      out_push_data.resp = ram_rdata[RAM_WIDTH-1:DATA_W];
+      out_push_data.id   = inflight_id_q;
+      out_push_data.last = inflight_last_q;
+      out_push_data.txn  = inflight_txn_q;
+    end else begin
+      out_push_data = bypass_out;
+    end
+  end
+
+  assign out_push = inflight_q | (bypass & ~s_rready);
+
+  mnd_fifo #(
+      .WIDTH($bits(beat_out_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_out (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(out_push),
+      .push_ready(out_push_ready),
+      .push_data (out_push_data),
+      .pop_valid (out_valid),
+      .pop_ready (s_rready),
+      .pop_data  (out_head),
+      .count     (out_count),
+      .empty     (out_empty),
+      .full      (out_full)
+  );
+
+  assign r_out        = out_valid ? out_head : bypass_out;
+  assign s_rvalid     = rst_n & (out_valid | bypass);
+  assign s_rid        = r_out.id;
+  assign s_rdata      = r_out.data;
+  assign s_rresp      = r_out.resp;
+  assign s_rlast      = r_out.last;
+
+  assign retire_valid = s_rvalid & s_rready & r_out.last;
+  assign retire_txn   = r_out.txn;
+
+  // ==========================================================================
+  // Unused
+  // ==========================================================================
+  logic unused;
+  assign unused = ^{select_onehot, out_push_ready, out_full, rsp_beat.port, rsp_beat.last};
+
+endmodule
