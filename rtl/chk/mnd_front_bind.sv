@@ -1,0 +1,101 @@
+// ============================================================================
+// mnd_front_bind.sv : checker binds for the port adapter and router
+// ============================================================================
+
+// AXI slave rules and reorder buffer arrivals
+bind mnd_port_adapter mnd_chk_port_adapter u_chk_port_adapter (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .accept     (cfg.accept),
+    .s_awid     (s_awid),
+    .s_awlen    (s_awlen),
+    .s_awvalid  (s_awvalid),
+    .s_awready  (s_awready),
+    .s_wlast    (s_wlast),
+    .s_wvalid   (s_wvalid),
+    .s_wready   (s_wready),
+    .s_bid      (s_bid),
+    .s_bresp    (s_bresp),
+    .s_bvalid   (s_bvalid),
+    .s_bready   (s_bready),
+    .s_arid     (s_arid),
+    .s_arlen    (s_arlen),
+    .s_arvalid  (s_arvalid),
+    .s_arready  (s_arready),
+    .s_rid      (s_rid),
+    .s_rdata    (s_rdata),
+    .s_rresp    (s_rresp),
+    .s_rlast    (s_rlast),
+    .s_rvalid   (s_rvalid),
+    .s_rready   (s_rready),
+    .rsp_valid  (rdata.valid),
+    .rsp_tag    (rdata.beat.tag),
+    .rsp_beat   (rdata.beat.beat),
+    .rob_busy   (u_read.u_rob.busy_q),
+    .rob_arrived(u_read.u_rob.arrived_q)
+);
+
+// Line requests per class
+bind mnd_port_adapter mnd_chk_valid_ready #(
+    .WIDTH($bits(mnd_pkg::mnd_req_t) + $bits(mnd_pkg::mnd_wdata_t))
+) u_chk_req_critical (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (req[0].valid),
+    .ready  (req[0].ready),
+    .payload({req[0].req, req[0].wdata})
+);
+
+bind mnd_port_adapter mnd_chk_valid_ready #(
+    .WIDTH($bits(mnd_pkg::mnd_req_t) + $bits(mnd_pkg::mnd_wdata_t))
+) u_chk_req_realtime (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (req[1].valid),
+    .ready  (req[1].ready),
+    .payload({req[1].req, req[1].wdata})
+);
+
+bind mnd_port_adapter mnd_chk_valid_ready #(
+    .WIDTH($bits(mnd_pkg::mnd_req_t) + $bits(mnd_pkg::mnd_wdata_t))
+) u_chk_req_bulk (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (req[2].valid),
+    .ready  (req[2].ready),
+    .payload({req[2].req, req[2].wdata})
+);
+
+// Credits and grants of each slice arbiter
+bind mnd_router_xbar mnd_chk_router #(
+    .NUM_INPUTS(NUM_INPUTS)
+) u_chk_router (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .credit       ({credit_q[2], credit_q[1], credit_q[0]}),
+    .class_grant  (class_grant),
+    .credit_return(slice_req.credit),
+    .request      (request),
+    .grant        (grant)
+);
+
+// Port-side responses of the router
+bind mnd_router_rsp mnd_chk_valid_ready #(
+    .WIDTH($bits(mnd_pkg::mnd_rdata_t))
+) u_chk_port_rdata (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (port_rdata.valid),
+    .ready  (port_rdata.ready),
+    .payload(port_rdata.beat)
+);
+
+bind mnd_router_rsp mnd_chk_valid_ready #(
+    .WIDTH($bits(mnd_pkg::mnd_wack_t))
+) u_chk_port_wack (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (port_wack.valid),
+    .ready  (port_wack.ready),
+    .payload(port_wack.ack)
+);

@@ -1,0 +1,153 @@
+// ============================================================================
+// mnd_router_rsp.sv : response crossbar toward one port
+// ============================================================================
+
+module mnd_router_rsp
+  import mnd_pkg::*;
+#(
+    parameter int unsigned NUM_SLICES = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Slice side, one lane per slice
+    input  logic       [NUM_SLICES-1:0] rdata_valid,
+    output logic       [NUM_SLICES-1:0] rdata_ready,
+    input  mnd_rdata_t                  rdata_beat [NUM_SLICES],
+    input  logic       [NUM_SLICES-1:0] wack_valid,
+    output logic       [NUM_SLICES-1:0] wack_ready,
+    input  mnd_wack_t                   wack_ack   [NUM_SLICES],
+
+    // Port side
+    mnd_rdata_if.src port_rdata,
+    mnd_wack_if.src  port_wack
+);
+
+  localparam int unsigned INDEX_W = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 1;
+
+  // ==========================================================================
+  // Read data
+  // ==========================================================================
+  // After a first beat the grant stays with its slice until the last beat,
+  // so the two beats of a line reach the port back to back.
+  logic                        lock_q;
+  logic       [NUM_SLICES-1:0] lock_onehot_q;
+  logic       [NUM_SLICES-1:0] rdata_request;
+  logic       [NUM_SLICES-1:0] rdata_grant;
+  logic       [   INDEX_W-1:0] rdata_index;
+  logic                        rdata_any;
+  logic                        rdata_free;
+  logic                        rdata_take;
+  logic                        rdata_valid_q;
+  mnd_rdata_t                  rdata_beat_q;
+
+  assign rdata_request = lock_q ? (rdata_valid & lock_onehot_q) : rdata_valid;
+
+  mnd_rr_arb #(
+      .N(NUM_SLICES)
+  ) u_rdata_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (rdata_request),
+      .advance    (rdata_take),
+      .grant      (rdata_grant),
+      .grant_index(rdata_index),
+      .any        (rdata_any)
+  );
+
+  assign rdata_free  = ~rdata_valid_q | port_rdata.ready;
+  assign rdata_take  = rdata_any & rdata_free;
+  assign rdata_ready = rdata_take ? rdata_grant : '0;
+
+  mnd_rdata_t rdata_pick;
+
+  always_comb begin
+    rdata_pick = '0;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      rdata_pick = rdata_pick | ({$bits(mnd_rdata_t) {rdata_grant[s]}} & rdata_beat[s]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rdata_valid_q <= 1'b0;
+      lock_q        <= 1'b0;
+      lock_onehot_q <= '0;
+    end else if (rdata_take) begin
+      rdata_valid_q <= 1'b1;
+      lock_q        <= ~rdata_pick.last;
+      lock_onehot_q <= rdata_grant;
+    end else if (port_rdata.ready) begin
+      rdata_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rdata_take) begin
+      rdata_beat_q <= rdata_pick;
+    end
+  end
+
+  assign port_rdata.valid = rdata_valid_q;
+  assign port_rdata.beat  = rdata_beat_q;
+
+  // ==========================================================================
+  // Write acknowledgements
+  // ==========================================================================
+  logic      [NUM_SLICES-1:0] wack_grant;
+  logic      [   INDEX_W-1:0] wack_index;
+  logic                       wack_any;
+  logic                       wack_take;
+  logic                       wack_valid_q;
+  mnd_wack_t                  wack_q;
+
+  mnd_rr_arb #(
+      .N(NUM_SLICES)
+  ) u_wack_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (wack_valid),
+      .advance    (wack_take),
+      .grant      (wack_grant),
+      .grant_index(wack_index),
+      .any        (wack_any)
+  );
+
+  assign wack_take  = wack_any & (~wack_valid_q | port_wack.ready);
+  assign wack_ready = wack_take ? wack_grant : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wack_valid_q <= 1'b0;
+    end else if (wack_take) begin
+      wack_valid_q <= 1'b1;
+    end else if (port_wack.ready) begin
+      wack_valid_q <= 1'b0;
+    end
+  end
+
+  mnd_wack_t wack_pick;
+
+  always_comb begin
+    wack_pick = '0;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      wack_pick = wack_pick | ({$bits(mnd_wack_t) {wack_grant[s]}} & wack_ack[s]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wack_take) begin
+      wack_q <= wack_pick;
+    end
+  end
+
+  assign port_wack.valid = wack_valid_q;
+  assign port_wack.ack   = wack_q;
+
+  // ==========================================================================
+  // Unused
+  // ==========================================================================
+  logic unused;
+  assign unused = ^{rdata_index, wack_index};
+
+endmodule
