@@ -273,7 +273,7 @@ the port is below its limits. A read is outstanding from its AR handshake to
 its last R handshake, and a write from its AW handshake to its B handshake.
 Each port holds at most 64 reads and 32 writes outstanding. ARREADY can also be
 low while the reorder buffer has no free line, and either ready is low while
-the head transaction waits under the latency-class rule of section 3.6.
+an accepted transaction waits under the latency-class rule of section 3.6.
 WREADY can stay low until the write's AW has been accepted, so a master must
 not wait for WREADY before presenting AW.
 
@@ -358,9 +358,11 @@ at the serialization point of each of its line requests.
 -------------------------------------
 
 A transaction takes the latency class of its partition (section 6.6). All
-transactions with one ID on one channel must share a class. When an AR (AW)
-arrives whose ID has outstanding reads (writes) of another class, ARREADY
-(AWREADY) stays low until those have completed.
+transactions with one ID on one channel must share a class. An AR (AW) whose
+ID has outstanding reads (writes) of another class is accepted into the port's
+address register and waits there until those have completed. No later AR (AW)
+of that port is accepted while it waits. ARREADY and AWREADY never depend on
+the address-channel payload.
 
 Each port keeps one line-request queue per latency class, from the burst
 splitter through the router to the slice. A request of one class therefore
