@@ -1,0 +1,136 @@
+# ============================================================================
+# Makefile : build and check the Murphi protocol models
+# ============================================================================
+
+BUILD_DIR    ?= /tmp/mnd-model
+
+# The top-level Makefile exports a BUILD_DIR relative to the repository root.
+# Only an absolute folder is taken, so that model builds stay out of the tree.
+ifneq ($(filter /%,$(BUILD_DIR)),$(BUILD_DIR))
+override BUILD_DIR := /tmp/mnd-model
+endif
+
+RUMUR        ?= rumur
+MODEL_CC     ?= cc
+MODEL_CFLAGS ?= -O2 -mcx16 -pthread
+
+# Liveness replaces the stuttering deadlock check, because a finished model
+# has no enabled rule and would be reported as a deadlock.
+RUMUR_FLAGS  := --threads 1 --deadlock-detection off --colour off
+
+MODELS       := mnd_slice_msg mnd_lookup_pipe
+MODEL_RUNS   := $(addprefix run-,$(MODELS))
+
+.PHONY: all faults clean $(MODEL_RUNS)
+.SECONDARY:
+
+all: $(MODEL_RUNS)
+
+$(BUILD_DIR):
+	mkdir -p $@
+
+$(BUILD_DIR)/%.c: %.m | $(BUILD_DIR)
+	@command -v $(RUMUR) > /dev/null || { echo "$(RUMUR) not found (Debian package rumur)"; exit 1; }
+	$(RUMUR) $(RUMUR_FLAGS) --output $@ $<
+
+$(BUILD_DIR)/%: $(BUILD_DIR)/%.c
+	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $<
+
+# ============================================================================
+# Model runs
+# ============================================================================
+
+$(MODEL_RUNS): run-%: $(BUILD_DIR)/%
+	@start=$$(date +%s); \
+	$< > $(BUILD_DIR)/$*.log 2>&1; status=$$?; \
+	finish=$$(date +%s); \
+	summary=$$(grep -E '^[[:space:]]*[0-9]+ states, [0-9]+ rules fired' $(BUILD_DIR)/$*.log | tr -s ' \t' ' ' | sed 's/\.$$//'); \
+	if [ $$status -eq 0 ] && grep -q 'No error found' $(BUILD_DIR)/$*.log; then \
+	  echo "PASS $*:$$summary, $$((finish - start)) s wall"; \
+	else \
+	  echo "FAIL $* (log in $(BUILD_DIR)/$*.log)"; \
+	  sed -n '/error trace for the error/,/^End of the error trace/p' $(BUILD_DIR)/$*.log | head -n 40; \
+	  grep -E 'not hit|violated|failed' $(BUILD_DIR)/$*.log; \
+	  exit 1; \
+	fi
+
+# ============================================================================
+# Deliberate test faults
+# ============================================================================
+
+# Each fault is applied with sed to a copy of its model and must make the
+# check fail with the listed message.
+
+FAULTS := msg-fill-order msg-write-order msg-merge-order msg-clean-miss \
+          msg-error-read-out pipe-forward-s1 pipe-s4-line pipe-s4-mshr \
+          pipe-s4-hit pipe-close pipe-park-wake
+
+fault.msg-fill-order.model     := mnd_slice_msg
+fault.msg-fill-order.sed       := /rule "fill issue"/,/==>/s@& write_order.*count = 0@\& true@
+fault.msg-fill-order.error     := read returned data other than the last write before it
+
+fault.msg-write-order.model    := mnd_slice_msg
+fault.msg-write-order.sed      := /rule "write-back issue"/,/==>/s@& order_head(.*@\& true@
+fault.msg-write-order.error    := no two writes of one line outstanding at memory
+
+fault.msg-merge-order.model    := mnd_slice_msg
+fault.msg-merge-order.sed      := /^function can_merge/,/^end;/s@ & mshrs.m..phase != P_LATE_READS@@
+fault.msg-merge-order.error    := read returned data other than the last write before it
+
+fault.msg-clean-miss.model     := mnd_slice_msg
+fault.msg-clean-miss.sed       := s@if write_order.line..count > 0 then@if false then@
+fault.msg-clean-miss.error     := clean completed while memory held stale data
+
+fault.msg-error-read-out.model := mnd_slice_msg
+fault.msg-error-read-out.sed   := /rule "fill error fix-up"/,/==>/s@& mshrs.m..victim != V_READ@\& true@
+fault.msg-error-read-out.error := victim is fill pending or still being read out
+
+fault.pipe-forward-s1.model    := mnd_lookup_pipe
+fault.pipe-forward-s1.sed      := /forward the written row/,/read := row;/s@read := row;@read := read;@
+fault.pipe-forward-s1.error    := fill-pending line chosen as victim
+
+fault.pipe-s4-line.model       := mnd_lookup_pipe
+fault.pipe-s4-line.sed         := /^function s5_claims_line/,/^end;/s@return stages@return false \& stages@
+fault.pipe-s4-line.error       := second allocation of a line
+
+fault.pipe-s4-mshr.model       := mnd_lookup_pipe
+fault.pipe-s4-mshr.sed         := /^function s5_takes_mshr/,/^end;/s@return stages@return false \& stages@
+fault.pipe-s4-mshr.error       := S5 has no MSHR for a miss passed by S4
+
+fault.pipe-s4-hit.model        := mnd_lookup_pipe
+fault.pipe-s4-hit.sed          := /^function s4_hit_way/,/^end;/s@return stages.4..row.w..state@return false \& stages[4].row[w].state@
+fault.pipe-s4-hit.error        := S5 cannot carry out a hit decided in S4
+
+fault.pipe-close.model         := mnd_lookup_pipe
+fault.pipe-close.sed           := /^function s5_merges/,/^end;/s@return stages@return false \& stages@
+fault.pipe-close.error         := S5 cannot carry out a merge decided in S4
+
+fault.pipe-park-wake.model     := mnd_lookup_pipe
+fault.pipe-park-wake.sed       := s@woken := wake_seen | @woken := @
+fault.pipe-park-wake.error     := liveness property "every request completes" violated
+
+FAULT_RUNS := $(addprefix fault-,$(FAULTS))
+
+.PHONY: $(FAULT_RUNS)
+
+faults: $(FAULT_RUNS)
+
+$(FAULT_RUNS): fault-%: | $(BUILD_DIR)
+	@model=$(fault.$*.model).m; \
+	copy=$(BUILD_DIR)/fault-$*.m; \
+	sed -e '$(fault.$*.sed)' $$model > $$copy; \
+	if cmp -s $$model $$copy; then echo "FAIL fault $*: not applied to $$model"; exit 1; fi; \
+	$(RUMUR) $(RUMUR_FLAGS) --output $(BUILD_DIR)/fault-$*.c $$copy > $(BUILD_DIR)/fault-$*.build 2>&1 || \
+	  { echo "FAIL fault $*: model does not build"; cat $(BUILD_DIR)/fault-$*.build; exit 1; }; \
+	$(MODEL_CC) $(MODEL_CFLAGS) -o $(BUILD_DIR)/fault-$* $(BUILD_DIR)/fault-$*.c || exit 1; \
+	if $(BUILD_DIR)/fault-$* > $(BUILD_DIR)/fault-$*.log 2>&1; then \
+	  echo "FAIL fault $*: model still passes"; exit 1; \
+	fi; \
+	if grep -qF '$(fault.$*.error)' $(BUILD_DIR)/fault-$*.log; then \
+	  echo 'PASS fault $*: $(fault.$*.error)'; \
+	else \
+	  echo "FAIL fault $*: expected '$(fault.$*.error)' (log in $(BUILD_DIR)/fault-$*.log)"; exit 1; \
+	fi
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,1286 @@
+-- ============================================================================
+-- mnd_lookup_pipe.m : lookup pipeline cycle model
+-- ============================================================================
+
+-- ============================================================================
+-- Sizes
+-- ============================================================================
+
+const
+  LINE_COUNT    : 2;
+  WAY_COUNT     : 2;
+  MSHR_COUNT    : 2;
+  PORT_COUNT    : 2;
+  SLOT_COUNT    : 2;
+  REQUEST_COUNT : 4;
+  READER_MAX    : 2;
+  VALUE_MAX     : 5;
+  SCENARIO_MAX  : 7;
+  PATTERN_MAX   : 15;
+
+  ISP_PORT      : 0;
+  NPU_PORT      : 1;
+
+  LINE_A        : 0;
+  LINE_B        : 1;
+
+-- ============================================================================
+-- Types
+-- ============================================================================
+
+type
+  line_t         : 0..LINE_COUNT-1;
+  way_t          : 0..WAY_COUNT-1;
+  way_or_none_t  : 0..WAY_COUNT;
+  mshr_t         : 0..MSHR_COUNT-1;
+  mshr_or_none_t : 0..MSHR_COUNT;
+  port_t         : 0..PORT_COUNT-1;
+  slot_t         : 0..SLOT_COUNT-1;
+  request_t      : 0..REQUEST_COUNT-1;
+  list_index_t   : 0..REQUEST_COUNT-1;
+  list_count_t   : 0..REQUEST_COUNT;
+  fixup_index_t  : 0..MSHR_COUNT-1;
+  fixup_count_t  : 0..MSHR_COUNT;
+  readers_t      : 0..READER_MAX;
+  value_t        : 0..VALUE_MAX;
+  scenario_t     : 0..SCENARIO_MAX;
+  pattern_t      : 0..PATTERN_MAX;
+  stage_t        : 1..5;
+
+  kind_t : enum {
+    K_NONE,
+    K_READ,
+    K_WRITE
+  };
+
+  status_t : enum {
+    R_WAITING,
+    R_PIPE,
+    R_REPLAY,
+    R_PARKED,
+    R_SERIALIZED,
+    R_HIT,
+    R_MERGED,
+    R_DONE
+  };
+
+  hold_t : enum {
+    H_REPLAY,
+    H_PARK_LINE,
+    H_PARK_MSHR
+  };
+
+  outcome_t : enum {
+    O_FIXUP,
+    O_FOLLOW,
+    O_REPLAY,
+    O_PARK_LINE,
+    O_PARK_MSHR,
+    O_MERGE,
+    O_HIT,
+    O_ALLOCATE
+  };
+
+  source_t : enum {
+    S_BUBBLE,
+    S_ISP,
+    S_NPU,
+    S_REPLAY,
+    S_PARK,
+    S_FIXUP
+  };
+
+  way_state_t : enum {
+    W_INVALID,
+    W_VALID,
+    W_FILL
+  };
+
+  mshr_kind_t : enum {
+    M_ALLOCATE,
+    M_BYPASS_READ,
+    M_BYPASS_WRITE
+  };
+
+  fill_t : enum {
+    F_NONE,
+    F_WAIT,
+    F_ARRIVED,
+    F_CLOSED
+  };
+
+  phase_t : enum {
+    P_READS,
+    P_WRITES,
+    P_LATE_READS
+  };
+
+  victim_t : enum {
+    V_NONE,
+    V_READ,
+    V_HELD
+  };
+
+  entry_rec : record
+    state   : way_state_t;
+    line    : line_t;
+    dirty   : boolean;
+    readers : readers_t;
+  end;
+
+  row_t : array [way_t] of entry_rec;
+
+  request_rec : record
+    kind   : kind_t;
+    line   : line_t;
+    value  : value_t;
+    status : status_t;
+    hold   : hold_t;
+    woken  : boolean;
+    way    : way_t;
+    mshr   : mshr_t;
+    late   : boolean;
+    expect : value_t;
+  end;
+
+  stage_rec : record
+    valid   : boolean;
+    fixup   : boolean;
+    request : request_t;
+    mshr    : mshr_t;
+    row     : row_t;
+    outcome : outcome_t;
+    way     : way_t;
+  end;
+
+  mshr_rec : record
+    busy        : boolean;
+    kind        : mshr_kind_t;
+    line        : line_t;
+    way         : way_t;
+    matching    : boolean;
+    fill        : fill_t;
+    phase       : phase_t;
+    data        : value_t;
+    written     : boolean;
+    victim      : victim_t;
+    victim_way  : way_t;
+    victim_line : line_t;
+    victim_data : value_t;
+  end;
+
+-- ============================================================================
+-- State
+-- ============================================================================
+
+var
+  requests     : array [request_t] of request_rec;
+  stages       : array [stage_t] of stage_rec;
+  row          : row_t;
+  lines        : array [way_t] of value_t;
+  mshrs        : array [mshr_t] of mshr_rec;
+  held         : array [list_index_t] of request_t;
+  held_count   : list_count_t;
+  replay       : array [list_index_t] of request_t;
+  replay_count : list_count_t;
+  fixups       : array [fixup_index_t] of mshr_t;
+  fixup_count  : fixup_count_t;
+  memory       : array [line_t] of value_t;
+  reference    : array [line_t] of value_t;
+  readers_due  : array [line_t] of readers_t;
+  wake_seen    : boolean;
+
+-- ============================================================================
+-- Request helpers
+-- ============================================================================
+
+function port_of(r : request_t) : port_t;
+begin
+  return r / SLOT_COUNT;
+end;
+
+function slot_of(r : request_t) : slot_t;
+begin
+  return r % SLOT_COUNT;
+end;
+
+function in_mask(p : port_t; w : way_t) : boolean;
+begin
+  -- the ISP partition owns way 0 only, the NPU partition both ways
+  return p = NPU_PORT | w = 0;
+end;
+
+function port_head(p : port_t) : list_count_t;
+begin
+  for s : slot_t do
+    if requests[p * SLOT_COUNT + s].status = R_WAITING then
+      return p * SLOT_COUNT + s;
+    end;
+  end;
+  return REQUEST_COUNT;
+end;
+
+function held_position(r : request_t) : list_count_t;
+begin
+  for i : list_index_t do
+    if i < held_count then
+      if held[i] = r then
+        return i;
+      end;
+    end;
+  end;
+  return held_count;
+end;
+
+function oldest_held_of_line(line : line_t) : list_count_t;
+begin
+  for i : list_index_t do
+    if i < held_count then
+      if requests[held[i]].line = line then
+        return held[i];
+      end;
+    end;
+  end;
+  return REQUEST_COUNT;
+end;
+
+function oldest_woken() : list_count_t;
+begin
+  for i : list_index_t do
+    if i < held_count then
+      if requests[held[i]].status = R_PARKED then
+        if requests[held[i]].woken then
+          return held[i];
+        end;
+      end;
+    end;
+  end;
+  return REQUEST_COUNT;
+end;
+
+-- ============================================================================
+-- Table lookups
+-- ============================================================================
+
+function row_way(current : row_t; line : line_t) : way_or_none_t;
+begin
+  for w : way_t do
+    if current[w].state != W_INVALID then
+      if current[w].line = line then
+        return w;
+      end;
+    end;
+  end;
+  return WAY_COUNT;
+end;
+
+function find_mshr(line : line_t) : mshr_or_none_t;
+begin
+  for m : mshr_t do
+    if mshrs[m].busy then
+      if mshrs[m].matching & mshrs[m].line = line then
+        return m;
+      end;
+    end;
+  end;
+  return MSHR_COUNT;
+end;
+
+function free_mshr() : mshr_or_none_t;
+begin
+  for m : mshr_t do
+    if !mshrs[m].busy then
+      return m;
+    end;
+  end;
+  return MSHR_COUNT;
+end;
+
+function free_mshr_count() : 0..MSHR_COUNT;
+var
+  count : 0..MSHR_COUNT;
+begin
+  count := 0;
+  for m : mshr_t do
+    if !mshrs[m].busy then
+      count := count + 1;
+    end;
+  end;
+  return count;
+end;
+
+function in_flight_line(line : line_t) : boolean;
+begin
+  return exists r : request_t do
+           requests[r].status = R_HIT & requests[r].line = line
+         end;
+end;
+
+function in_flight_way(w : way_t) : boolean;
+begin
+  return exists r : request_t do
+           requests[r].status = R_HIT & requests[r].way = w
+         end;
+end;
+
+function can_merge(m : mshr_t; kind : kind_t) : boolean;
+begin
+  switch mshrs[m].kind
+  case M_ALLOCATE:
+    if mshrs[m].fill != F_WAIT & mshrs[m].fill != F_ARRIVED then
+      return false;
+    end;
+    return kind = K_READ | mshrs[m].phase != P_LATE_READS;
+  case M_BYPASS_READ:
+    return kind = K_READ & (mshrs[m].fill = F_WAIT | mshrs[m].fill = F_ARRIVED);
+  else
+    return false;
+  end;
+end;
+
+-- ============================================================================
+-- S4 conflict check
+-- ============================================================================
+
+-- The op in S5 makes its table updates at the end of this cycle, so S4 treats
+-- its line as busy and its MSHR as taken.
+
+function s5_claims_line(line : line_t) : boolean;
+begin
+  return stages[5].valid & !stages[5].fixup
+       & requests[stages[5].request].line = line;
+end;
+
+function s5_takes_mshr() : boolean;
+begin
+  return stages[5].valid & !stages[5].fixup & stages[5].outcome = O_ALLOCATE;
+end;
+
+function mshr_waiter_before(r : request_t) : boolean;
+var
+  position : list_count_t;
+begin
+  position := held_position(r);
+  return exists i : list_index_t do
+           i < position & requests[held[i]].hold = H_PARK_MSHR
+         end;
+end;
+
+function mshr_available(r : request_t) : boolean;
+var
+  free : 0..MSHR_COUNT;
+begin
+  free := free_mshr_count();
+  if s5_takes_mshr() then
+    if free = 0 then
+      return false;
+    end;
+    free := free - 1;
+  end;
+  return free > 0 & !mshr_waiter_before(r);
+end;
+
+function decide() : outcome_t;
+var
+  r    : request_t;
+  line : line_t;
+  m    : mshr_or_none_t;
+  w    : way_or_none_t;
+  head : list_count_t;
+begin
+  if stages[4].fixup then
+    return O_FIXUP;
+  end;
+  r := stages[4].request;
+  line := requests[r].line;
+
+  head := oldest_held_of_line(line);
+  if head != REQUEST_COUNT & head != r then
+    return O_FOLLOW;
+  end;
+  if in_flight_line(line) | s5_claims_line(line) then
+    return O_REPLAY;
+  end;
+
+  m := find_mshr(line);
+  if m != MSHR_COUNT then
+    if can_merge(m, requests[r].kind) then
+      return O_MERGE;
+    end;
+    return O_PARK_LINE;
+  end;
+
+  w := row_way(stages[4].row, line);
+  if w != WAY_COUNT then
+    assert stages[4].row[w].state = W_VALID "fill-pending line without its MSHR in S4";
+    return O_HIT;
+  end;
+
+  if !mshr_available(r) then
+    return O_PARK_MSHR;
+  end;
+  return O_ALLOCATE;
+end;
+
+-- ============================================================================
+-- Victim selection in S5
+-- ============================================================================
+
+function s4_hit_way(w : way_t) : boolean;
+var
+  line : line_t;
+begin
+  -- the op in S4 may hit this way and cannot yet be in the in-flight table
+  if !stages[4].valid | stages[4].fixup then
+    return false;
+  end;
+  line := requests[stages[4].request].line;
+  return stages[4].row[w].state = W_VALID & stages[4].row[w].line = line;
+end;
+
+function candidate(p : port_t; w : way_t) : boolean;
+begin
+  return in_mask(p, w) & !in_flight_way(w) & !s4_hit_way(w)
+       & (stages[5].row[w].state = W_INVALID
+          | (stages[5].row[w].state = W_VALID & stages[5].row[w].readers = 0));
+end;
+
+function victim_choice(p : port_t; w : way_t) : boolean;
+begin
+  return candidate(p, w)
+       & (stages[5].row[w].state = W_INVALID
+          | !exists other : way_t do
+               candidate(p, other) & stages[5].row[other].state = W_INVALID
+             end);
+end;
+
+function s5_needs_victim() : boolean;
+begin
+  return stages[5].valid & !stages[5].fixup & stages[5].outcome = O_ALLOCATE
+       & exists w : way_t do candidate(port_of(stages[5].request), w) end;
+end;
+
+-- ============================================================================
+-- Lists
+-- ============================================================================
+
+procedure held_remove(r : request_t);
+var
+  position : list_count_t;
+begin
+  position := held_position(r);
+  if position < held_count then
+    for i : list_index_t do
+      if i >= position & i + 1 < held_count then
+        held[i] := held[i + 1];
+      end;
+    end;
+    held_count := held_count - 1;
+    undefine held[held_count];
+  end;
+end;
+
+procedure replay_push(r : request_t);
+begin
+  replay[replay_count] := r;
+  replay_count := replay_count + 1;
+end;
+
+function replay_pop() : request_t;
+var
+  r : request_t;
+begin
+  r := replay[0];
+  for i : list_index_t do
+    if i + 1 < replay_count then
+      replay[i] := replay[i + 1];
+    end;
+  end;
+  replay_count := replay_count - 1;
+  undefine replay[replay_count];
+  return r;
+end;
+
+function fixup_pop() : mshr_t;
+var
+  m : mshr_t;
+begin
+  m := fixups[0];
+  for i : fixup_index_t do
+    if i + 1 < fixup_count then
+      fixups[i] := fixups[i + 1];
+    end;
+  end;
+  fixup_count := fixup_count - 1;
+  undefine fixups[fixup_count];
+  return m;
+end;
+
+procedure wake();
+begin
+  wake_seen := true;
+  for i : list_index_t do
+    if i < held_count then
+      if requests[held[i]].status = R_PARKED then
+        requests[held[i]].woken := true;
+      end;
+    end;
+  end;
+end;
+
+-- ============================================================================
+-- Responses
+-- ============================================================================
+
+procedure respond(r : request_t; data : value_t);
+begin
+  assert requests[r].status = R_HIT | requests[r].status = R_MERGED
+    "read data for a request that expects none";
+  if data != requests[r].expect then
+    error "read returned data other than the last write before it";
+  end;
+  requests[r].status := R_DONE;
+  undefine requests[r].expect;
+  undefine requests[r].way;
+  undefine requests[r].mshr;
+  undefine requests[r].late;
+end;
+
+procedure try_free(m : mshr_t);
+begin
+  if !mshrs[m].matching & mshrs[m].victim = V_NONE then
+    undefine mshrs[m];
+    mshrs[m].busy := false;
+    wake();
+  end;
+end;
+
+procedure retire(m : mshr_t);
+begin
+  mshrs[m].matching := false;
+  undefine mshrs[m].fill;
+  undefine mshrs[m].phase;
+  undefine mshrs[m].data;
+  undefine mshrs[m].written;
+  undefine mshrs[m].way;
+  wake();
+  try_free(m);
+end;
+
+-- ============================================================================
+-- S4 hold and serialization
+-- ============================================================================
+
+procedure hold(r : request_t; reason : hold_t);
+begin
+  if held_position(r) = held_count then
+    held[held_count] := r;
+    held_count := held_count + 1;
+  end;
+  requests[r].hold := reason;
+  if reason = H_REPLAY then
+    requests[r].status := R_REPLAY;
+    undefine requests[r].woken;
+    replay_push(r);
+  else
+    requests[r].status := R_PARKED;
+    -- A wake in the cycle of the park decision applies to the parked op too.
+    -- The wake also passes down the queue while an older waiter holds the
+    -- free MSHR.
+    requests[r].woken := wake_seen | (reason = H_PARK_MSHR & free_mshr() != MSHR_COUNT);
+  end;
+end;
+
+procedure follow(r : request_t);
+var
+  head : request_t;
+begin
+  head := oldest_held_of_line(requests[r].line);
+  if requests[head].hold = H_REPLAY then
+    hold(r, H_REPLAY);
+  else
+    hold(r, H_PARK_LINE);
+  end;
+end;
+
+procedure serialize(r : request_t);
+var
+  next : list_count_t;
+begin
+  for older : request_t do
+    if port_of(older) = port_of(r) & slot_of(older) < slot_of(r)
+       & requests[older].kind != K_NONE & requests[older].line = requests[r].line
+       & (requests[older].status = R_WAITING | requests[older].status = R_PIPE
+          | requests[older].status = R_REPLAY | requests[older].status = R_PARKED) then
+      error "same-line requests from one port serialized out of order";
+    end;
+  end;
+
+  held_remove(r);
+  undefine requests[r].hold;
+  undefine requests[r].woken;
+  requests[r].status := R_SERIALIZED;
+
+  -- wake the request parked behind this one on its line
+  next := oldest_held_of_line(requests[r].line);
+  if next != REQUEST_COUNT then
+    if requests[next].status = R_PARKED then
+      requests[next].woken := true;
+    end;
+  end;
+
+  if requests[r].kind = K_WRITE then
+    reference[requests[r].line] := requests[r].value;
+  else
+    requests[r].expect := reference[requests[r].line];
+  end;
+end;
+
+-- ============================================================================
+-- S5 dispatch
+-- ============================================================================
+
+procedure merge(m : mshr_t; r : request_t);
+begin
+  if requests[r].kind = K_READ then
+    requests[r].status := R_MERGED;
+    requests[r].mshr := m;
+    if mshrs[m].kind = M_ALLOCATE & mshrs[m].phase != P_READS then
+      mshrs[m].phase := P_LATE_READS;
+      requests[r].late := true;
+    else
+      requests[r].late := false;
+    end;
+    if mshrs[m].fill = F_ARRIVED then
+      respond(r, mshrs[m].data);
+    end;
+  else
+    mshrs[m].data := requests[r].value;
+    mshrs[m].written := true;
+    mshrs[m].phase := P_WRITES;
+    requests[r].status := R_DONE;
+  end;
+end;
+
+procedure execute_s5(victim : way_t; var current : row_t);
+var
+  r    : request_t;
+  m    : mshr_or_none_t;
+  w    : way_t;
+  line : line_t;
+begin
+  if stages[5].fixup then
+    m := stages[5].mshr;
+    w := mshrs[m].way;
+    assert mshrs[m].fill = F_CLOSED "fix-up for an MSHR that is not closed";
+    if current[w].state != W_FILL | current[w].line != mshrs[m].line then
+      error "fix-up finds no fill-pending line";
+    end;
+    current[w].state := W_VALID;
+    current[w].dirty := mshrs[m].written;
+    current[w].readers := 0;
+    retire(m);
+    return;
+  end;
+
+  r := stages[5].request;
+  line := requests[r].line;
+
+  switch stages[5].outcome
+  case O_HIT:
+    w := stages[5].way;
+    if current[w].state != W_VALID | current[w].line != line then
+      error "S5 cannot carry out a hit decided in S4";
+    end;
+    requests[r].status := R_HIT;
+    requests[r].way := w;
+    if requests[r].kind = K_WRITE then
+      current[w].dirty := true;
+    elsif port_of(r) = NPU_PORT & current[w].readers > 0 then
+      current[w].readers := current[w].readers - 1;
+      if readers_due[line] = 0 then
+        error "reader count decremented past the stash readers";
+      end;
+      readers_due[line] := readers_due[line] - 1;
+      if current[w].readers != readers_due[line] then
+        error "stash reader count lost an update";
+      end;
+    end;
+
+  case O_MERGE:
+    m := find_mshr(line);
+    if m = MSHR_COUNT then
+      error "S5 cannot carry out a merge decided in S4";
+    end;
+    if !can_merge(m, requests[r].kind) then
+      error "S5 cannot carry out a merge decided in S4";
+    end;
+    merge(m, r);
+
+  case O_ALLOCATE:
+    m := free_mshr();
+    if m = MSHR_COUNT then
+      error "S5 has no MSHR for a miss passed by S4";
+    end;
+    if find_mshr(line) != MSHR_COUNT | row_way(current, line) != WAY_COUNT then
+      error "second allocation of a line";
+    end;
+    undefine mshrs[m];
+    mshrs[m].busy := true;
+    mshrs[m].line := line;
+    mshrs[m].matching := true;
+    mshrs[m].fill := F_WAIT;
+    mshrs[m].phase := P_READS;
+    mshrs[m].written := false;
+    mshrs[m].victim := V_NONE;
+
+    if exists v : way_t do candidate(port_of(r), v) end then
+      -- victim checks from the tables rather than the row copy
+      if in_flight_way(victim) then
+        error "victim has a data-array operation in flight";
+      end;
+      for owner : mshr_t do
+        if owner != m & mshrs[owner].busy then
+          if mshrs[owner].matching & mshrs[owner].kind = M_ALLOCATE then
+            if mshrs[owner].way = victim then
+              error "fill-pending line chosen as victim";
+            end;
+          end;
+          if mshrs[owner].victim = V_READ then
+            if mshrs[owner].victim_way = victim then
+              error "victim way still being read out";
+            end;
+          end;
+        end;
+      end;
+      if current[victim].state = W_VALID then
+        if readers_due[current[victim].line] > 0 then
+          error "protected line chosen as victim";
+        end;
+      end;
+
+      mshrs[m].kind := M_ALLOCATE;
+      mshrs[m].way := victim;
+      if current[victim].state = W_VALID & current[victim].dirty then
+        mshrs[m].victim := V_READ;
+        mshrs[m].victim_way := victim;
+        mshrs[m].victim_line := current[victim].line;
+      end;
+      current[victim].state := W_FILL;
+      current[victim].line := line;
+      current[victim].dirty := false;
+      current[victim].readers := 0;
+    elsif requests[r].kind = K_READ then
+      mshrs[m].kind := M_BYPASS_READ;
+    else
+      mshrs[m].kind := M_BYPASS_WRITE;
+      mshrs[m].fill := F_NONE;
+    end;
+    merge(m, r);
+  else
+    error "S5 holds an op that S4 did not pass";
+  end;
+end;
+
+-- ============================================================================
+-- Clock
+-- ============================================================================
+
+function source_ready(source : source_t) : boolean;
+begin
+  switch source
+  case S_BUBBLE:
+    return true;
+  case S_ISP:
+    return port_head(ISP_PORT) != REQUEST_COUNT;
+  case S_NPU:
+    return port_head(NPU_PORT) != REQUEST_COUNT;
+  case S_REPLAY:
+    return replay_count > 0;
+  case S_PARK:
+    return oldest_woken() != REQUEST_COUNT;
+  case S_FIXUP:
+    return fixup_count > 0;
+  end;
+  return false;
+end;
+
+procedure clock(source : source_t; victim : way_t);
+var
+  outcome : outcome_t;
+  hit_way : way_or_none_t;
+  current : row_t;
+  read    : row_t;
+  written : boolean;
+  r       : request_t;
+  passed  : boolean;
+begin
+  -- S4 decides on the tables as they stand at the start of the cycle
+  if stages[4].valid then
+    outcome := decide();
+    if outcome = O_HIT then
+      hit_way := row_way(stages[4].row, requests[stages[4].request].line);
+    end;
+  end;
+
+  -- S1 reads the array in the same cycle as the S5 write
+  read := row;
+
+  -- S5 row write and dispatch
+  written := false;
+  if stages[5].valid then
+    current := stages[5].row;
+    execute_s5(victim, current);
+    row := current;
+    written := true;
+  end;
+
+  -- forward the written row to every younger op
+  if written then
+    for s : stage_t do
+      if s >= 2 & s <= 4 & stages[s].valid then
+        stages[s].row := row;
+      end;
+    end;
+    read := row;
+  end;
+
+  -- S4 result
+  passed := false;
+  if stages[4].valid then
+    if stages[4].fixup then
+      passed := true;
+    else
+      r := stages[4].request;
+      switch outcome
+      case O_FOLLOW:
+        follow(r);
+      case O_REPLAY:
+        hold(r, H_REPLAY);
+      case O_PARK_LINE:
+        hold(r, H_PARK_LINE);
+      case O_PARK_MSHR:
+        hold(r, H_PARK_MSHR);
+      else
+        serialize(r);
+        passed := true;
+      end;
+    end;
+  end;
+
+  -- advance
+  if passed then
+    stages[5] := stages[4];
+    stages[5].outcome := outcome;
+    if outcome = O_HIT then
+      stages[5].way := hit_way;
+    end;
+  else
+    undefine stages[5];
+    stages[5].valid := false;
+  end;
+  stages[4] := stages[3];
+  stages[3] := stages[2];
+  stages[2] := stages[1];
+  if stages[2].valid then
+    stages[2].row := read;
+  end;
+
+  wake_seen := false;
+
+  -- S1 injection
+  undefine stages[1];
+  stages[1].valid := source != S_BUBBLE;
+  if source != S_BUBBLE then
+    stages[1].fixup := source = S_FIXUP;
+    switch source
+    case S_ISP:
+      r := port_head(ISP_PORT);
+    case S_NPU:
+      r := port_head(NPU_PORT);
+    case S_REPLAY:
+      r := replay_pop();
+    case S_PARK:
+      r := oldest_woken();
+    case S_FIXUP:
+      stages[1].mshr := fixup_pop();
+    end;
+    if source != S_FIXUP then
+      stages[1].request := r;
+      requests[r].status := R_PIPE;
+      undefine requests[r].woken;
+    end;
+  end;
+end;
+
+ruleset source : source_t; victim : way_t do
+  rule "clock"
+    source_ready(source)
+    & (s5_needs_victim() -> victim_choice(port_of(stages[5].request), victim))
+    & (!s5_needs_victim() -> victim = 0)
+  ==>
+  begin
+    clock(source, victim);
+  end;
+end;
+
+-- ============================================================================
+-- Data array and memory side
+-- ============================================================================
+
+ruleset r : request_t do
+  rule "data array done"
+    requests[r].status = R_HIT
+  ==>
+  begin
+    if requests[r].kind = K_WRITE then
+      lines[requests[r].way] := requests[r].value;
+      requests[r].status := R_DONE;
+      undefine requests[r].way;
+    else
+      respond(r, lines[requests[r].way]);
+    end;
+  end;
+end;
+
+-- A merge passed by S4 must still find its MSHR open in S5, so the MSHR
+-- closes only in a cycle without such a merge in S5.
+
+function s5_merges(line : line_t) : boolean;
+begin
+  return stages[5].valid & !stages[5].fixup & stages[5].outcome = O_MERGE
+       & requests[stages[5].request].line = line;
+end;
+
+function write_back_pending(line : line_t) : boolean;
+begin
+  return exists m : mshr_t do
+           mshrs[m].busy & mshrs[m].victim != V_NONE & mshrs[m].victim_line = line
+         end;
+end;
+
+ruleset m : mshr_t do
+  rule "victim read out"
+    mshrs[m].busy & mshrs[m].victim = V_READ
+  ==>
+  begin
+    mshrs[m].victim_data := lines[mshrs[m].victim_way];
+    mshrs[m].victim := V_HELD;
+    undefine mshrs[m].victim_way;
+  end;
+
+  rule "write-back done"
+    mshrs[m].busy & mshrs[m].victim = V_HELD
+  ==>
+  begin
+    memory[mshrs[m].victim_line] := mshrs[m].victim_data;
+    mshrs[m].victim := V_NONE;
+    undefine mshrs[m].victim_line;
+    undefine mshrs[m].victim_data;
+    try_free(m);
+  end;
+
+  rule "fill"
+    mshrs[m].busy & mshrs[m].matching & mshrs[m].fill = F_WAIT
+    & mshrs[m].kind != M_BYPASS_WRITE
+    & !write_back_pending(mshrs[m].line)
+  ==>
+  var
+    fill : value_t;
+  begin
+    fill := memory[mshrs[m].line];
+    for q : request_t do
+      if requests[q].status = R_MERGED then
+        if requests[q].mshr = m then
+          if !requests[q].late then
+            respond(q, fill);
+          end;
+        end;
+      end;
+    end;
+    if !mshrs[m].written then
+      mshrs[m].data := fill;
+    end;
+    for q : request_t do
+      if requests[q].status = R_MERGED then
+        if requests[q].mshr = m then
+          respond(q, mshrs[m].data);
+        end;
+      end;
+    end;
+    mshrs[m].fill := F_ARRIVED;
+  end;
+
+  rule "bypass read done"
+    mshrs[m].busy & mshrs[m].matching & mshrs[m].kind = M_BYPASS_READ
+    & mshrs[m].fill = F_ARRIVED & !s5_merges(mshrs[m].line)
+  ==>
+  begin
+    retire(m);
+  end;
+
+  rule "fill written to array"
+    mshrs[m].busy & mshrs[m].matching & mshrs[m].kind = M_ALLOCATE
+    & mshrs[m].fill = F_ARRIVED & mshrs[m].victim != V_READ
+    & !s5_merges(mshrs[m].line)
+  ==>
+  begin
+    lines[mshrs[m].way] := mshrs[m].data;
+    mshrs[m].fill := F_CLOSED;
+    fixups[fixup_count] := m;
+    fixup_count := fixup_count + 1;
+  end;
+
+  rule "no-allocate write done"
+    mshrs[m].busy & mshrs[m].matching & mshrs[m].kind = M_BYPASS_WRITE
+    & !write_back_pending(mshrs[m].line)
+  ==>
+  begin
+    memory[mshrs[m].line] := mshrs[m].data;
+    retire(m);
+  end;
+end;
+
+-- ============================================================================
+-- Start states
+-- ============================================================================
+
+procedure program(p : port_t; s : slot_t; kind : kind_t; line : line_t;
+                  var value : value_t; var choice : pattern_t);
+var
+  r : request_t;
+begin
+  r := p * SLOT_COUNT + s;
+  requests[r].kind := kind;
+  -- each set bit of the pattern moves one request to the other line
+  if choice % 2 = 1 then
+    requests[r].line := LINE_COUNT - 1 - line;
+  else
+    requests[r].line := line;
+  end;
+  choice := choice / 2;
+  requests[r].status := R_WAITING;
+  if kind = K_WRITE then
+    value := value + 1;
+    requests[r].value := value;
+  end;
+end;
+
+procedure preload(w : way_t; line : line_t; dirty : boolean; readers : readers_t; value : value_t);
+begin
+  row[w].state := W_VALID;
+  row[w].line := line;
+  row[w].dirty := dirty;
+  row[w].readers := readers;
+  readers_due[line] := readers;
+  lines[w] := value;
+  reference[line] := value;
+  if !dirty then
+    memory[line] := value;
+  end;
+end;
+
+ruleset scenario : scenario_t; pattern : pattern_t do
+  startstate "scenario"
+  var
+    value  : value_t;
+    choice : pattern_t;
+  begin
+    choice := pattern;
+    undefine requests;
+    for r : request_t do
+      requests[r].kind := K_NONE;
+      requests[r].status := R_DONE;
+    end;
+    for s : stage_t do
+      undefine stages[s];
+      stages[s].valid := false;
+    end;
+    for w : way_t do
+      undefine row[w];
+      row[w].state := W_INVALID;
+      undefine lines[w];
+    end;
+    for m : mshr_t do
+      undefine mshrs[m];
+      mshrs[m].busy := false;
+    end;
+    undefine held;
+    held_count := 0;
+    undefine replay;
+    replay_count := 0;
+    undefine fixups;
+    fixup_count := 0;
+    wake_seen := false;
+    for l : line_t do
+      memory[l] := 0;
+      reference[l] := 0;
+      readers_due[l] := 0;
+    end;
+    value := 1;
+
+    switch scenario
+    case 0:
+      -- back-to-back misses and a write to one line
+      program(ISP_PORT, 0, K_READ, LINE_A, value, choice);
+      program(NPU_PORT, 0, K_READ, LINE_A, value, choice);
+      program(NPU_PORT, 1, K_WRITE, LINE_A, value, choice);
+    case 1:
+      -- miss evicting a line that the next op hits
+      preload(0, LINE_B, true, 0, 1);
+      program(ISP_PORT, 0, K_READ, LINE_A, value, choice);
+      program(NPU_PORT, 0, K_READ, LINE_B, value, choice);
+      program(NPU_PORT, 1, K_WRITE, LINE_B, value, choice);
+    case 2:
+      -- stash reader count under back-to-back reads
+      preload(0, LINE_A, false, 2, 1);
+      program(NPU_PORT, 0, K_READ, LINE_A, value, choice);
+      program(NPU_PORT, 1, K_READ, LINE_A, value, choice);
+      program(ISP_PORT, 0, K_READ, LINE_B, value, choice);
+    case 3:
+      -- dirty bit set beside a same-set read
+      preload(0, LINE_A, false, 0, 1);
+      preload(1, LINE_B, false, 0, 1);
+      program(NPU_PORT, 0, K_WRITE, LINE_A, value, choice);
+      program(ISP_PORT, 0, K_READ, LINE_B, value, choice);
+      program(ISP_PORT, 1, K_READ, LINE_A, value, choice);
+    case 4:
+      -- merges while the fill closes
+      program(ISP_PORT, 0, K_READ, LINE_A, value, choice);
+      program(ISP_PORT, 1, K_WRITE, LINE_A, value, choice);
+      program(NPU_PORT, 0, K_READ, LINE_A, value, choice);
+      program(NPU_PORT, 1, K_READ, LINE_A, value, choice);
+    case 5:
+      -- last free MSHR taken by the op ahead
+      undefine mshrs[1];
+      mshrs[1].busy := true;
+      mshrs[1].kind := M_ALLOCATE;
+      mshrs[1].matching := false;
+      mshrs[1].victim := V_HELD;
+      mshrs[1].victim_line := LINE_B;
+      mshrs[1].victim_data := 1;
+      reference[LINE_B] := 1;
+      program(ISP_PORT, 0, K_READ, LINE_B, value, choice);
+      program(NPU_PORT, 0, K_READ, LINE_A, value, choice);
+      program(NPU_PORT, 1, K_WRITE, LINE_A, value, choice);
+    case 6:
+      -- write after a late read parks, reads on both lines
+      preload(1, LINE_B, false, 0, 1);
+      program(ISP_PORT, 0, K_WRITE, LINE_A, value, choice);
+      program(ISP_PORT, 1, K_READ, LINE_A, value, choice);
+      program(NPU_PORT, 0, K_READ, LINE_A, value, choice);
+      program(NPU_PORT, 1, K_WRITE, LINE_A, value, choice);
+    case 7:
+      -- protected way forces a bypass beside a dirty way
+      preload(0, LINE_A, false, 1, 1);
+      preload(1, LINE_B, true, 0, 1);
+      program(ISP_PORT, 0, K_WRITE, LINE_B, value, choice);
+      program(ISP_PORT, 1, K_READ, LINE_A, value, choice);
+      program(NPU_PORT, 0, K_READ, LINE_A, value, choice);
+      program(NPU_PORT, 1, K_READ, LINE_B, value, choice);
+    end;
+  end;
+end;
+
+-- ============================================================================
+-- Properties
+-- ============================================================================
+
+function quiet() : boolean;
+begin
+  return (forall r : request_t do
+            requests[r].kind = K_NONE | requests[r].status = R_DONE
+          end)
+       & (forall m : mshr_t do !mshrs[m].busy end)
+       & (forall s : stage_t do !stages[s].valid end)
+       & fixup_count = 0;
+end;
+
+invariant "line in at most one way"
+  forall w : way_t do
+    forall other : way_t do
+      (w != other & row[w].state != W_INVALID & row[other].state != W_INVALID)
+      -> row[w].line != row[other].line
+    end
+  end;
+
+invariant "fill-pending way owned by its MSHR"
+  forall w : way_t do
+    row[w].state = W_FILL
+    -> exists m : mshr_t do
+         mshrs[m].busy & mshrs[m].matching & mshrs[m].kind = M_ALLOCATE
+         & mshrs[m].way = w & mshrs[m].line = row[w].line
+       end
+  end;
+
+invariant "at most one MSHR per line"
+  forall m : mshr_t do
+    forall other : mshr_t do
+      (m != other & mshrs[m].busy & mshrs[other].busy
+       & mshrs[m].matching & mshrs[other].matching)
+      -> mshrs[m].line != mshrs[other].line
+    end
+  end;
+
+invariant "line with an MSHR is not valid in the array"
+  forall m : mshr_t do
+    (mshrs[m].busy & mshrs[m].matching)
+    -> forall w : way_t do
+         row[w].state = W_VALID -> row[w].line != mshrs[m].line
+       end
+  end;
+
+invariant "protected line keeps its readers"
+  forall w : way_t do
+    row[w].state = W_VALID -> row[w].readers = readers_due[row[w].line]
+  end;
+
+invariant "no acknowledged write lost"
+  quiet()
+  -> forall l : line_t do
+       (row_way(row, l) = WAY_COUNT -> memory[l] = reference[l])
+       & (row_way(row, l) != WAY_COUNT
+          -> (lines[row_way(row, l)] = reference[l]
+              & (!row[row_way(row, l)].dirty -> memory[l] = reference[l])))
+     end;
+
+liveness "every request completes"
+  quiet();
+
+-- ============================================================================
+-- Reached cases
+-- ============================================================================
+
+cover "row forwarded to the op reading in the write cycle"
+  stages[5].valid & stages[1].valid
+  & (stages[5].fixup | stages[5].outcome = O_ALLOCATE);
+
+cover "same line in S4 and S5"
+  stages[5].valid & stages[4].valid & !stages[5].fixup & !stages[4].fixup
+  & requests[stages[5].request].line = requests[stages[4].request].line;
+
+cover "S4 hit on a way that S5 may evict"
+  stages[5].valid & stages[4].valid & !stages[5].fixup & !stages[4].fixup
+  & stages[5].outcome = O_ALLOCATE
+  & exists w : way_t do s4_hit_way(w) & in_mask(port_of(stages[5].request), w) end;
+
+cover "follower held behind its line"
+  exists r : request_t do
+    exists other : request_t do
+      r != other & (requests[r].status = R_REPLAY | requests[r].status = R_PARKED)
+      & (requests[other].status = R_REPLAY | requests[other].status = R_PARKED)
+      & requests[r].line = requests[other].line
+    end
+  end;
+
+cover "read merged after a write"
+  exists r : request_t do requests[r].status = R_MERGED & requests[r].late end;
+
+cover "request parked for an MSHR"
+  exists r : request_t do requests[r].status = R_PARKED & requests[r].hold = H_PARK_MSHR end;
+
+cover "fix-up in the pipeline"
+  exists s : stage_t do stages[s].valid & stages[s].fixup end;
+
+cover "bypass around a protected way"
+  exists m : mshr_t do mshrs[m].busy & mshrs[m].matching & mshrs[m].kind != M_ALLOCATE end;

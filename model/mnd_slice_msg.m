@@ -1,0 +1,1528 @@
+-- ============================================================================
+-- mnd_slice_msg.m : slice, MSHR and memory port message model
+-- ============================================================================
+
+-- ============================================================================
+-- Sizes
+-- ============================================================================
+
+const
+  LINE_COUNT    : 2;
+  WAY_COUNT     : 2;
+  MSHR_COUNT    : 2;
+  PORT_COUNT    : 3;
+  SLOT_COUNT    : 3;
+  BYTE_COUNT    : 2;
+  VALUE_MAX     : 7;
+  REQUEST_COUNT : 9;
+  SCENARIO_MAX  : 11;
+  PATTERN_MAX   : 31;
+
+  ISP_PORT      : 0;
+  NPU_PORT      : 1;
+  WALKER_PORT   : 2;
+
+  LINE_A        : 0;
+  LINE_B        : 1;
+
+-- ============================================================================
+-- Types
+-- ============================================================================
+
+type
+  line_t         : 0..LINE_COUNT-1;
+  way_t          : 0..WAY_COUNT-1;
+  way_or_none_t  : 0..WAY_COUNT;
+  mshr_t         : 0..MSHR_COUNT-1;
+  mshr_or_none_t : 0..MSHR_COUNT;
+  port_t         : 0..PORT_COUNT-1;
+  slot_t         : 0..SLOT_COUNT-1;
+  request_t      : 0..REQUEST_COUNT-1;
+  held_index_t   : 0..REQUEST_COUNT-1;
+  held_count_t   : 0..REQUEST_COUNT;
+  order_index_t  : 0..MSHR_COUNT-1;
+  order_count_t  : 0..MSHR_COUNT;
+  byte_t         : 0..BYTE_COUNT-1;
+  value_t        : 0..VALUE_MAX;
+  scenario_t     : 0..SCENARIO_MAX;
+  pattern_t      : 0..PATTERN_MAX;
+  budget_t       : 0..1;
+
+  data_t   : array [byte_t] of value_t;
+  enable_t : array [byte_t] of boolean;
+
+  kind_t : enum {
+    K_NONE,
+    K_READ,
+    K_READ_NO_ALLOCATE,
+    K_WRITE,
+    K_WRITE_PARTIAL,
+    K_WRITE_NO_ALLOCATE,
+    K_STASH,
+    K_STASH_PARTIAL,
+    K_CLEAN
+  };
+
+  status_t : enum {
+    R_QUEUED,
+    R_HELD,
+    R_HIT_READ,
+    R_HIT_WRITE,
+    R_REFETCH,
+    R_MERGED,
+    R_CLEANING,
+    R_DONE
+  };
+
+  hold_t : enum {
+    H_REPLAY,
+    H_PARK_LINE,
+    H_PARK_MSHR
+  };
+
+  outcome_t : enum {
+    O_FOLLOW,
+    O_REPLAY,
+    O_PARK_LINE,
+    O_PARK_MSHR,
+    O_MERGE,
+    O_HIT,
+    O_CLEAN,
+    O_CLEAN_DONE,
+    O_ALLOCATE,
+    O_BYPASS
+  };
+
+  way_state_t : enum {
+    W_INVALID,
+    W_VALID,
+    W_FILL
+  };
+
+  mshr_kind_t : enum {
+    M_ALLOCATE,
+    M_BYPASS_READ,
+    M_BYPASS_WRITE,
+    M_CLEAN
+  };
+
+  fill_t : enum {
+    F_NONE,
+    F_WAIT,
+    F_ISSUED,
+    F_ARRIVED,
+    F_WRITTEN,
+    F_ERROR
+  };
+
+  phase_t : enum {
+    P_READS,
+    P_WRITES,
+    P_LATE_READS
+  };
+
+  victim_t : enum {
+    V_NONE,
+    V_READ,
+    V_HELD,
+    V_ISSUED
+  };
+
+  flush_t : enum {
+    N_NONE,
+    N_WAIT,
+    N_ISSUED
+  };
+
+  channel_t : enum {
+    C_READ,
+    C_WRITE
+  };
+
+  request_rec : record
+    kind   : kind_t;
+    line   : line_t;
+    value  : value_t;
+    status : status_t;
+    hold   : hold_t;
+    woken  : boolean;
+    way    : way_t;
+    mshr   : mshr_t;
+    late   : boolean;
+    expect : data_t;
+  end;
+
+  tag_rec : record
+    state     : way_state_t;
+    line      : line_t;
+    dirty     : boolean;
+    protected : boolean;
+  end;
+
+  mshr_rec : record
+    busy        : boolean;
+    kind        : mshr_kind_t;
+    line        : line_t;
+    way         : way_t;
+    matching    : boolean;
+    fill        : fill_t;
+    phase       : phase_t;
+    data        : data_t;
+    enable      : enable_t;
+    stash       : boolean;
+    victim      : victim_t;
+    victim_way  : way_t;
+    victim_line : line_t;
+    victim_data : data_t;
+    flush       : flush_t;
+  end;
+
+  message_rec : record
+    valid  : boolean;
+    line   : line_t;
+    data   : data_t;
+    enable : enable_t;
+  end;
+
+  order_queue_rec : record
+    count : order_count_t;
+    entry : array [order_index_t] of mshr_t;
+  end;
+
+-- ============================================================================
+-- State
+-- ============================================================================
+
+var
+  requests         : array [request_t] of request_rec;
+  held             : array [held_index_t] of request_t;
+  held_count       : held_count_t;
+  tags             : array [way_t] of tag_rec;
+  lines            : array [way_t] of data_t;
+  mshrs            : array [mshr_t] of mshr_rec;
+  messages         : array [mshr_t] of array [channel_t] of message_rec;
+  write_order      : array [line_t] of order_queue_rec;
+  memory           : array [line_t] of data_t;
+  reference        : array [line_t] of data_t;
+  reader_due       : array [line_t] of boolean;
+  ecc_budget       : budget_t;
+  fill_error_budget : budget_t;
+
+-- ============================================================================
+-- Request helpers
+-- ============================================================================
+
+function port_of(r : request_t) : port_t;
+begin
+  return r / SLOT_COUNT;
+end;
+
+function slot_of(r : request_t) : slot_t;
+begin
+  return r % SLOT_COUNT;
+end;
+
+function is_read(kind : kind_t) : boolean;
+begin
+  return kind = K_READ | kind = K_READ_NO_ALLOCATE;
+end;
+
+function is_write(kind : kind_t) : boolean;
+begin
+  return kind = K_WRITE | kind = K_WRITE_PARTIAL | kind = K_WRITE_NO_ALLOCATE
+       | kind = K_STASH | kind = K_STASH_PARTIAL;
+end;
+
+function is_stash(kind : kind_t) : boolean;
+begin
+  return kind = K_STASH | kind = K_STASH_PARTIAL;
+end;
+
+function writes_byte(kind : kind_t; b : byte_t) : boolean;
+begin
+  return kind = K_WRITE | kind = K_STASH | b = 0;
+end;
+
+function allocates(kind : kind_t) : boolean;
+begin
+  return kind = K_READ | kind = K_WRITE | kind = K_WRITE_PARTIAL
+       | kind = K_STASH | kind = K_STASH_PARTIAL;
+end;
+
+function in_mask(p : port_t; w : way_t) : boolean;
+begin
+  -- the ISP partition owns way 0 only, the NPU partition both ways
+  return p = NPU_PORT | w = 0;
+end;
+
+function outstanding(r : request_t) : boolean;
+begin
+  return requests[r].status = R_QUEUED | requests[r].status = R_HELD;
+end;
+
+function port_head(r : request_t) : boolean;
+begin
+  return requests[r].status = R_QUEUED
+       & !exists older : request_t do
+            port_of(older) = port_of(r) & slot_of(older) < slot_of(r)
+            & requests[older].status = R_QUEUED
+          end;
+end;
+
+function held_position(r : request_t) : held_count_t;
+begin
+  for i : held_index_t do
+    if i < held_count then
+      if held[i] = r then
+        return i;
+      end;
+    end;
+  end;
+  return held_count;
+end;
+
+function line_held(line : line_t) : boolean;
+begin
+  return exists i : held_index_t do
+           i < held_count & requests[held[i]].line = line
+         end;
+end;
+
+function oldest_of_line(r : request_t) : boolean;
+var
+  position : held_count_t;
+begin
+  position := held_position(r);
+  return !exists i : held_index_t do
+            i < position & requests[held[i]].line = requests[r].line
+          end;
+end;
+
+function eligible(r : request_t) : boolean;
+begin
+  if requests[r].kind = K_NONE then
+    return false;
+  end;
+  if port_head(r) then
+    return true;
+  end;
+  return requests[r].status = R_HELD
+       & oldest_of_line(r)
+       & (requests[r].hold = H_REPLAY | requests[r].woken);
+end;
+
+-- ============================================================================
+-- Table lookups
+-- ============================================================================
+
+function find_way(line : line_t) : way_or_none_t;
+begin
+  for w : way_t do
+    if tags[w].state != W_INVALID then
+      if tags[w].line = line then
+        return w;
+      end;
+    end;
+  end;
+  return WAY_COUNT;
+end;
+
+function find_mshr(line : line_t) : mshr_or_none_t;
+begin
+  for m : mshr_t do
+    if mshrs[m].busy then
+      if mshrs[m].matching & mshrs[m].line = line then
+        return m;
+      end;
+    end;
+  end;
+  return MSHR_COUNT;
+end;
+
+function free_mshr() : mshr_or_none_t;
+begin
+  for m : mshr_t do
+    if !mshrs[m].busy then
+      return m;
+    end;
+  end;
+  return MSHR_COUNT;
+end;
+
+function in_flight_line(line : line_t) : boolean;
+begin
+  return (exists r : request_t do
+            (requests[r].status = R_HIT_READ | requests[r].status = R_HIT_WRITE
+             | requests[r].status = R_REFETCH)
+            & requests[r].line = line
+          end)
+       | (exists m : mshr_t do
+            mshrs[m].busy & mshrs[m].kind = M_CLEAN & mshrs[m].victim = V_READ
+            & mshrs[m].victim_line = line
+          end);
+end;
+
+function in_flight_way(w : way_t) : boolean;
+begin
+  return (exists r : request_t do
+            (requests[r].status = R_HIT_READ | requests[r].status = R_HIT_WRITE
+             | requests[r].status = R_REFETCH)
+            & requests[r].way = w
+          end)
+       | (exists m : mshr_t do
+            mshrs[m].busy & mshrs[m].kind = M_CLEAN & mshrs[m].victim = V_READ
+            & mshrs[m].victim_way = w
+          end);
+end;
+
+function refetch_waiting() : boolean;
+begin
+  return exists r : request_t do requests[r].status = R_REFETCH end;
+end;
+
+function mshr_waiter_before(r : request_t) : boolean;
+var
+  position : held_count_t;
+begin
+  position := held_position(r);
+  return exists i : held_index_t do
+           i < position & requests[held[i]].hold = H_PARK_MSHR
+         end;
+end;
+
+function mshr_available(r : request_t) : boolean;
+begin
+  return free_mshr() != MSHR_COUNT & !mshr_waiter_before(r) & !refetch_waiting();
+end;
+
+-- ============================================================================
+-- Victim selection
+-- ============================================================================
+
+function candidate(p : port_t; w : way_t) : boolean;
+begin
+  return in_mask(p, w) & !in_flight_way(w)
+       & (tags[w].state = W_INVALID | (tags[w].state = W_VALID & !tags[w].protected));
+end;
+
+function victim_exists(p : port_t) : boolean;
+begin
+  return exists w : way_t do candidate(p, w) end;
+end;
+
+function victim_choice(p : port_t; w : way_t) : boolean;
+begin
+  return candidate(p, w)
+       & (tags[w].state = W_INVALID
+          | !exists other : way_t do
+               candidate(p, other) & tags[other].state = W_INVALID
+             end);
+end;
+
+function can_merge(m : mshr_t; kind : kind_t) : boolean;
+begin
+  switch mshrs[m].kind
+  case M_ALLOCATE:
+    if mshrs[m].fill != F_WAIT & mshrs[m].fill != F_ISSUED & mshrs[m].fill != F_ARRIVED then
+      return false;
+    end;
+    if is_read(kind) then
+      return true;
+    end;
+    return is_write(kind) & mshrs[m].phase != P_LATE_READS;
+  case M_BYPASS_READ:
+    return is_read(kind) & (mshrs[m].fill = F_WAIT | mshrs[m].fill = F_ISSUED);
+  else
+    return false;
+  end;
+end;
+
+-- ============================================================================
+-- Serialization decision
+-- ============================================================================
+
+function classify(r : request_t) : outcome_t;
+var
+  kind : kind_t;
+  line : line_t;
+  m    : mshr_or_none_t;
+  w    : way_or_none_t;
+begin
+  kind := requests[r].kind;
+  line := requests[r].line;
+
+  if requests[r].status = R_QUEUED & line_held(line) then
+    return O_FOLLOW;
+  end;
+  if in_flight_line(line) then
+    return O_REPLAY;
+  end;
+
+  m := find_mshr(line);
+  if m != MSHR_COUNT then
+    if kind != K_CLEAN & can_merge(m, kind) then
+      return O_MERGE;
+    end;
+    return O_PARK_LINE;
+  end;
+
+  w := find_way(line);
+  if w != WAY_COUNT then
+    if kind != K_CLEAN then
+      return O_HIT;
+    end;
+    if !tags[w].dirty then
+      return O_CLEAN_DONE;
+    end;
+    if !mshr_available(r) then
+      return O_PARK_MSHR;
+    end;
+    return O_CLEAN;
+  end;
+
+  if kind = K_CLEAN then
+    -- a clean that misses completes only when no write of its line is on the way to memory
+    if write_order[line].count > 0 then
+      return O_PARK_LINE;
+    end;
+    return O_CLEAN_DONE;
+  end;
+
+  if !mshr_available(r) then
+    return O_PARK_MSHR;
+  end;
+  if allocates(kind) & victim_exists(port_of(r)) then
+    return O_ALLOCATE;
+  end;
+  return O_BYPASS;
+end;
+
+-- ============================================================================
+-- Held list
+-- ============================================================================
+
+procedure hold(r : request_t; reason : hold_t);
+begin
+  if requests[r].status = R_QUEUED then
+    held[held_count] := r;
+    held_count := held_count + 1;
+  end;
+  requests[r].status := R_HELD;
+  requests[r].hold := reason;
+  if reason = H_REPLAY then
+    undefine requests[r].woken;
+  else
+    -- the wake passes down the queue while an older waiter holds the free MSHR
+    requests[r].woken := reason = H_PARK_MSHR & free_mshr() != MSHR_COUNT & !refetch_waiting();
+  end;
+end;
+
+procedure leave(r : request_t);
+var
+  position : held_count_t;
+begin
+  -- same-line order from one port
+  if port_of(r) != WALKER_PORT then
+    for older : request_t do
+      if port_of(older) = port_of(r) & slot_of(older) < slot_of(r)
+         & requests[older].kind != K_NONE
+         & requests[older].line = requests[r].line & outstanding(older) then
+        error "same-line requests from one port serialized out of order";
+      end;
+    end;
+  end;
+
+  if requests[r].status = R_HELD then
+    position := held_position(r);
+    for i : held_index_t do
+      if i >= position & i + 1 < held_count then
+        held[i] := held[i + 1];
+      end;
+    end;
+    held_count := held_count - 1;
+    undefine held[held_count];
+  end;
+  undefine requests[r].hold;
+  undefine requests[r].woken;
+end;
+
+procedure wake();
+begin
+  for i : held_index_t do
+    if i < held_count then
+      if requests[held[i]].hold != H_REPLAY then
+        requests[held[i]].woken := true;
+      end;
+    end;
+  end;
+end;
+
+-- ============================================================================
+-- Responses
+-- ============================================================================
+
+procedure respond(r : request_t; data : data_t);
+begin
+  assert requests[r].status = R_HIT_READ | requests[r].status = R_MERGED
+    "read data for a request that expects none";
+  for b : byte_t do
+    if data[b] != requests[r].expect[b] then
+      error "read returned data other than the last write before it";
+    end;
+  end;
+  requests[r].status := R_DONE;
+  undefine requests[r].expect;
+  undefine requests[r].way;
+  undefine requests[r].mshr;
+  undefine requests[r].late;
+end;
+
+procedure respond_error(r : request_t);
+begin
+  assert requests[r].status = R_MERGED "error response for a request that expects none";
+  requests[r].status := R_DONE;
+  undefine requests[r].expect;
+  undefine requests[r].mshr;
+  undefine requests[r].late;
+end;
+
+procedure write_reference(r : request_t);
+begin
+  for b : byte_t do
+    if writes_byte(requests[r].kind, b) then
+      reference[requests[r].line][b] := requests[r].value;
+    end;
+  end;
+end;
+
+procedure npu_read_seen(r : request_t);
+var
+  w : way_or_none_t;
+begin
+  -- a read by the other partition releases a stashed line
+  if port_of(r) = NPU_PORT then
+    w := find_way(requests[r].line);
+    if w != WAY_COUNT then
+      tags[w].protected := false;
+    end;
+    reader_due[requests[r].line] := false;
+  end;
+end;
+
+-- ============================================================================
+-- MSHR helpers
+-- ============================================================================
+
+procedure order_push(line : line_t; m : mshr_t);
+begin
+  assert write_order[line].count < MSHR_COUNT "write order queue overflow";
+  write_order[line].entry[write_order[line].count] := m;
+  write_order[line].count := write_order[line].count + 1;
+end;
+
+function order_head(line : line_t; m : mshr_t) : boolean;
+begin
+  return write_order[line].count > 0 & write_order[line].entry[0] = m;
+end;
+
+procedure order_pop(line : line_t; m : mshr_t);
+var
+  found : boolean;
+begin
+  found := false;
+  for i : order_index_t do
+    if i < write_order[line].count then
+      if write_order[line].entry[i] = m then
+        found := true;
+      end;
+    end;
+    if found & i + 1 < write_order[line].count then
+      write_order[line].entry[i] := write_order[line].entry[i + 1];
+    end;
+  end;
+  assert found "memory write missing from its line order";
+  write_order[line].count := write_order[line].count - 1;
+  undefine write_order[line].entry[write_order[line].count];
+end;
+
+procedure send(m : mshr_t; channel : channel_t; line : line_t; data : data_t; enable : enable_t);
+begin
+  assert !messages[m][channel].valid "memory ID reused while outstanding";
+  messages[m][channel].valid := true;
+  messages[m][channel].line := line;
+  messages[m][channel].data := data;
+  messages[m][channel].enable := enable;
+end;
+
+procedure consume(m : mshr_t; channel : channel_t);
+begin
+  messages[m][channel].valid := false;
+  undefine messages[m][channel].line;
+  undefine messages[m][channel].data;
+  undefine messages[m][channel].enable;
+end;
+
+procedure try_free(m : mshr_t);
+begin
+  if !mshrs[m].matching & mshrs[m].fill = F_NONE & mshrs[m].victim = V_NONE
+     & mshrs[m].flush = N_NONE then
+    undefine mshrs[m];
+    mshrs[m].busy := false;
+    wake();
+  end;
+end;
+
+procedure try_retire(m : mshr_t);
+begin
+  if mshrs[m].matching & mshrs[m].fill = F_NONE & mshrs[m].flush = N_NONE then
+    mshrs[m].matching := false;
+    undefine mshrs[m].phase;
+    undefine mshrs[m].data;
+    undefine mshrs[m].enable;
+    wake();
+    try_free(m);
+  end;
+end;
+
+procedure mshr_open(m : mshr_t; kind : mshr_kind_t; line : line_t);
+begin
+  undefine mshrs[m];
+  mshrs[m].busy := true;
+  mshrs[m].kind := kind;
+  mshrs[m].line := line;
+  mshrs[m].matching := kind != M_CLEAN;
+  mshrs[m].fill := F_NONE;
+  mshrs[m].stash := false;
+  mshrs[m].victim := V_NONE;
+  mshrs[m].flush := N_NONE;
+  for b : byte_t do
+    mshrs[m].enable[b] := false;
+  end;
+end;
+
+procedure merge_write(m : mshr_t; r : request_t);
+begin
+  for b : byte_t do
+    if writes_byte(requests[r].kind, b) then
+      mshrs[m].data[b] := requests[r].value;
+      mshrs[m].enable[b] := true;
+    end;
+  end;
+  mshrs[m].phase := P_WRITES;
+  write_reference(r);
+  requests[r].status := R_DONE;
+end;
+
+procedure merge_read(m : mshr_t; r : request_t);
+begin
+  requests[r].status := R_MERGED;
+  requests[r].mshr := m;
+  requests[r].expect := reference[requests[r].line];
+  if mshrs[m].kind = M_ALLOCATE & mshrs[m].phase != P_READS then
+    mshrs[m].phase := P_LATE_READS;
+    requests[r].late := true;
+  else
+    requests[r].late := false;
+  end;
+  npu_read_seen(r);
+  if mshrs[m].fill = F_ARRIVED then
+    respond(r, mshrs[m].data);
+  end;
+end;
+
+-- ============================================================================
+-- Serialization
+-- ============================================================================
+
+procedure serialize(r : request_t; v : way_t);
+var
+  outcome : outcome_t;
+  kind    : kind_t;
+  line    : line_t;
+  m       : mshr_or_none_t;
+  w       : way_or_none_t;
+begin
+  outcome := classify(r);
+  kind := requests[r].kind;
+  line := requests[r].line;
+
+  switch outcome
+  case O_FOLLOW, O_REPLAY:
+    hold(r, H_REPLAY);
+  case O_PARK_LINE:
+    hold(r, H_PARK_LINE);
+  case O_PARK_MSHR:
+    hold(r, H_PARK_MSHR);
+  else
+    leave(r);
+
+    switch outcome
+    case O_MERGE:
+      m := find_mshr(line);
+      if is_read(kind) then
+        merge_read(m, r);
+      else
+        -- a stash that merges into a fill allocated for another partition stays unprotected
+        if is_stash(kind) & mshrs[m].stash then
+          reader_due[line] := true;
+        end;
+        merge_write(m, r);
+      end;
+
+    case O_HIT:
+      w := find_way(line);
+      requests[r].way := w;
+      if is_read(kind) then
+        requests[r].status := R_HIT_READ;
+        requests[r].expect := reference[line];
+        npu_read_seen(r);
+      else
+        requests[r].status := R_HIT_WRITE;
+        tags[w].dirty := true;
+        if is_stash(kind) then
+          tags[w].protected := in_mask(ISP_PORT, w);
+          reader_due[line] := in_mask(ISP_PORT, w);
+        end;
+        write_reference(r);
+      end;
+
+    case O_CLEAN:
+      w := find_way(line);
+      m := free_mshr();
+      mshr_open(m, M_CLEAN, line);
+      mshrs[m].victim := V_READ;
+      mshrs[m].victim_way := w;
+      mshrs[m].victim_line := line;
+      order_push(line, m);
+      tags[w].dirty := false;
+      requests[r].status := R_CLEANING;
+      requests[r].mshr := m;
+      requests[r].expect := reference[line];
+
+    case O_CLEAN_DONE:
+      if memory[line] != reference[line] then
+        error "clean completed while memory held stale data";
+      end;
+      requests[r].status := R_DONE;
+
+    case O_ALLOCATE:
+      m := free_mshr();
+      assert victim_choice(port_of(r), v) "victim outside the candidates";
+
+      -- victim checks from the request and MSHR tables
+      for other : request_t do
+        if (requests[other].status = R_HIT_READ | requests[other].status = R_HIT_WRITE
+            | requests[other].status = R_REFETCH) & requests[other].way = v then
+          error "victim has a data-array operation in flight";
+        end;
+      end;
+      for owner : mshr_t do
+        if mshrs[owner].busy then
+          if (mshrs[owner].kind = M_ALLOCATE & mshrs[owner].fill != F_NONE
+              & mshrs[owner].way = v)
+             | (mshrs[owner].victim = V_READ & mshrs[owner].victim_way = v) then
+            error "victim is fill pending or still being read out";
+          end;
+        end;
+      end;
+      if tags[v].state != W_INVALID then
+        if reader_due[tags[v].line] & tags[v].protected then
+          error "protected line chosen as victim";
+        end;
+      end;
+
+      mshr_open(m, M_ALLOCATE, line);
+      mshrs[m].way := v;
+      if tags[v].state = W_VALID & tags[v].dirty then
+        mshrs[m].victim := V_READ;
+        mshrs[m].victim_way := v;
+        mshrs[m].victim_line := tags[v].line;
+        order_push(tags[v].line, m);
+      end;
+      tags[v].state := W_FILL;
+      tags[v].line := line;
+      tags[v].dirty := false;
+      tags[v].protected := is_stash(kind) & in_mask(ISP_PORT, v);
+      mshrs[m].stash := is_stash(kind);
+      mshrs[m].phase := P_READS;
+
+      if kind = K_WRITE | kind = K_STASH then
+        -- a full-line write allocates without a fill read
+        mshrs[m].fill := F_ARRIVED;
+      else
+        mshrs[m].fill := F_WAIT;
+      end;
+
+      if is_read(kind) then
+        merge_read(m, r);
+      else
+        if is_stash(kind) then
+          reader_due[line] := tags[v].protected;
+        end;
+        merge_write(m, r);
+      end;
+
+    case O_BYPASS:
+      m := free_mshr();
+      if is_read(kind) then
+        mshr_open(m, M_BYPASS_READ, line);
+        mshrs[m].fill := F_WAIT;
+        mshrs[m].phase := P_READS;
+        merge_read(m, r);
+      else
+        mshr_open(m, M_BYPASS_WRITE, line);
+        merge_write(m, r);
+        mshrs[m].flush := N_WAIT;
+        order_push(line, m);
+      end;
+    end;
+  end;
+end;
+
+-- ============================================================================
+-- Start states
+-- ============================================================================
+
+procedure program(p : port_t; s : slot_t; kind : kind_t; line : line_t;
+                  var value : value_t; var choice : pattern_t);
+var
+  r : request_t;
+begin
+  r := p * SLOT_COUNT + s;
+  requests[r].kind := kind;
+  -- each set bit of the pattern moves one request to the other line
+  if choice % 2 = 1 then
+    requests[r].line := LINE_COUNT - 1 - line;
+  else
+    requests[r].line := line;
+  end;
+  choice := choice / 2;
+  requests[r].status := R_QUEUED;
+  if is_write(kind) then
+    value := value + 1;
+    requests[r].value := value;
+  end;
+end;
+
+procedure preload(w : way_t; line : line_t; dirty : boolean; protected : boolean; value : value_t);
+begin
+  tags[w].state := W_VALID;
+  tags[w].line := line;
+  tags[w].dirty := dirty;
+  tags[w].protected := protected;
+  reader_due[line] := protected;
+  for b : byte_t do
+    lines[w][b] := value;
+    reference[line][b] := value;
+    if !dirty then
+      memory[line][b] := value;
+    end;
+  end;
+end;
+
+ruleset scenario : scenario_t; pattern : pattern_t do
+  startstate "scenario"
+  var
+    value  : value_t;
+    choice : pattern_t;
+  begin
+    choice := pattern;
+    undefine requests;
+    for r : request_t do
+      requests[r].kind := K_NONE;
+      requests[r].status := R_DONE;
+    end;
+    undefine held;
+    held_count := 0;
+    for w : way_t do
+      undefine tags[w];
+      tags[w].state := W_INVALID;
+      undefine lines[w];
+    end;
+    for m : mshr_t do
+      undefine mshrs[m];
+      mshrs[m].busy := false;
+      for c : channel_t do
+        undefine messages[m][c];
+        messages[m][c].valid := false;
+      end;
+    end;
+    for l : line_t do
+      undefine write_order[l];
+      write_order[l].count := 0;
+      for b : byte_t do
+        memory[l][b] := 0;
+        reference[l][b] := 0;
+      end;
+      reader_due[l] := false;
+    end;
+    ecc_budget := 0;
+    fill_error_budget := 0;
+    value := 1;
+
+    switch scenario
+    case 0:
+      -- merge order: reads, writes, reads
+      program(ISP_PORT, 0, K_READ, LINE_A, value, choice);
+      program(ISP_PORT, 1, K_WRITE_PARTIAL, LINE_A, value, choice);
+      program(ISP_PORT, 2, K_READ, LINE_A, value, choice);
+      program(NPU_PORT, 0, K_WRITE, LINE_A, value, choice);
+      program(NPU_PORT, 1, K_READ, LINE_A, value, choice);
+    case 1:
+      -- fill after the write-back of the same line
+      preload(0, LINE_B, true, false, 1);
+      program(ISP_PORT, 0, K_READ, LINE_A, value, choice);
+      program(ISP_PORT, 1, K_WRITE_PARTIAL, LINE_B, value, choice);
+      program(NPU_PORT, 0, K_READ, LINE_B, value, choice);
+      program(NPU_PORT, 1, K_WRITE, LINE_A, value, choice);
+    case 2:
+      -- clean, rewrite and evict: two memory writes of one line
+      preload(0, LINE_B, true, false, 1);
+      program(WALKER_PORT, 0, K_CLEAN, LINE_B, value, choice);
+      program(ISP_PORT, 0, K_WRITE_PARTIAL, LINE_B, value, choice);
+      program(ISP_PORT, 1, K_READ, LINE_A, value, choice);
+      program(NPU_PORT, 0, K_WRITE_NO_ALLOCATE, LINE_B, value, choice);
+      program(NPU_PORT, 1, K_READ, LINE_B, value, choice);
+    case 3:
+      -- bypass reads and writes around a protected line
+      preload(0, LINE_B, false, true, 1);
+      program(ISP_PORT, 0, K_READ, LINE_A, value, choice);
+      program(ISP_PORT, 1, K_WRITE_PARTIAL, LINE_A, value, choice);
+      program(ISP_PORT, 2, K_READ, LINE_A, value, choice);
+      program(NPU_PORT, 0, K_READ_NO_ALLOCATE, LINE_A, value, choice);
+      program(NPU_PORT, 1, K_WRITE_NO_ALLOCATE, LINE_A, value, choice);
+    case 4:
+      -- full and partial stash meeting a read miss
+      program(NPU_PORT, 0, K_READ, LINE_A, value, choice);
+      program(NPU_PORT, 1, K_READ, LINE_A, value, choice);
+      program(ISP_PORT, 0, K_STASH, LINE_A, value, choice);
+      program(ISP_PORT, 1, K_STASH_PARTIAL, LINE_A, value, choice);
+    case 5:
+      -- partial stash over a dirty victim
+      preload(0, LINE_B, true, false, 1);
+      program(ISP_PORT, 0, K_STASH_PARTIAL, LINE_A, value, choice);
+      program(ISP_PORT, 1, K_READ, LINE_B, value, choice);
+      program(NPU_PORT, 0, K_READ, LINE_A, value, choice);
+      program(NPU_PORT, 1, K_WRITE_PARTIAL, LINE_B, value, choice);
+    case 6:
+      -- clean racing writes and an eviction
+      preload(0, LINE_A, true, false, 1);
+      program(WALKER_PORT, 0, K_CLEAN, LINE_A, value, choice);
+      program(ISP_PORT, 0, K_WRITE_PARTIAL, LINE_A, value, choice);
+      program(ISP_PORT, 1, K_READ, LINE_B, value, choice);
+      program(NPU_PORT, 0, K_WRITE, LINE_A, value, choice);
+      program(NPU_PORT, 1, K_READ, LINE_A, value, choice);
+    case 7:
+      -- uncorrectable error on a clean hit
+      preload(0, LINE_A, false, false, 1);
+      ecc_budget := 1;
+      program(ISP_PORT, 0, K_READ, LINE_A, value, choice);
+      program(ISP_PORT, 1, K_READ, LINE_A, value, choice);
+      program(NPU_PORT, 0, K_WRITE, LINE_A, value, choice);
+      program(NPU_PORT, 1, K_READ, LINE_A, value, choice);
+    case 8:
+      -- refetch behind the clean of the same line
+      preload(0, LINE_A, true, false, 1);
+      ecc_budget := 1;
+      program(WALKER_PORT, 0, K_CLEAN, LINE_A, value, choice);
+      program(ISP_PORT, 0, K_READ, LINE_A, value, choice);
+      program(NPU_PORT, 0, K_WRITE_PARTIAL, LINE_A, value, choice);
+      program(NPU_PORT, 1, K_READ, LINE_A, value, choice);
+    case 9:
+      -- fill error with merged writes
+      preload(0, LINE_B, true, false, 1);
+      fill_error_budget := 1;
+      program(ISP_PORT, 0, K_READ, LINE_A, value, choice);
+      program(ISP_PORT, 1, K_WRITE_PARTIAL, LINE_A, value, choice);
+      program(ISP_PORT, 2, K_READ, LINE_A, value, choice);
+      program(NPU_PORT, 0, K_READ, LINE_A, value, choice);
+      program(NPU_PORT, 1, K_READ, LINE_B, value, choice);
+    case 10:
+      -- every MSHR busy, parked misses
+      program(ISP_PORT, 0, K_WRITE_NO_ALLOCATE, LINE_A, value, choice);
+      program(ISP_PORT, 1, K_READ, LINE_B, value, choice);
+      program(ISP_PORT, 2, K_READ, LINE_A, value, choice);
+      program(NPU_PORT, 0, K_READ_NO_ALLOCATE, LINE_B, value, choice);
+      program(NPU_PORT, 1, K_WRITE_NO_ALLOCATE, LINE_B, value, choice);
+    case 11:
+      -- no-allocate writes of one line from both ports
+      program(ISP_PORT, 0, K_WRITE_NO_ALLOCATE, LINE_A, value, choice);
+      program(ISP_PORT, 1, K_READ, LINE_A, value, choice);
+      program(NPU_PORT, 0, K_WRITE_NO_ALLOCATE, LINE_A, value, choice);
+      program(NPU_PORT, 1, K_READ, LINE_A, value, choice);
+    end;
+  end;
+end;
+
+-- ============================================================================
+-- Serialization point
+-- ============================================================================
+
+ruleset r : request_t; v : way_t do
+  rule "serialize"
+    eligible(r)
+    & (classify(r) = O_ALLOCATE -> victim_choice(port_of(r), v))
+    & (classify(r) != O_ALLOCATE -> v = 0)
+  ==>
+  begin
+    serialize(r, v);
+  end;
+end;
+
+-- ============================================================================
+-- Data array
+-- ============================================================================
+
+ruleset r : request_t; error_seen : boolean do
+  rule "read hit data"
+    requests[r].status = R_HIT_READ
+    & (error_seen -> ecc_budget > 0 & !tags[requests[r].way].dirty)
+  ==>
+  begin
+    if error_seen then
+      -- the line stays busy and the read becomes a refetch in its own place
+      ecc_budget := ecc_budget - 1;
+      requests[r].status := R_REFETCH;
+      undefine requests[r].expect;
+    else
+      respond(r, lines[requests[r].way]);
+    end;
+  end;
+end;
+
+ruleset r : request_t do
+  rule "refetch fix-up"
+    requests[r].status = R_REFETCH & free_mshr() != MSHR_COUNT
+  ==>
+  var
+    m : mshr_t;
+    w : way_t;
+  begin
+    m := free_mshr();
+    w := requests[r].way;
+    assert tags[w].state = W_VALID & !tags[w].dirty "refetch of a line that is not clean";
+    mshr_open(m, M_ALLOCATE, requests[r].line);
+    mshrs[m].way := w;
+    mshrs[m].fill := F_WAIT;
+    mshrs[m].phase := P_READS;
+    tags[w].state := W_FILL;
+    tags[w].protected := false;
+    undefine lines[w];
+    requests[r].status := R_MERGED;
+    requests[r].mshr := m;
+    requests[r].late := false;
+    requests[r].expect := reference[requests[r].line];
+    undefine requests[r].way;
+  end;
+end;
+
+ruleset r : request_t do
+  rule "write hit data"
+    requests[r].status = R_HIT_WRITE
+  ==>
+  begin
+    for b : byte_t do
+      if writes_byte(requests[r].kind, b) then
+        lines[requests[r].way][b] := requests[r].value;
+      end;
+    end;
+    requests[r].status := R_DONE;
+    undefine requests[r].way;
+  end;
+end;
+
+ruleset m : mshr_t do
+  rule "victim read out"
+    mshrs[m].busy & mshrs[m].victim = V_READ
+  ==>
+  begin
+    mshrs[m].victim_data := lines[mshrs[m].victim_way];
+    mshrs[m].victim := V_HELD;
+    undefine mshrs[m].victim_way;
+  end;
+
+  rule "fill written to array"
+    mshrs[m].busy & mshrs[m].kind = M_ALLOCATE & mshrs[m].fill = F_ARRIVED
+    & mshrs[m].victim != V_READ
+  ==>
+  begin
+    lines[mshrs[m].way] := mshrs[m].data;
+    mshrs[m].fill := F_WRITTEN;
+  end;
+
+  rule "fill fix-up"
+    mshrs[m].busy & mshrs[m].kind = M_ALLOCATE & mshrs[m].fill = F_WRITTEN
+  ==>
+  var
+    w : way_t;
+  begin
+    w := mshrs[m].way;
+    assert tags[w].state = W_FILL & tags[w].line = mshrs[m].line "fix-up finds no fill-pending line";
+    tags[w].state := W_VALID;
+    tags[w].dirty := exists b : byte_t do mshrs[m].enable[b] end;
+    mshrs[m].fill := F_NONE;
+    undefine mshrs[m].way;
+    try_retire(m);
+  end;
+
+  rule "fill error fix-up"
+    mshrs[m].busy & mshrs[m].kind = M_ALLOCATE & mshrs[m].fill = F_ERROR
+    & mshrs[m].victim != V_READ
+  ==>
+  var
+    w : way_t;
+  begin
+    -- the way is given up only after its victim has been read out
+    w := mshrs[m].way;
+    assert tags[w].state = W_FILL & tags[w].line = mshrs[m].line "error fix-up finds no fill-pending line";
+    undefine tags[w];
+    tags[w].state := W_INVALID;
+    undefine lines[w];
+    mshrs[m].fill := F_NONE;
+    undefine mshrs[m].way;
+    try_retire(m);
+  end;
+end;
+
+-- ============================================================================
+-- Memory port issue
+-- ============================================================================
+
+ruleset m : mshr_t do
+  rule "write-back issue"
+    mshrs[m].busy & mshrs[m].victim = V_HELD
+    & order_head(mshrs[m].victim_line, m)
+  ==>
+  var
+    enable : enable_t;
+  begin
+    for b : byte_t do
+      enable[b] := true;
+    end;
+    send(m, C_WRITE, mshrs[m].victim_line, mshrs[m].victim_data, enable);
+    mshrs[m].victim := V_ISSUED;
+    undefine mshrs[m].victim_data;
+  end;
+
+  rule "fill issue"
+    mshrs[m].busy & mshrs[m].fill = F_WAIT
+    & write_order[mshrs[m].line].count = 0
+  ==>
+  var
+    data   : data_t;
+    enable : enable_t;
+  begin
+    undefine data;
+    for b : byte_t do
+      enable[b] := false;
+    end;
+    send(m, C_READ, mshrs[m].line, data, enable);
+    mshrs[m].fill := F_ISSUED;
+  end;
+
+  rule "no-allocate write issue"
+    mshrs[m].busy & mshrs[m].flush = N_WAIT
+    & order_head(mshrs[m].line, m)
+    & mshrs[m].victim = V_NONE
+  ==>
+  begin
+    send(m, C_WRITE, mshrs[m].line, mshrs[m].data, mshrs[m].enable);
+    mshrs[m].flush := N_ISSUED;
+  end;
+end;
+
+-- ============================================================================
+-- Memory
+-- ============================================================================
+
+-- The MSHR index is the memory ID, with at most one read and one write
+-- outstanding per MSHR, so the memory may commit and answer in any order.
+
+ruleset m : mshr_t do
+  rule "memory write"
+    messages[m][C_WRITE].valid
+  ==>
+  var
+    line : line_t;
+  begin
+    line := messages[m][C_WRITE].line;
+    for b : byte_t do
+      if messages[m][C_WRITE].enable[b] then
+        memory[line][b] := messages[m][C_WRITE].data[b];
+      end;
+    end;
+    consume(m, C_WRITE);
+
+    if !mshrs[m].busy then
+      error "write response for an idle MSHR";
+    end;
+    if mshrs[m].victim = V_ISSUED then
+      order_pop(line, m);
+      mshrs[m].victim := V_NONE;
+      undefine mshrs[m].victim_line;
+      if mshrs[m].kind = M_CLEAN then
+        for q : request_t do
+          if requests[q].status = R_CLEANING then
+            if requests[q].mshr = m then
+              if memory[line] != requests[q].expect then
+                error "clean completed while memory held stale data";
+              end;
+              requests[q].status := R_DONE;
+              undefine requests[q].mshr;
+              undefine requests[q].expect;
+            end;
+          end;
+        end;
+      end;
+      try_free(m);
+    elsif mshrs[m].flush = N_ISSUED then
+      order_pop(line, m);
+      mshrs[m].flush := N_NONE;
+      try_retire(m);
+    else
+      error "write response not expected";
+    end;
+  end;
+end;
+
+ruleset m : mshr_t; error_seen : boolean do
+  rule "memory read"
+    messages[m][C_READ].valid
+    & (error_seen -> fill_error_budget > 0)
+  ==>
+  var
+    line    : line_t;
+    fill    : data_t;
+    written : boolean;
+  begin
+    line := messages[m][C_READ].line;
+    fill := memory[line];
+    consume(m, C_READ);
+
+    if !mshrs[m].busy then
+      error "read data for an idle MSHR";
+    end;
+    if mshrs[m].fill != F_ISSUED then
+      error "read data not expected";
+    end;
+
+    if error_seen then
+      fill_error_budget := fill_error_budget - 1;
+      for q : request_t do
+        if requests[q].status = R_MERGED then
+          if requests[q].mshr = m then
+            respond_error(q);
+          end;
+        end;
+      end;
+      if mshrs[m].kind = M_BYPASS_READ then
+        mshrs[m].fill := F_NONE;
+        try_retire(m);
+      else
+        -- acknowledged bytes go to memory as a no-allocate write
+        written := exists b : byte_t do mshrs[m].enable[b] end;
+        mshrs[m].fill := F_ERROR;
+        if written then
+          mshrs[m].flush := N_WAIT;
+          order_push(line, m);
+        end;
+      end;
+    else
+      for q : request_t do
+        if requests[q].status = R_MERGED then
+          if requests[q].mshr = m then
+            if !requests[q].late then
+              respond(q, fill);
+            end;
+          end;
+        end;
+      end;
+      for b : byte_t do
+        if !mshrs[m].enable[b] then
+          mshrs[m].data[b] := fill[b];
+        end;
+      end;
+      for q : request_t do
+        if requests[q].status = R_MERGED then
+          if requests[q].mshr = m then
+            respond(q, mshrs[m].data);
+          end;
+        end;
+      end;
+      if mshrs[m].kind = M_BYPASS_READ then
+        mshrs[m].fill := F_NONE;
+        try_retire(m);
+      else
+        mshrs[m].fill := F_ARRIVED;
+      end;
+    end;
+  end;
+end;
+
+-- ============================================================================
+-- Stash aging
+-- ============================================================================
+
+ruleset w : way_t do
+  rule "stash age expiry"
+    tags[w].state != W_INVALID & tags[w].protected
+  ==>
+  begin
+    tags[w].protected := false;
+  end;
+end;
+
+-- ============================================================================
+-- Properties
+-- ============================================================================
+
+function quiet() : boolean;
+begin
+  return (forall r : request_t do
+            requests[r].kind = K_NONE | requests[r].status = R_DONE
+          end)
+       & (forall m : mshr_t do !mshrs[m].busy end);
+end;
+
+invariant "line in at most one way"
+  forall w : way_t do
+    forall other : way_t do
+      (w != other & tags[w].state != W_INVALID & tags[other].state != W_INVALID)
+      -> tags[w].line != tags[other].line
+    end
+  end;
+
+invariant "fill-pending way owned by its MSHR"
+  forall w : way_t do
+    tags[w].state = W_FILL
+    -> exists m : mshr_t do
+         mshrs[m].busy & mshrs[m].kind = M_ALLOCATE & mshrs[m].matching
+         & mshrs[m].fill != F_NONE & mshrs[m].way = w & mshrs[m].line = tags[w].line
+       end
+  end;
+
+invariant "at most one MSHR per line"
+  forall m : mshr_t do
+    forall other : mshr_t do
+      (m != other & mshrs[m].busy & mshrs[other].busy
+       & mshrs[m].matching & mshrs[other].matching)
+      -> mshrs[m].line != mshrs[other].line
+    end
+  end;
+
+invariant "line with an MSHR is not valid in the array"
+  forall m : mshr_t do
+    (mshrs[m].busy & mshrs[m].matching)
+    -> forall w : way_t do
+         tags[w].state = W_VALID -> tags[w].line != mshrs[m].line
+       end
+  end;
+
+invariant "protected line has a reader due"
+  forall w : way_t do
+    (tags[w].state != W_INVALID & tags[w].protected) -> reader_due[tags[w].line]
+  end;
+
+invariant "no acknowledged write lost"
+  quiet()
+  -> forall l : line_t do
+       (find_way(l) = WAY_COUNT -> memory[l] = reference[l])
+       & (find_way(l) != WAY_COUNT
+          -> (lines[find_way(l)] = reference[l]
+              & (!tags[find_way(l)].dirty -> memory[l] = reference[l])))
+     end;
+
+invariant "no read and write of one line outstanding at memory"
+  forall m : mshr_t do
+    forall other : mshr_t do
+      (messages[m][C_WRITE].valid & messages[other][C_READ].valid)
+      -> messages[m][C_WRITE].line != messages[other][C_READ].line
+    end
+  end;
+
+invariant "no two writes of one line outstanding at memory"
+  forall m : mshr_t do
+    forall other : mshr_t do
+      (m != other & messages[m][C_WRITE].valid & messages[other][C_WRITE].valid)
+      -> messages[m][C_WRITE].line != messages[other][C_WRITE].line
+    end
+  end;
+
+liveness "every request completes"
+  quiet();
+
+-- ============================================================================
+-- Reached cases
+-- ============================================================================
+
+cover "read merged after a write"
+  exists r : request_t do requests[r].status = R_MERGED & requests[r].late end;
+
+cover "write parked behind a late read"
+  exists m : mshr_t do
+    mshrs[m].busy & mshrs[m].matching & mshrs[m].phase = P_LATE_READS
+    & exists r : request_t do
+        requests[r].status = R_HELD & requests[r].hold = H_PARK_LINE
+        & is_write(requests[r].kind) & requests[r].line = mshrs[m].line
+      end
+  end;
+
+cover "fill waits for a write of its line"
+  exists m : mshr_t do
+    mshrs[m].busy & mshrs[m].fill = F_WAIT & write_order[mshrs[m].line].count > 0
+  end;
+
+cover "two memory writes of one line queued"
+  exists l : line_t do write_order[l].count = 2 end;
+
+cover "bypass write held in its MSHR"
+  exists m : mshr_t do mshrs[m].busy & mshrs[m].kind = M_BYPASS_WRITE end;
+
+cover "read merged into a bypass read"
+  exists m : mshr_t do
+    mshrs[m].busy & mshrs[m].kind = M_BYPASS_READ
+    & exists r : request_t do
+        exists other : request_t do
+          r != other & requests[r].status = R_MERGED & requests[other].status = R_MERGED
+          & requests[r].mshr = m & requests[other].mshr = m
+        end
+      end
+  end;
+
+cover "stash merged into a read miss"
+  exists r : request_t do
+    is_stash(requests[r].kind) & requests[r].status = R_DONE
+    & exists m : mshr_t do
+        mshrs[m].busy & mshrs[m].matching & mshrs[m].kind = M_ALLOCATE & !mshrs[m].stash
+        & mshrs[m].line = requests[r].line & mshrs[m].phase != P_READS
+      end
+  end;
+
+cover "clean read out raced by a write"
+  exists m : mshr_t do
+    mshrs[m].busy & mshrs[m].kind = M_CLEAN & mshrs[m].victim = V_READ
+    & exists r : request_t do
+        requests[r].status = R_HELD & is_write(requests[r].kind)
+        & requests[r].line = mshrs[m].victim_line
+      end
+  end;
+
+cover "refetch"
+  exists r : request_t do requests[r].status = R_REFETCH end;
+
+cover "acknowledged bytes flushed after a fill error"
+  exists m : mshr_t do
+    mshrs[m].busy & mshrs[m].kind = M_ALLOCATE & mshrs[m].flush = N_ISSUED
+  end;
+
+cover "request parked for an MSHR"
+  exists r : request_t do requests[r].status = R_HELD & requests[r].hold = H_PARK_MSHR end;
+
+cover "parked request woken"
+  exists r : request_t do requests[r].status = R_HELD & requests[r].hold != H_REPLAY & requests[r].woken end;
+
+cover "protected line forces a bypass"
+  exists m : mshr_t do
+    mshrs[m].busy & mshrs[m].kind = M_BYPASS_READ
+    & exists w : way_t do tags[w].state != W_INVALID & tags[w].protected end
+  end;
