@@ -221,7 +221,7 @@ m_wready      in         1
 m_bid         in         8
 m_bresp       in         2
 m_bvalid      in         1
-m_bready      out        1      High out of reset
+m_bready      out        1      High out of reset (section 4.2)
 m_arid        out        8      {slice, MSHR}
 m_araddr      out        40     Line aligned
 m_arlen       out        8      Always 1
@@ -238,7 +238,7 @@ m_rdata       in         256
 m_rresp       in         2
 m_rlast       in         1
 m_rvalid      in         1
-m_rready      out        1      High out of reset
+m_rready      out        1      High out of reset (section 4.2)
 ============  =========  =====  ==============================================
 
 2.5 APB4
@@ -397,9 +397,12 @@ byte enable set is still sent, with WSTRB zero.
 The AXI ID of a memory operation is {slice index, MSHR index}, with the
 slice in bits [7:5] and the MSHR in bits [4:0]. Bits that a build does not use
 are zero. At any time each ID has at most one read and at most one write
-outstanding on each memory port. RREADY and BREADY are always high out of
-reset, so the memory may return R and B in any order across IDs and may
-interleave the R beats of different IDs. AR, AW and W follow the memory's
+outstanding on each memory port. The memory may return R and B in any order
+across IDs and may interleave the R beats of different IDs. RREADY and BREADY
+are high out of reset, except that a memory port lowers one of them for a
+cycle when another memory port delivers a beat or response to the same slice
+in that cycle. Every fill has its line buffer reserved, so RREADY is never
+held low for longer than NUM_MEM_PORTS - 1 consecutive cycles. AR, AW and W follow the memory's
 backpressure, and write data never waits behind read traffic.
 
 4.3 Per-line order
