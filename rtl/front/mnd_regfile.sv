@@ -22,7 +22,10 @@ module mnd_regfile
     input  logic                  pwrite,
     input  logic [APB_DATA_W-1:0] pwdata,
     input  logic [           3:0] pstrb,
+    // Only PPROT[1] matters: privilege and instruction accesses are served alike
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [           2:0] pprot,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic [APB_DATA_W-1:0] prdata,
     output logic                  pready,
     output logic                  pslverr,
@@ -44,21 +47,21 @@ module mnd_regfile
     input logic [NUM_PORTS-1:0] old_gen_busy,
 
     // Maintenance engine
-    output logic            maint_start,
-    output mnd_maint_cmd_t  maint_cmd,
-    output logic [SLICE_W-1:0] maint_slice,
-    input  logic            maint_busy,
-    input  logic            maint_done,
+    output logic                         maint_start,
+    output mnd_maint_cmd_t               maint_cmd,
+    output logic           [SLICE_W-1:0] maint_slice,
+    input  logic                         maint_busy,
+    input  logic                         maint_done,
 
     // Region remap sequence
-    output logic                        remap_clean_start,
-    output logic [ADDR_W-12-1:0]        remap_old_base,
-    output logic [ADDR_W-12-1:0]        remap_old_limit,
-    output logic                        remap_old_enable,
-    output logic [ADDR_W-12-1:0]        remap_new_base,
-    output logic [ADDR_W-12-1:0]        remap_new_limit,
-    output logic                        remap_new_enable,
-    input  logic                        remap_clean_done,
+    output logic                 remap_clean_start,
+    output logic [ADDR_W-12-1:0] remap_old_base,
+    output logic [ADDR_W-12-1:0] remap_old_limit,
+    output logic                 remap_old_enable,
+    output logic [ADDR_W-12-1:0] remap_new_base,
+    output logic [ADDR_W-12-1:0] remap_new_limit,
+    output logic                 remap_new_enable,
+    input  logic                 remap_clean_done,
 
     output logic irq
 );
@@ -67,92 +70,92 @@ module mnd_regfile
   // Address map
   // ==========================================================================
 
-  localparam logic [APB_ADDR_W-1:0] ADDR_ID            = 16'h0000;
-  localparam logic [APB_ADDR_W-1:0] ADDR_VERSION       = 16'h0004;
-  localparam logic [APB_ADDR_W-1:0] ADDR_BUILD         = 16'h0008;
-  localparam logic [APB_ADDR_W-1:0] ADDR_GEOMETRY      = 16'h000C;
-  localparam logic [APB_ADDR_W-1:0] ADDR_STATUS        = 16'h0010;
-  localparam logic [APB_ADDR_W-1:0] ADDR_CTRL          = 16'h0014;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ID = 16'h0000;
+  localparam logic [APB_ADDR_W-1:0] ADDR_VERSION = 16'h0004;
+  localparam logic [APB_ADDR_W-1:0] ADDR_BUILD = 16'h0008;
+  localparam logic [APB_ADDR_W-1:0] ADDR_GEOMETRY = 16'h000C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_STATUS = 16'h0010;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CTRL = 16'h0014;
   localparam logic [APB_ADDR_W-1:0] ADDR_EPOCH_ADVANCE = 16'h0018;
-  localparam logic [APB_ADDR_W-1:0] ADDR_COMMIT        = 16'h001C;
-  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS    = 16'h0020;
-  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_ENABLE    = 16'h0024;
-  localparam logic [APB_ADDR_W-1:0] ADDR_MAINT_CTRL    = 16'h0030;
+  localparam logic [APB_ADDR_W-1:0] ADDR_COMMIT = 16'h001C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 16'h0020;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_ENABLE = 16'h0024;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MAINT_CTRL = 16'h0030;
   localparam logic [APB_ADDR_W-1:0] ADDR_MAINT_BASE_LO = 16'h0034;
   localparam logic [APB_ADDR_W-1:0] ADDR_MAINT_BASE_HI = 16'h0038;
-  localparam logic [APB_ADDR_W-1:0] ADDR_MAINT_LIM_LO  = 16'h003C;
-  localparam logic [APB_ADDR_W-1:0] ADDR_MAINT_LIM_HI  = 16'h0040;
-  localparam logic [APB_ADDR_W-1:0] ADDR_MAINT_SEL     = 16'h0044;
-  localparam logic [APB_ADDR_W-1:0] ADDR_REMAP_CTRL    = 16'h0048;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MAINT_LIM_LO = 16'h003C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MAINT_LIM_HI = 16'h0040;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MAINT_SEL = 16'h0044;
+  localparam logic [APB_ADDR_W-1:0] ADDR_REMAP_CTRL = 16'h0048;
   localparam logic [APB_ADDR_W-1:0] ADDR_ERRLOG_STATUS = 16'h0050;
-  localparam logic [APB_ADDR_W-1:0] ADDR_ERRLOG_LO     = 16'h0054;
-  localparam logic [APB_ADDR_W-1:0] ADDR_ERRLOG_HI     = 16'h0058;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ERRLOG_LO = 16'h0054;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ERRLOG_HI = 16'h0058;
 
-  localparam logic [APB_ADDR_W-1:0] PART_BASE    = 16'h0100;
-  localparam logic [APB_ADDR_W-1:0] QOS_BASE     = 16'h0200;
-  localparam logic [APB_ADDR_W-1:0] REGION_BASE  = 16'h0300;
+  localparam logic [APB_ADDR_W-1:0] PART_BASE = 16'h0100;
+  localparam logic [APB_ADDR_W-1:0] QOS_BASE = 16'h0200;
+  localparam logic [APB_ADDR_W-1:0] REGION_BASE = 16'h0300;
   localparam logic [APB_ADDR_W-1:0] COUNTER_BASE = 16'h0400;
-  localparam logic [APB_ADDR_W-1:0] POISON_BASE  = 16'h0500;
+  localparam logic [APB_ADDR_W-1:0] POISON_BASE = 16'h0500;
 
-  localparam logic [31:0] ID_VALUE      = 32'h4D4E_4443;
+  localparam logic [31:0] ID_VALUE = 32'h4D4E_4443;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
 
-  localparam int unsigned COUNTERS        = 6;
-  localparam int unsigned COUNTER_W       = 32;
-  localparam int unsigned CNT_HIT         = 0;
-  localparam int unsigned CNT_MISS        = 1;
-  localparam int unsigned CNT_BYPASS      = 2;
-  localparam int unsigned CNT_PROT_OVF    = 3;
-  localparam int unsigned CNT_ERR_CORR    = 4;
-  localparam int unsigned CNT_ERR_UNCORR  = 5;
-  localparam int unsigned SLICE_COUNT_W   = $clog2(NUM_SLICES + 1);
-  localparam int unsigned QOS_REGS        = QOS_MAP_ENTRIES / 8;
-  localparam int unsigned PAGE_W          = ADDR_W - 12;
+  localparam int unsigned COUNTERS = 6;
+  localparam int unsigned COUNTER_W = 32;
+  localparam int unsigned CNT_HIT = 0;
+  localparam int unsigned CNT_MISS = 1;
+  localparam int unsigned CNT_BYPASS = 2;
+  localparam int unsigned CNT_PROT_OVF = 3;
+  localparam int unsigned CNT_ERR_CORR = 4;
+  localparam int unsigned CNT_ERR_UNCORR = 5;
+  localparam int unsigned SLICE_COUNT_W = $clog2(NUM_SLICES + 1);
+  localparam int unsigned PAGE_W = ADDR_W - 12;
+  localparam int unsigned PORT_SEL_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
+  localparam int unsigned SLICE_SEL_W = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 1;
 
-  localparam int unsigned IRQ_ERR_UNCORR  = 0;
-  localparam int unsigned IRQ_LOST_DATA   = 1;
+  localparam int unsigned IRQ_ERR_UNCORR = 0;
+  localparam int unsigned IRQ_LOST_DATA = 1;
   localparam int unsigned IRQ_POISON_FULL = 2;
-  localparam int unsigned IRQ_MAINT_DONE  = 3;
-  localparam int unsigned IRQ_W           = 4;
+  localparam int unsigned IRQ_MAINT_DONE = 3;
+  localparam int unsigned IRQ_W = 4;
 
   // ==========================================================================
   // Register state
   // ==========================================================================
 
-  logic                  part_en_q;
-  logic                  gen_q;
-  logic                  gen_flip_pending_q;
-  logic [NUM_PARTS-1:0]  commit_q;
-  logic [IRQ_W-1:0]      irq_status_q;
-  logic [IRQ_W-1:0]      irq_enable_q;
+  logic                            part_en_q;
+  logic                            gen_q;
+  logic                            gen_flip_pending_q;
+  logic          [  NUM_PARTS-1:0] commit_q;
+  logic          [      IRQ_W-1:0] irq_status_q;
+  logic          [      IRQ_W-1:0] irq_enable_q;
 
-  mnd_part_cfg_t         shadow_q        [NUM_PARTS];
-  mnd_part_cfg_t         active_q        [NUM_PARTS];
-  logic [31:0]           epoch_timer_q   [NUM_PARTS];
-  logic [31:0]           epoch_elapsed_q [NUM_PARTS];
-  logic [EPOCH_W-1:0]    epoch_count_q   [NUM_PARTS];
-  logic [NUM_PARTS-1:0]  epoch_pulse_q;
+  mnd_part_cfg_t                   shadow_q           [  NUM_PARTS];
+  mnd_part_cfg_t                   active_q           [  NUM_PARTS];
+  logic          [           31:0] epoch_timer_q      [  NUM_PARTS];
+  logic          [           31:0] epoch_elapsed_q    [  NUM_PARTS];
+  logic          [    EPOCH_W-1:0] epoch_count_q      [  NUM_PARTS];
+  logic          [  NUM_PARTS-1:0] epoch_pulse_q;
 
-  logic [PART_W-1:0]     qos_map_q [NUM_PORTS][QOS_MAP_ENTRIES];
+  logic          [     PART_W-1:0] qos_map_q          [  NUM_PORTS] [QOS_MAP_ENTRIES];
 
-  mnd_region_t           region_shadow_q [NUM_REGIONS];
-  mnd_region_t           region_active_q [NUM_REGIONS];
+  mnd_region_t                     region_shadow_q    [NUM_REGIONS];
+  mnd_region_t                     region_active_q    [NUM_REGIONS];
 
-  logic [COUNTER_W-1:0]  counter_q [NUM_PARTS][COUNTERS];
+  logic          [  COUNTER_W-1:0] counter_q          [  NUM_PARTS] [       COUNTERS];
 
-  logic                  errlog_valid_q;
-  logic                  errlog_overflow_q;
-  mnd_err_evt_t          errlog_q;
-  logic [SLICE_W-1:0]    errlog_slice_q;
+  logic                            errlog_overflow_q;
+  mnd_err_evt_t                    errlog_q;
+  logic          [    SLICE_W-1:0] errlog_slice_q;
 
-  logic [1:0]            maint_op_q;
-  logic [1:0]            maint_kind_q;
-  logic [LINE_ADDR_W-1:0] maint_base_q;
-  logic [LINE_ADDR_W-1:0] maint_limit_q;
-  logic [PART_W-1:0]     maint_part_q;
-  logic [WAY_W-1:0]      maint_way_q;
-  logic [SET_W-1:0]      maint_set_q;
-  logic [SLICE_W-1:0]    maint_slice_q;
+  logic          [            1:0] maint_op_q;
+  logic          [            1:0] maint_kind_q;
+  logic          [LINE_ADDR_W-1:0] maint_base_q;
+  logic          [LINE_ADDR_W-1:0] maint_limit_q;
+  logic          [     PART_W-1:0] maint_part_q;
+  logic          [      WAY_W-1:0] maint_way_q;
+  logic          [      SET_W-1:0] maint_set_q;
+  logic          [    SLICE_W-1:0] maint_slice_q;
 
   // Region remap sequence
   typedef enum logic [2:0] {
@@ -164,33 +167,34 @@ module mnd_regfile
     REMAP_APPLY
   } remap_state_e;
 
-  remap_state_e          remap_state_q;
-  logic [REGION_W-1:0]   remap_region_q;
+  remap_state_e                remap_state_q;
+  logic         [REGION_W-1:0] remap_region_q;
 
-  logic                  init_done_q;
+  logic                        init_done_q;
 
   // ==========================================================================
   // APB decode, registered in the setup phase
   // ==========================================================================
 
-  logic        setup_phase;
-  logic        access_phase;
-  logic        secure;
-  logic [31:0] read_value;
-  logic        read_secure_only;
-  logic        read_mapped;
-  logic        write_allowed_kind;
-  logic        write_mapped;
-  logic [31:0] prdata_q;
-  logic        pslverr_q;
-  logic [31:0] strobe_mask;
+  logic                        setup_phase;
+  logic                        access_phase;
+  logic                        secure;
+  logic         [        31:0] read_value;
+  logic                        read_secure_only;
+  logic                        read_mapped;
+  logic                        write_allowed_kind;
+  logic                        write_mapped;
+  logic         [        31:0] prdata_q;
+  logic                        pslverr_q;
+  logic         [        31:0] strobe_mask;
 
   assign setup_phase  = psel && !penable;
   assign access_phase = psel && penable;
   assign secure       = !pprot[1];
   assign strobe_mask  = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
 
-  // Field packing
+  // Field packing; the way mask has a register of its own
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [31:0] policy_word(input mnd_part_cfg_t part_cfg);
     logic [31:0] word;
     word        = '0;
@@ -202,13 +206,14 @@ module mnd_regfile
     word[13:12] = part_cfg.lat_class;
     return word;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Read mux and access classification
   always_comb begin
-    logic [APB_ADDR_W-1:0] offset;
-    int unsigned           index;
-    int unsigned           part;
-    int unsigned           counter;
+    logic [         7:0] offset;
+    logic [REGION_W-1:0] index;
+    logic [  PART_W-1:0] part;
+    logic [         2:0] counter;
 
     read_value         = '0;
     read_secure_only   = 1'b0;
@@ -254,20 +259,22 @@ module mnd_regfile
           read_value[5]      = gen_q;
           write_allowed_kind = 1'b0;
         end
-        ADDR_CTRL:          read_value[0] = part_en_q;
+        ADDR_CTRL: read_value[0] = part_en_q;
         ADDR_EPOCH_ADVANCE: read_value = '0;
-        ADDR_COMMIT:        read_value[NUM_PARTS-1:0] = commit_q;
-        ADDR_IRQ_STATUS:    read_value[IRQ_W-1:0] = irq_status_q;
-        ADDR_IRQ_ENABLE:    read_value[IRQ_W-1:0] = irq_enable_q;
+        ADDR_COMMIT: read_value[NUM_PARTS-1:0] = commit_q;
+        ADDR_IRQ_STATUS: read_value[IRQ_W-1:0] = irq_status_q;
+        ADDR_IRQ_ENABLE: read_value[IRQ_W-1:0] = irq_enable_q;
         ADDR_MAINT_CTRL: begin
           read_value[1:0] = maint_op_q;
           read_value[3:2] = maint_kind_q;
           read_value[31]  = maint_busy;
         end
         ADDR_MAINT_BASE_LO: read_value = {maint_base_q[31-LINE_OFFSET_W:0], {LINE_OFFSET_W{1'b0}}};
-        ADDR_MAINT_BASE_HI: read_value[ADDR_W-32-1:0] = maint_base_q[LINE_ADDR_W-1:32-LINE_OFFSET_W];
-        ADDR_MAINT_LIM_LO:  read_value = {maint_limit_q[31-LINE_OFFSET_W:0], {LINE_OFFSET_W{1'b0}}};
-        ADDR_MAINT_LIM_HI:  read_value[ADDR_W-32-1:0] = maint_limit_q[LINE_ADDR_W-1:32-LINE_OFFSET_W];
+        ADDR_MAINT_BASE_HI:
+        read_value[ADDR_W-32-1:0] = maint_base_q[LINE_ADDR_W-1:32-LINE_OFFSET_W];
+        ADDR_MAINT_LIM_LO: read_value = {maint_limit_q[31-LINE_OFFSET_W:0], {LINE_OFFSET_W{1'b0}}};
+        ADDR_MAINT_LIM_HI:
+        read_value[ADDR_W-32-1:0] = maint_limit_q[LINE_ADDR_W-1:32-LINE_OFFSET_W];
         ADDR_MAINT_SEL: begin
           read_value[2:0]   = maint_part_q;
           read_value[7:4]   = maint_way_q;
@@ -280,7 +287,7 @@ module mnd_regfile
         end
         ADDR_ERRLOG_STATUS: begin
           read_secure_only  = 1'b1;
-          read_value[0]     = errlog_valid_q;
+          read_value[0]     = errlog_q.valid;
           read_value[1]     = errlog_overflow_q;
           read_value[7:4]   = errlog_q.kind;
           read_value[10:8]  = errlog_slice_q;
@@ -294,7 +301,7 @@ module mnd_regfile
           write_allowed_kind = 1'b0;
         end
         ADDR_ERRLOG_HI: begin
-          read_secure_only   = 1'b1;
+          read_secure_only = 1'b1;
           read_value[ADDR_W-32-1:0] = errlog_q.line[LINE_ADDR_W-1:32-LINE_OFFSET_W];
           write_allowed_kind = 1'b0;
         end
@@ -305,8 +312,8 @@ module mnd_regfile
       endcase
     end else if (paddr < QOS_BASE) begin
       // Partition settings
-      offset           = paddr - PART_BASE;
-      part             = int'(offset[7:5]);
+      offset           = 8'(paddr - PART_BASE);
+      part             = offset[7:5];
       read_secure_only = 1'b1;
       unique case (offset[4:0])
         5'h00: read_value[MAX_WAYS-1:0] = shadow_q[part].way_mask;
@@ -331,11 +338,13 @@ module mnd_regfile
       endcase
     end else if (paddr < REGION_BASE) begin
       // QoS maps
-      offset           = paddr - QOS_BASE;
+      offset           = 8'(paddr - QOS_BASE);
       read_secure_only = 1'b1;
       if (int'(offset[7:6]) < NUM_PORTS) begin
         for (int unsigned entry = 0; entry < 8; entry++) begin
-          read_value[entry*4+:PART_W] = qos_map_q[offset[7:6]][{offset[5:2], 3'(entry)}];
+          read_value[entry*4+:PART_W] = qos_map_q[PORT_SEL_W'(offset[7:6])][{
+            offset[5:2], 3'(entry)
+          }];
         end
       end else begin
         read_mapped  = 1'b0;
@@ -343,8 +352,8 @@ module mnd_regfile
       end
     end else if (paddr < COUNTER_BASE) begin
       // Region table
-      offset = paddr - REGION_BASE;
-      index  = int'(offset[7:4]);
+      offset = 8'(paddr - REGION_BASE);
+      index  = offset[7:4];
       unique case (offset[3:0])
         4'h0: read_value[PAGE_W-1:0] = region_shadow_q[index].base;
         4'h4: read_value[PAGE_W-1:0] = region_shadow_q[index].limit;
@@ -362,11 +371,11 @@ module mnd_regfile
       endcase
     end else if (paddr < POISON_BASE) begin
       // Counters
-      offset           = paddr - COUNTER_BASE;
-      part             = int'(offset[7:5]);
-      counter          = int'(offset[4:2]);
+      offset           = 8'(paddr - COUNTER_BASE);
+      part             = offset[7:5];
+      counter          = offset[4:2];
       read_secure_only = 1'b1;
-      if (counter < COUNTERS) begin
+      if (int'(counter) < COUNTERS) begin
         read_value = counter_q[part][counter];
       end else begin
         read_mapped  = 1'b0;
@@ -374,16 +383,18 @@ module mnd_regfile
       end
     end else if (paddr < POISON_BASE + 16'h0100) begin
       // Poison table
-      offset             = paddr - POISON_BASE;
-      index              = int'(offset[7:5]);
+      offset             = 8'(paddr - POISON_BASE);
+      index              = REGION_W'(offset[7:5]);
       read_secure_only   = 1'b1;
       write_allowed_kind = 1'b0;
-      if (index < NUM_SLICES && int'(offset[4:3]) < POISON_ENTRIES) begin
+      if (int'(index) < NUM_SLICES && int'(offset[4:3]) < POISON_ENTRIES) begin
         if (!offset[2]) begin
-          read_value[0] = poison_valid[index][offset[4:3]];
-          read_value[31:LINE_OFFSET_W] = poison_line[index][offset[4:3]][31-LINE_OFFSET_W:0];
+          read_value[0] = poison_valid[SLICE_SEL_W'(index)][offset[4:3]];
+          read_value[31:LINE_OFFSET_W] =
+              poison_line[SLICE_SEL_W'(index)][offset[4:3]][31-LINE_OFFSET_W:0];
         end else begin
-          read_value[ADDR_W-32-1:0] = poison_line[index][offset[4:3]][LINE_ADDR_W-1:32-LINE_OFFSET_W];
+          read_value[ADDR_W-32-1:0] =
+              poison_line[SLICE_SEL_W'(index)][offset[4:3]][LINE_ADDR_W-1:32-LINE_OFFSET_W];
         end
       end else begin
         read_mapped  = 1'b0;
@@ -431,21 +442,21 @@ module mnd_regfile
   // Register writes, in the access phase
   // ==========================================================================
 
-  logic                 write_strobe;
-  logic [31:0]          write_data;
+  logic        write_strobe;
+  logic [31:0] write_data;
 
   assign write_strobe = access_phase && pwrite && write_ok_q;
   assign write_data   = pwdata & strobe_mask;
 
   function automatic logic [31:0] merge_word(input logic [31:0] old_word,
-                                             input logic [31:0] new_word,
-                                             input logic [31:0] mask);
+                                             input logic [31:0] new_word, input logic [31:0] mask);
     return (old_word & ~mask) | (new_word & mask);
   endfunction
 
-  function automatic mnd_part_cfg_t policy_merge(input mnd_part_cfg_t old_cfg,
-                                                 input logic [31:0] new_word,
-                                                 input logic [31:0] mask);
+  // Bits outside the policy fields are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic mnd_part_cfg_t policy_merge(
+      input mnd_part_cfg_t old_cfg, input logic [31:0] new_word, input logic [31:0] mask);
     logic [31:0] word;
     mnd_part_cfg_t next_cfg;
     word                 = merge_word(policy_word(old_cfg), new_word, mask);
@@ -458,6 +469,7 @@ module mnd_regfile
     next_cfg.lat_class   = mnd_class_e'((word[13:12] == 2'd3) ? 2'd2 : word[13:12]);
     return next_cfg;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Global control
   logic                 ctrl_write;
@@ -553,7 +565,8 @@ module mnd_regfile
             unique case (paddr[4:0])
               5'h00:
               shadow_q[part].way_mask <= MAX_WAYS'(merge_word(
-                  32'(shadow_q[part].way_mask), write_data, strobe_mask));
+                  32'(shadow_q[part].way_mask), write_data, strobe_mask
+              ));
               5'h04: shadow_q[part] <= policy_merge(shadow_q[part], write_data, strobe_mask);
               5'h08:
               epoch_timer_q[part] <= merge_word(epoch_timer_q[part], write_data, strobe_mask);
@@ -607,10 +620,12 @@ module mnd_regfile
             unique case (paddr[3:0])
               4'h0:
               region_shadow_q[region].base <= PAGE_W'(merge_word(
-                  32'(region_shadow_q[region].base), write_data, strobe_mask));
+                  32'(region_shadow_q[region].base), write_data, strobe_mask
+              ));
               4'h4:
               region_shadow_q[region].limit <= PAGE_W'(merge_word(
-                  32'(region_shadow_q[region].limit), write_data, strobe_mask));
+                  32'(region_shadow_q[region].limit), write_data, strobe_mask
+              ));
               4'h8:
               if (pstrb[0]) begin
                 region_shadow_q[region].enable <= write_data[0];
@@ -650,7 +665,7 @@ module mnd_regfile
           region_active_q[remap_region_q] <= region_shadow_q[remap_region_q];
           remap_state_q                   <= REMAP_IDLE;
         end
-        default: remap_state_q <= REMAP_IDLE;
+        default:    remap_state_q <= REMAP_IDLE;
       endcase
     end
   end
@@ -685,13 +700,13 @@ module mnd_regfile
         ADDR_MAINT_BASE_LO:
         maint_base_q[31-LINE_OFFSET_W:0] <= merge_word(
             {maint_base_q[31-LINE_OFFSET_W:0], {LINE_OFFSET_W{1'b0}}}, write_data, strobe_mask
-        )[31:LINE_OFFSET_W];
+        ) [31:LINE_OFFSET_W];
         ADDR_MAINT_BASE_HI:
         if (pstrb[0]) maint_base_q[LINE_ADDR_W-1:32-LINE_OFFSET_W] <= write_data[ADDR_W-32-1:0];
         ADDR_MAINT_LIM_LO:
         maint_limit_q[31-LINE_OFFSET_W:0] <= merge_word(
             {maint_limit_q[31-LINE_OFFSET_W:0], {LINE_OFFSET_W{1'b0}}}, write_data, strobe_mask
-        )[31:LINE_OFFSET_W];
+        ) [31:LINE_OFFSET_W];
         ADDR_MAINT_LIM_HI:
         if (pstrb[0]) maint_limit_q[LINE_ADDR_W-1:32-LINE_OFFSET_W] <= write_data[ADDR_W-32-1:0];
         ADDR_MAINT_SEL: begin
@@ -703,8 +718,8 @@ module mnd_regfile
             maint_set_q[7:0] <= write_data[23:16];
           end
           if (pstrb[3]) begin
-            maint_set_q[8]   <= write_data[24];
-            maint_slice_q    <= write_data[30:28];
+            maint_set_q[8] <= write_data[24];
+            maint_slice_q  <= write_data[30:28];
           end
         end
         default: ;
@@ -714,14 +729,14 @@ module mnd_regfile
 
   assign maint_start     = write_strobe && paddr == ADDR_MAINT_CTRL && pstrb[3] && write_data[31] &&
       pstrb[0] && write_data[3:2] != 2'd3 && !maint_busy;
-  assign maint_cmd.op    = mnd_maint_op_e'((write_data[1:0] == 2'd3) ? 2'd2 : write_data[1:0]);
-  assign maint_cmd.kind  = mnd_maint_kind_e'(write_data[3:2]);
-  assign maint_cmd.base  = maint_base_q;
+  assign maint_cmd.op = mnd_maint_op_e'((write_data[1:0] == 2'd3) ? 2'd2 : write_data[1:0]);
+  assign maint_cmd.kind = mnd_maint_kind_e'(write_data[3:2]);
+  assign maint_cmd.base = maint_base_q;
   assign maint_cmd.limit = maint_limit_q;
-  assign maint_cmd.part  = maint_part_q;
-  assign maint_cmd.set   = maint_set_q;
-  assign maint_cmd.way   = maint_way_q;
-  assign maint_slice     = maint_slice_q;
+  assign maint_cmd.part = maint_part_q;
+  assign maint_cmd.set = maint_set_q;
+  assign maint_cmd.way = maint_way_q;
+  assign maint_slice = maint_slice_q;
 
   // ==========================================================================
   // Counters, two stages
@@ -745,11 +760,10 @@ module mnd_regfile
   endfunction
 
   function automatic logic err_is_uncorrectable(input mnd_err_e kind);
-    return kind == ERR_DATA_UNCORR_CLEAN || kind == ERR_DATA_UNCORR_DIRTY ||
-        kind == ERR_TAG_UNCORR;
+    return kind == ERR_DATA_UNCORR_CLEAN || kind == ERR_DATA_UNCORR_DIRTY || kind == ERR_TAG_UNCORR;
   endfunction
 
-  logic [SLICE_COUNT_W-1:0] increment [NUM_PARTS][COUNTERS];
+  logic [SLICE_COUNT_W-1:0] increment[NUM_PARTS][COUNTERS];
 
   always_comb begin
     for (int unsigned part = 0; part < NUM_PARTS; part++) begin
@@ -758,16 +772,16 @@ module mnd_regfile
       end
       for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
         if (count_evt_q[slice].valid && count_evt_q[slice].part == PART_W'(part)) begin
-          increment[part][CNT_HIT]      += SLICE_COUNT_W'(count_evt_q[slice].hit);
-          increment[part][CNT_MISS]     += SLICE_COUNT_W'(count_evt_q[slice].miss);
-          increment[part][CNT_BYPASS]   += SLICE_COUNT_W'(count_evt_q[slice].bypass);
+          increment[part][CNT_HIT] += SLICE_COUNT_W'(count_evt_q[slice].hit);
+          increment[part][CNT_MISS] += SLICE_COUNT_W'(count_evt_q[slice].miss);
+          increment[part][CNT_BYPASS] += SLICE_COUNT_W'(count_evt_q[slice].bypass);
           increment[part][CNT_PROT_OVF] += SLICE_COUNT_W'(count_evt_q[slice].prot_overflow);
         end
         if (err_evt_q[slice].valid && err_evt_q[slice].part == PART_W'(part)) begin
-          increment[part][CNT_ERR_CORR] +=
-              SLICE_COUNT_W'(err_is_corrected(err_evt_q[slice].kind));
-          increment[part][CNT_ERR_UNCORR] +=
-              SLICE_COUNT_W'(err_is_uncorrectable(err_evt_q[slice].kind));
+          increment[part][CNT_ERR_CORR] += SLICE_COUNT_W'(err_is_corrected(err_evt_q[slice].kind));
+          increment[part][CNT_ERR_UNCORR] += SLICE_COUNT_W'(err_is_uncorrectable(
+              err_evt_q[slice].kind
+          ));
         end
       end
     end
@@ -801,11 +815,11 @@ module mnd_regfile
   // Error log and interrupt
   // ==========================================================================
 
-  logic                 err_any;
-  logic [SLICE_W-1:0]   err_first_slice;
+  logic                  err_any;
+  logic [   SLICE_W-1:0] err_first_slice;
   logic [NUM_SLICES-1:0] err_valid_vec;
-  logic                 err_several;
-  logic [IRQ_W-1:0]     irq_set;
+  logic                  err_several;
+  logic [     IRQ_W-1:0] irq_set;
 
   always_comb begin
     err_first_slice = '0;
@@ -825,8 +839,7 @@ module mnd_regfile
     for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
       if (err_evt_q[slice].valid) begin
         unique case (err_evt_q[slice].kind)
-          ERR_DATA_UNCORR_DIRTY, ERR_TAG_UNCORR, ERR_POISON_ENTER:
-          irq_set[IRQ_ERR_UNCORR] = 1'b1;
+          ERR_DATA_UNCORR_DIRTY, ERR_TAG_UNCORR, ERR_POISON_ENTER: irq_set[IRQ_ERR_UNCORR] = 1'b1;
           ERR_WB_RESP, ERR_MERGE_LOST: irq_set[IRQ_LOST_DATA] = 1'b1;
           ERR_POISON_FULL: irq_set[IRQ_POISON_FULL] = 1'b1;
           default: ;
@@ -843,18 +856,16 @@ module mnd_regfile
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      errlog_valid_q    <= 1'b0;
       errlog_overflow_q <= 1'b0;
       errlog_q          <= '0;
       errlog_slice_q    <= '0;
       irq_status_q      <= '0;
     end else begin
       if (write_strobe && paddr == ADDR_ERRLOG_STATUS && write_data[0]) begin
-        errlog_valid_q    <= 1'b0;
+        errlog_q.valid    <= 1'b0;
         errlog_overflow_q <= 1'b0;
       end else if (err_any) begin
-        if (!errlog_valid_q) begin
-          errlog_valid_q    <= 1'b1;
+        if (!errlog_q.valid) begin
           errlog_q          <= err_evt_q[err_first_slice];
           errlog_slice_q    <= err_first_slice;
           errlog_overflow_q <= err_several;
