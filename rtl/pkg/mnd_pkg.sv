@@ -87,7 +87,9 @@ package mnd_pkg;
   localparam int unsigned MAX_PROT_CAP  = 8;
   localparam int unsigned EPOCH_W       = 16;
 
-  // Tag entry: tag is sized for the smallest set count the layout build uses
+  // Tag entry: tag is sized for the layout build's 64 sets. Unit tests with
+  // fewer sets keep their addresses below 2^(34 + log2(sets)) so that tags
+  // do not alias.
   localparam int unsigned TAG_W         = LINE_ADDR_W - 6;
   localparam int unsigned TAG_DATA_W    = TAG_W + PART_W + 2;
   localparam int unsigned TAG_CHECK_W   = 7;
@@ -229,6 +231,7 @@ package mnd_pkg;
     logic [LINE_ADDR_W-1:0] line;
     logic                   write;
     logic [BEATS-1:0]       beats;
+    logic                   first_beat;
     logic                   full;
     logic                   stash;
     logic [READERS_W-1:0]   readers;
@@ -346,6 +349,7 @@ package mnd_pkg;
     logic [SET_W-1:0]       set;
     logic [WAY_W-1:0]       way;
     logic [BEATS-1:0]       beats;
+    logic                   first_beat;
     logic [PORT_W-1:0]      port;
     logic [ROB_W-1:0]       tag;
     logic [LINE_ADDR_W-1:0] line;
