@@ -1,0 +1,1008 @@
+// ============================================================================
+// tb_mnd_slice_sched.sv : slice scheduler testbench
+// ============================================================================
+
+module tb_mnd_slice_sched;
+  import mnd_pkg::*;
+
+  // ==========================================================================
+  // Settings
+  // ==========================================================================
+  localparam int unsigned HOLD_PER_CLASS = 8;
+  localparam int unsigned AGE_THRESHOLD = 36;
+  localparam int unsigned WAIT_BOUND = 64;
+  localparam int unsigned INJECTORS = 5;
+  localparam int unsigned MAX_IDS = 16000;
+  localparam int unsigned INJECT_ID_BASE = 12000;
+  localparam int unsigned RD_CAP = 8;
+  localparam int unsigned WR_CAP = 4;
+  localparam int unsigned MSHRS = 4;
+  localparam int unsigned WATCHDOG_CYCLES = 60000;
+
+  // Level of a waiting request, lower wins
+  localparam int LEVEL_AGED = 0;
+  localparam int LEVEL_REPLAY = 1;
+  localparam int LEVEL_WOKEN = 2;
+  localparam int LEVEL_CLASS = 3;
+  localparam int LEVEL_INJECT = 6;
+  localparam int LEVEL_NONE = 99;
+
+  // Model states
+  typedef enum int {
+    R_NONE,
+    R_QUEUED,
+    R_PIPE,
+    R_REPLAY,
+    R_REPLAY_PIPE,
+    R_PARKED,
+    R_WOKEN,
+    R_WOKEN_PIPE,
+    R_DONE
+  } rstate_e;
+
+  // What the pipeline stand-in does with a request in S4
+  typedef enum int {
+    PLAN_HIT,
+    PLAN_REPLAY,
+    PLAN_MISS
+  } plan_e;
+
+  logic        clk;
+  logic        rst_n;
+  int          cycle;
+  int unsigned errors;
+
+  mnd_slice_req_if slice_req ();
+  mnd_inject_if inject[INJECTORS] ();
+  mnd_rsp_credit_if rsp_credit ();
+  mnd_sched_pipe_if sched_pipe ();
+
+  mnd_slice_sched #(
+      .NUM_PORTS     (MAX_PORTS),
+      .HOLD_PER_CLASS(HOLD_PER_CLASS),
+      .AGE_THRESHOLD (AGE_THRESHOLD)
+  ) u_dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .slice_req   (slice_req.slice),
+      .fixup_mshr  (inject[0].sched),
+      .fixup_darray(inject[1].sched),
+      .scrub       (inject[2].sched),
+      .maint       (inject[3].sched),
+      .sweep       (inject[4].sched),
+      .rsp_credit  (rsp_credit.sched),
+      .pipe        (sched_pipe.sched)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $fatal(1, "watchdog: scheduler test still running after %0d cycles", WATCHDOG_CYCLES);
+  end
+
+  // ==========================================================================
+  // Request model
+  // ==========================================================================
+  rstate_e                   state             [MAX_IDS];
+  int                        req_class         [MAX_IDS];
+  int                        req_port          [MAX_IDS];
+  bit                        req_write         [MAX_IDS];
+  logic    [LINE_ADDR_W-1:0] req_line          [MAX_IDS];
+  int                        order             [MAX_IDS];
+  int                        arrive_cycle      [MAX_IDS];
+  int                        first_issue       [MAX_IDS];
+  plan_e                     plan              [MAX_IDS];
+  int                        replays_left      [MAX_IDS];
+  bit                        mshr_wait         [MAX_IDS];
+  bit                        holds_mshr        [MAX_IDS];
+  int                        since             [MAX_IDS];
+  int                        since_level       [MAX_IDS];
+  int                        slot_owner        [     64];
+  int                        active            [      $];
+
+  int                        next_request;
+  int                        next_inject;
+  int                        next_order;
+  int                        max_wait          [      4];
+  int                        issued_count;
+  int                        marker_checks;
+  int                        replay_marks_seen;
+  int                        park_marks_seen;
+  int                        waiter_seen;
+  int                        mshr_grant_order  [      $];
+
+  function automatic bit is_inject(input int id);
+    return id >= INJECT_ID_BASE;
+  endfunction
+
+  // ==========================================================================
+  // Router stand-in: four credits per class
+  // ==========================================================================
+  int credits[NUM_CLASSES];
+  int send_queue[NUM_CLASSES][$];
+
+  initial begin
+    slice_req.valid = 1'b0;
+    slice_req.req   = '0;
+    slice_req.wdata = '0;
+  end
+
+  // Create a request and queue it for the router
+  function automatic int new_request(input int class_index, input int port, input bit write,
+                                     input logic [LINE_ADDR_W-1:0] line, input plan_e how,
+                                     input int replays);
+    int id;
+    id               = next_request++;
+    state[id]        = R_NONE;
+    req_class[id]    = class_index;
+    req_port[id]     = port;
+    req_write[id]    = write;
+    req_line[id]     = line;
+    plan[id]         = how;
+    replays_left[id] = replays;
+    first_issue[id]  = -1;
+    mshr_wait[id]    = 1'b0;
+    holds_mshr[id]   = 1'b0;
+    since[id]        = -1;
+    since_level[id]  = LEVEL_NONE;
+    send_queue[class_index].push_back(id);
+    return id;
+  endfunction
+
+  // One request per cycle, only with a credit. The class is drawn with
+  // weights so that lower classes still reach the slice under critical load.
+  int class_weight[NUM_CLASSES] = '{6, 2, 2};
+
+  function automatic int draw_class();
+    int total;
+    int pick;
+    total = 0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (send_queue[c].size() != 0 && credits[c] > 0) total += class_weight[c];
+    end
+    if (total == 0) return -1;
+    pick = $urandom_range(0, total - 1);
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (send_queue[c].size() != 0 && credits[c] > 0) begin
+        if (pick < class_weight[c]) return c;
+        pick -= class_weight[c];
+      end
+    end
+    return -1;
+  endfunction
+
+  always @(negedge clk) begin
+    slice_req.valid <= 1'b0;
+    if (rst_n) begin
+      int c;
+      c = draw_class();
+      if (c >= 0) begin
+        begin
+          int       id;
+          mnd_req_t req;
+          id                      = send_queue[c].pop_front();
+          credits[c]              = credits[c] - 1;
+          req                     = '0;
+          req.line                = req_line[id];
+          req.write               = req_write[id];
+          req.beats               = 2'b11;
+          req.full                = req_write[id];
+          req.port                = PORT_W'(req_port[id]);
+          req.tag                 = ROB_W'(id);
+          req.axi_id              = S_ID_W'(id >> ROB_W);
+          req.stamp.cfg.lat_class = mnd_class_e'(c);
+          req.stamp.cfg.way_mask  = '1;
+          slice_req.req   <= req;
+          slice_req.wdata <= '{data: LINE_W'(id), be: '1};
+          slice_req.valid <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NUM_CLASSES; c++) credits[c] = SLICE_QUEUE_DEPTH;
+    end else begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (slice_req.credit[c]) begin
+          credits[c] = credits[c] + 1;
+          if (credits[c] > SLICE_QUEUE_DEPTH) begin
+            $error("class %0d credit returned beyond the queue depth", c);
+            errors++;
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Injector stand-ins
+  // ==========================================================================
+  int                     inject_queue[INJECTORS] [$];
+  int                     valid_cycle [  MAX_IDS];
+  logic [  INJECTORS-1:0] inj_valid;
+  logic [  INJECTORS-1:0] inj_ready;
+  logic [LINE_ADDR_W-1:0] inj_line    [INJECTORS];
+
+  function automatic int new_inject(input int port, input logic [LINE_ADDR_W-1:0] line);
+    int id;
+    id              = INJECT_ID_BASE + next_inject++;
+    state[id]       = R_NONE;
+    req_class[id]   = 3;
+    req_port[id]    = 0;
+    req_write[id]   = 1'b0;
+    req_line[id]    = line;
+    plan[id]        = PLAN_HIT;
+    first_issue[id] = -1;
+    mshr_wait[id]   = 1'b0;
+    holds_mshr[id]  = 1'b0;
+    since[id]       = -1;
+    since_level[id] = LEVEL_NONE;
+    inject_queue[port].push_back(id);
+    return id;
+  endfunction
+
+  for (genvar k = 0; k < INJECTORS; k++) begin : g_injector
+    initial begin
+      inject[k].valid = 1'b0;
+      inject[k].op    = '0;
+    end
+
+    assign inj_valid[k] = inject[k].valid;
+    assign inj_ready[k] = inject[k].ready;
+    assign inj_line[k]  = inject[k].op.line;
+
+    always @(negedge clk) begin
+      if (rst_n && !inject[k].valid && inject_queue[k].size() != 0) begin
+        int          id;
+        mnd_inject_t op;
+        id      = inject_queue[k].pop_front();
+        op      = '0;
+        op.op   = (k == 4) ? OP_SWEEP : (k == 3) ? OP_MAINT : (k == 2) ? OP_SCRUB : OP_FIXUP;
+        op.line = LINE_ADDR_W'(id);
+        op.mshr = MSHR_W'(k);
+        inject[k].op    <= op;
+        inject[k].valid <= 1'b1;
+        valid_cycle[id] = cycle;
+      end
+    end
+
+    always @(posedge clk) begin
+      if (rst_n && inject[k].valid && inject[k].ready) begin
+        #1 inject[k].valid = 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Response-space stand-in
+  // ==========================================================================
+  int rd_count[MAX_PORTS];
+  int wr_count[MAX_PORTS];
+  bit port_closed[MAX_PORTS];
+  int drain_queue[$];
+  int drain_at[$];
+
+  always @(negedge clk) begin
+    for (int p = 0; p < MAX_PORTS; p++) begin
+      rsp_credit.rd_space[p] <= !port_closed[p] && rd_count[p] < RD_CAP;
+      rsp_credit.wr_space[p] <= !port_closed[p] && wr_count[p] < WR_CAP;
+    end
+  end
+
+  // ==========================================================================
+  // Pipeline stand-in
+  // ==========================================================================
+  // S2 to S4 registers of the ops issued by the scheduler. The probe leaves
+  // in S3 and the outcome in S4, as the lookup pipeline does.
+  int  stage_id   [2:4];
+  int  stage_slot [2:4];
+  bit  stage_valid[2:4];
+  bit  mshr_free_now;
+  int  mshr_used;
+  int  mshr_release[$];
+  bit  wake_now_q;
+  bit  internal_wake_q;
+  bit  hold_mshrs;
+  int  give_pending[$];
+
+  initial begin
+    sched_pipe.probe_valid      = 1'b0;
+    sched_pipe.probe_slot       = '0;
+    sched_pipe.probe_line       = '0;
+    sched_pipe.probe_write      = 1'b0;
+    sched_pipe.decide_valid     = 1'b0;
+    sched_pipe.decide_slot      = '0;
+    sched_pipe.decide_replay    = 1'b0;
+    sched_pipe.decide_park      = 1'b0;
+    sched_pipe.decide_park_mshr = 1'b0;
+    sched_pipe.wake             = 1'b0;
+    sched_pipe.init_done        = 1'b0;
+  end
+
+  // Older requests of one line in the given states, from the model
+  function automatic bit older_in(input int id, input bit same_line, input rstate_e a,
+                                  input rstate_e b, input rstate_e c, input bit waiters_only);
+    foreach (active[i]) begin
+      int other;
+      other = active[i];
+      if (other != id && !is_inject(
+              other
+          ) && order[other] < order[id] && (!same_line || req_line[other] == req_line[id]) &&
+              (state[other] == a || state[other] == b || state[other] == c) &&
+              (!waiters_only || mshr_wait[other])) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Probe in S3, outcome in S4
+  always @(negedge clk) begin
+    sched_pipe.probe_valid      <= stage_valid[3] && !is_inject(stage_id[3]);
+    sched_pipe.probe_slot       <= 6'(stage_slot[3]);
+    sched_pipe.probe_line       <= stage_valid[3] ? req_line[stage_id[3]] : '0;
+    sched_pipe.probe_write      <= stage_valid[3] ? req_write[stage_id[3]] : 1'b0;
+    sched_pipe.decide_valid     <= 1'b0;
+    sched_pipe.decide_replay    <= 1'b0;
+    sched_pipe.decide_park      <= 1'b0;
+    sched_pipe.decide_park_mshr <= 1'b0;
+    sched_pipe.wake             <= 1'b0;
+
+    if (rst_n && stage_valid[4]) begin
+      int id;
+      bit replay;
+      bit park;
+      bit park_mshr;
+      bit expect_replay_marker;
+      bit expect_park_marker;
+      bit expect_waiter;
+      id        = stage_id[4];
+      replay    = 1'b0;
+      park      = 1'b0;
+      park_mshr = 1'b0;
+
+      if (!is_inject(id)) begin
+        expect_replay_marker = older_in(id, 1'b1, R_REPLAY, R_REPLAY_PIPE, R_REPLAY_PIPE, 1'b0);
+        expect_park_marker   = older_in(id, 1'b1, R_PARKED, R_WOKEN, R_WOKEN_PIPE, 1'b0);
+        expect_waiter        = older_in(id, 1'b0, R_PARKED, R_WOKEN, R_WOKEN_PIPE, 1'b1);
+        marker_checks++;
+        if (sched_pipe.replay_marker !== expect_replay_marker ||
+            sched_pipe.park_marker !== expect_park_marker ||
+            sched_pipe.mshr_waiter !== expect_waiter) begin
+          $error("request %0d in S4: markers replay %0d park %0d waiter %0d, expected %0d %0d %0d",
+                 id, sched_pipe.replay_marker, sched_pipe.park_marker, sched_pipe.mshr_waiter,
+                 expect_replay_marker, expect_park_marker, expect_waiter);
+          errors++;
+        end
+        if (expect_replay_marker) replay_marks_seen++;
+        if (expect_park_marker) park_marks_seen++;
+        if (expect_waiter) waiter_seen++;
+
+        // The decision S4 would take with these answers
+        if (sched_pipe.replay_marker) begin
+          replay = 1'b1;
+        end else if (sched_pipe.park_marker) begin
+          park = 1'b1;
+        end else if (plan[id] == PLAN_REPLAY && replays_left[id] > 0) begin
+          replay = 1'b1;
+          replays_left[id]--;
+        end else if (plan[id] == PLAN_MISS && (!mshr_free_now || sched_pipe.mshr_waiter)) begin
+          park      = 1'b1;
+          park_mshr = 1'b1;
+        end
+      end
+
+      sched_pipe.decide_valid     <= 1'b1;
+      sched_pipe.decide_slot      <= 6'(stage_slot[4]);
+      sched_pipe.decide_replay    <= replay;
+      sched_pipe.decide_park      <= park;
+      sched_pipe.decide_park_mshr <= park_mshr;
+    end
+
+    // MSHR release with a wake, unless the MSHRs are held busy
+    if (rst_n && !hold_mshrs && mshr_release.size() != 0 && mshr_release[0] <= cycle) begin
+      void'(mshr_release.pop_front());
+      mshr_used--;
+      sched_pipe.wake <= 1'b1;
+    end
+  end
+
+  assign mshr_free_now = (mshr_used < MSHRS);
+
+  // ==========================================================================
+  // Levels and priority
+  // ==========================================================================
+  function automatic int class_held(input int class_index);
+    int held;
+    held = 0;
+    foreach (active[i]) begin
+      int id;
+      id = active[i];
+      if (!is_inject(id) && req_class[id] == class_index && state[id] != R_QUEUED) held++;
+    end
+    return held;
+  endfunction
+
+  // Level at which the request could issue in this cycle, or none
+  function automatic int level_now(input int id, input int held[NUM_CLASSES]);
+    bit space;
+    if (!sched_pipe.init_done) return LEVEL_NONE;
+    if (is_inject(id)) begin
+      space = 1'b1;
+    end else begin
+      space = req_write[id] ? rsp_credit.wr_space[req_port[id]] : rsp_credit.rd_space[req_port[id]];
+    end
+    if (!space) return LEVEL_NONE;
+    case (state[id])
+      R_REPLAY: return LEVEL_REPLAY;
+      R_WOKEN:  return LEVEL_WOKEN;
+      R_QUEUED: begin
+        if (!is_inject(id) && held[req_class[id]] >= HOLD_PER_CLASS) return LEVEL_NONE;
+        // An injected operation ages from the cycle it was offered
+        if (cycle - (is_inject(id) ? valid_cycle[id] : arrive_cycle[id]) >= AGE_THRESHOLD + 1) begin
+          return LEVEL_AGED;
+        end
+        return is_inject(id) ? LEVEL_INJECT : LEVEL_CLASS + req_class[id];
+      end
+      default:  return LEVEL_NONE;
+    endcase
+  endfunction
+
+  // ==========================================================================
+  // Observation at each clock edge
+  // ==========================================================================
+  always @(posedge clk) begin
+    if (rst_n) begin
+      int held[NUM_CLASSES];
+      int levels[$];
+      int issued_id;
+      bit wake_now;
+
+      for (int c = 0; c < NUM_CLASSES; c++) held[c] = class_held(c);
+
+      // Levels of this cycle
+      levels.delete();
+      foreach (active[i]) levels.push_back(level_now(active[i], held));
+
+      // Issue
+      issued_id = -1;
+      if (sched_pipe.issue_valid) begin
+        if (!sched_pipe.init_done) begin
+          $error("issue before the initialization sweep finished");
+          errors++;
+        end
+        if (sched_pipe.issue_op == OP_READ || sched_pipe.issue_op == OP_WRITE) begin
+          issued_id = {sched_pipe.issue_req.axi_id, sched_pipe.issue_req.tag};
+        end else begin
+          issued_id = int'(sched_pipe.issue_inject.line);
+        end
+      end
+
+      // New arrival and injected acceptances take their order
+      if (slice_req.valid) begin
+        int id;
+        id               = {slice_req.req.axi_id, slice_req.req.tag};
+        state[id]        = R_QUEUED;
+        order[id]        = next_order++;
+        arrive_cycle[id] = cycle;
+        active.push_back(id);
+        levels.push_back(LEVEL_NONE);
+        // Empty-queue bypass: alone and ahead of nothing, it issues at once
+        if (issued_id != id && sched_pipe.init_done && active.size() == 1 &&
+            (req_write[id] ? rsp_credit.wr_space[req_port[id]] :
+             rsp_credit.rd_space[req_port[id]])) begin
+          $error("request %0d arrived at an idle scheduler and was not bypassed", id);
+          errors++;
+        end
+      end
+      for (int k = 0; k < INJECTORS; k++) begin
+        if (inj_valid[k] && inj_ready[k]) begin
+          int id;
+          id               = int'(inj_line[k]);
+          state[id]        = R_QUEUED;
+          order[id]        = next_order++;
+          arrive_cycle[id] = cycle;
+          active.push_back(id);
+          levels.push_back(LEVEL_NONE);
+        end
+      end
+
+      if (issued_id >= 0) begin
+        int issued_level;
+        int issued_index;
+        issued_index = -1;
+        foreach (active[i]) if (active[i] == issued_id) issued_index = i;
+        if (issued_index < 0) begin
+          $error("issued request %0d is unknown", issued_id);
+          errors++;
+        end else begin
+          issued_level = levels[issued_index];
+          if (state[issued_id] == R_QUEUED && issued_level == LEVEL_NONE &&
+              cycle == arrive_cycle[issued_id]) begin
+            issued_level = LEVEL_CLASS + req_class[issued_id];
+          end
+          if (!(state[issued_id] inside {R_QUEUED, R_REPLAY, R_WOKEN})) begin
+            $error("request %0d issued from state %s", issued_id, state[issued_id].name());
+            errors++;
+          end
+          if (issued_level == LEVEL_NONE) begin
+            $error("request %0d issued while it could not proceed", issued_id);
+            errors++;
+          end
+
+          // No request of a higher level, or older at the same level, may have
+          // waited able to issue for two cycles
+          foreach (active[i]) begin
+            int other;
+            other = active[i];
+            if (other != issued_id && levels[i] != LEVEL_NONE && since[other] >= 0 &&
+                since[other] <= cycle - 2 && since_level[other] == levels[i] &&
+                (levels[i] < issued_level ||
+                 (levels[i] == issued_level && order[other] < order[issued_id]))) begin
+              $error("request %0d (level %0d) issued ahead of %0d (level %0d, waiting since %0d)",
+                     issued_id, issued_level, other, levels[i], since[other]);
+              errors++;
+            end
+          end
+
+          if (first_issue[issued_id] < 0) begin
+            int waited;
+            first_issue[issued_id] = cycle;
+            waited = cycle -
+                (is_inject(issued_id) ? valid_cycle[issued_id] : arrive_cycle[issued_id]);
+            if (waited > max_wait[req_class[issued_id]]) max_wait[req_class[issued_id]] = waited;
+          end
+          slot_owner[sched_pipe.issue_slot] = issued_id;
+          case (state[issued_id])
+            R_REPLAY: state[issued_id] = R_REPLAY_PIPE;
+            R_WOKEN:  state[issued_id] = R_WOKEN_PIPE;
+            default:  state[issued_id] = R_PIPE;
+          endcase
+          issued_count++;
+        end
+      end
+
+      // Time spent able to issue at one level
+      foreach (active[i]) begin
+        int id;
+        id = active[i];
+        if (id == issued_id || i >= levels.size() || levels[i] == LEVEL_NONE) begin
+          since[id]       = -1;
+          since_level[id] = LEVEL_NONE;
+        end else if (since[id] < 0 || since_level[id] != levels[i]) begin
+          since[id]       = cycle;
+          since_level[id] = levels[i];
+        end
+      end
+
+      // Response space taken
+      if (rsp_credit.take_valid) begin
+        if (rsp_credit.take_read) rd_count[rsp_credit.take_port]++;
+        else wr_count[rsp_credit.take_port]++;
+        if (issued_id < 0 || is_inject(
+                issued_id
+            ) || rsp_credit.take_port != req_port[issued_id] ||
+                rsp_credit.take_read == req_write[issued_id]) begin
+          $error("response space taken for the wrong request");
+          errors++;
+        end
+      end else if (issued_id >= 0 && !is_inject(issued_id)) begin
+        $error("request %0d issued without taking response space", issued_id);
+        errors++;
+      end
+
+      // Outcome in S4
+      wake_now = sched_pipe.wake | internal_wake_q;
+      if (sched_pipe.decide_valid) begin
+        int id;
+        id = slot_owner[sched_pipe.decide_slot];
+        if (id != stage_id[4]) begin
+          $error("decide slot %0d does not hold the S4 request", sched_pipe.decide_slot);
+          errors++;
+        end
+        internal_wake_q <= (state[id] == R_WOKEN_PIPE) && !sched_pipe.decide_park;
+        if (sched_pipe.decide_replay) begin
+          state[id] = R_REPLAY;
+          give_pending.push_back(id);
+        end else if (sched_pipe.decide_park) begin
+          state[id]     = (wake_now || wake_now_q) ? R_WOKEN : R_PARKED;
+          mshr_wait[id] = sched_pipe.decide_park_mshr;
+          give_pending.push_back(id);
+        end else begin
+          state[id] = R_DONE;
+          if (plan[id] == PLAN_MISS) begin
+            mshr_used++;
+            mshr_grant_order.push_back(id);
+            mshr_release.push_back(cycle + $urandom_range(5, 40));
+            if (!req_write[id]) give_pending.push_back(id);
+            else begin
+              drain_queue.push_back(id);
+              drain_at.push_back(cycle + $urandom_range(1, 12));
+            end
+          end else if (!is_inject(id)) begin
+            drain_queue.push_back(id);
+            drain_at.push_back(cycle + $urandom_range(1, 12));
+          end
+        end
+      end else begin
+        internal_wake_q <= 1'b0;
+      end
+      wake_now_q <= wake_now;
+      if (wake_now) begin
+        foreach (active[i]) if (state[active[i]] == R_PARKED) state[active[i]] = R_WOKEN;
+      end
+
+      // Retire finished requests from the active list
+      for (int i = active.size() - 1; i >= 0; i--) begin
+        if (state[active[i]] == R_DONE) active.delete(i);
+      end
+
+      // Pipeline stand-in advances
+      stage_valid[4] <= stage_valid[3];
+      stage_id[4]    <= stage_id[3];
+      stage_slot[4]  <= stage_slot[3];
+      stage_valid[3] <= stage_valid[2];
+      stage_id[3]    <= stage_id[2];
+      stage_slot[3]  <= stage_slot[2];
+      stage_valid[2] <= (issued_id >= 0);
+      stage_id[2]    <= issued_id;
+      stage_slot[2]  <= sched_pipe.issue_slot;
+
+      // Returned response space, one cycle after the outcome
+      while (give_pending.size() != 0) begin
+        int id;
+        id = give_pending.pop_front();
+        if (req_write[id]) wr_count[req_port[id]]--;
+        else rd_count[req_port[id]]--;
+      end
+
+      // Responses leaving the stand-in response queues
+      for (int i = drain_queue.size() - 1; i >= 0; i--) begin
+        int id;
+        id = drain_queue[i];
+        if (drain_at[i] <= cycle && !port_closed[req_port[id]]) begin
+          if (req_write[id]) wr_count[req_port[id]]--;
+          else rd_count[req_port[id]]--;
+          drain_queue.delete(i);
+          drain_at.delete(i);
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) cycle <= 0;
+    else cycle <= cycle + 1;
+  end
+
+  // ==========================================================================
+  // Phases
+  // ==========================================================================
+  task automatic wait_drained(input int limit);
+    int waited;
+    waited = 0;
+    while (active.size() != 0 || send_queue[0].size() != 0 || send_queue[1].size() != 0 ||
+           send_queue[2].size() != 0 || inject_pending()) begin
+      @(posedge clk);
+      waited++;
+      if (waited > limit) begin
+        $fatal(1, "scheduler did not drain: %0d requests active", active.size());
+      end
+    end
+    repeat (4) @(posedge clk);
+  endtask
+
+  function automatic bit inject_pending();
+    for (int k = 0; k < INJECTORS; k++) begin
+      if (inject_queue[k].size() != 0 || inj_valid[k]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  logic [LINE_ADDR_W-1:0] unique_line;
+
+  function automatic logic [LINE_ADDR_W-1:0] fresh_line();
+    unique_line = unique_line + 1;
+    return unique_line;
+  endfunction
+
+  // Requests sent before the sweep ends wait; then the classes go in order
+  task automatic phase_init_and_order();
+    int ids[$];
+    repeat (20) @(posedge clk);
+    for (int i = 0; i < 4; i++) ids.push_back(new_request(2, i, 1'b0, fresh_line(), PLAN_HIT, 0));
+    for (int i = 0; i < 4; i++) ids.push_back(new_request(1, i, 1'b1, fresh_line(), PLAN_HIT, 0));
+    for (int i = 0; i < 4; i++) ids.push_back(new_request(0, i, 1'b0, fresh_line(), PLAN_HIT, 0));
+    void'(new_inject(0, LINE_ADDR_W'(INJECT_ID_BASE + next_inject)));
+    void'(new_inject(2, LINE_ADDR_W'(INJECT_ID_BASE + next_inject)));
+    while (send_queue[0].size() + send_queue[1].size() + send_queue[2].size() != 0 ||
+           inject_pending()) begin
+      @(posedge clk);
+    end
+    repeat (5) @(posedge clk);
+    if (issued_count != 0) begin
+      $error("%0d issues before the initialization sweep finished", issued_count);
+      errors++;
+    end
+    @(negedge clk);
+    sched_pipe.init_done = 1'b1;
+    wait_drained(500);
+    // Critical, real-time, bulk, then injected, each in arrival order
+    for (int i = 0; i < 4; i++) begin
+      if (!(first_issue[ids[8+i]] < first_issue[ids[4]] && first_issue[ids[4+i]] <
+            first_issue[ids[0]] && first_issue[ids[i]] < first_issue[INJECT_ID_BASE])) begin
+        $error("class order broken after the sweep");
+        errors++;
+      end
+      if (i > 0 && !(first_issue[ids[i]] > first_issue[ids[i-1]] &&
+                     first_issue[ids[4+i]] > first_issue[ids[3+i]] &&
+                     first_issue[ids[8+i]] > first_issue[ids[7+i]])) begin
+        $error("arrival order inside a class broken");
+        errors++;
+      end
+    end
+  endtask
+
+  // A lone request issues in its arrival cycle
+  task automatic phase_bypass();
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      int id;
+      id = new_request(c, c, c == 1, fresh_line(), PLAN_HIT, 0);
+      wait_drained(100);
+      if (first_issue[id] != arrive_cycle[id]) begin
+        $error("lone class %0d request issued %0d cycles after arrival", c,
+               first_issue[id] - arrive_cycle[id]);
+        errors++;
+      end
+    end
+  endtask
+
+  // Saturating critical load with bulk, real-time and injected traffic
+  task automatic phase_aging();
+    int start;
+    for (int c = 0; c < NUM_CLASSES; c++) max_wait[c] = 0;
+    max_wait[3] = 0;
+    start = cycle;
+    fork
+      begin
+        while (cycle < start + 3000) begin
+          if (send_queue[0].size() < 4) begin
+            void'(new_request(
+                0,
+                $urandom_range(
+                    0, 3
+                ),
+                $urandom_range(
+                    0, 3
+                ) == 0,
+                fresh_line(),
+                ($urandom_range(
+                    0, 1
+                ) == 0) ? PLAN_REPLAY : PLAN_HIT,
+                $urandom_range(
+                    1, 2)
+            ));
+          end
+          @(posedge clk);
+        end
+      end
+      begin
+        while (cycle < start + 3000) begin
+          if (send_queue[2].size() < 2) begin
+            void'(new_request(2, $urandom_range(0, 3), $urandom_range(0, 1), fresh_line(), PLAN_HIT,
+                              0));
+          end
+          if (send_queue[1].size() < 2 && $urandom_range(0, 1) == 0) begin
+            void'(new_request(1, $urandom_range(0, 3), 1'b0, fresh_line(), PLAN_HIT, 0));
+          end
+          @(posedge clk);
+        end
+      end
+      begin
+        while (cycle < start + 3000) begin
+          int k;
+          k = $urandom_range(0, INJECTORS - 1);
+          if (inject_queue[k].size() < 2) begin
+            void'(new_inject(k, LINE_ADDR_W'(INJECT_ID_BASE + next_inject)));
+          end
+          repeat ($urandom_range(0, 3)) @(posedge clk);
+        end
+      end
+    join
+    wait_drained(2000);
+    $display("aging: max wait critical %0d, real-time %0d, bulk %0d, injected %0d", max_wait[0],
+             max_wait[1], max_wait[2], max_wait[3]);
+    for (int c = 0; c < 4; c++) begin
+      if (max_wait[c] > WAIT_BOUND) begin
+        $error("class %0d waited %0d cycles, bound %0d", c, max_wait[c], WAIT_BOUND);
+        errors++;
+      end
+    end
+    if (max_wait[2] < AGE_THRESHOLD) begin
+      $error("bulk never reached the aging threshold, the load did not saturate");
+      errors++;
+    end
+  endtask
+
+  // Misses park while the MSHRs are held; hits keep flowing; freed MSHRs go
+  // to the oldest waiter
+  task automatic phase_park_wake();
+    int misses[$];
+    int hits[$];
+    int worst_hit;
+    mshr_grant_order.delete();
+    hold_mshrs = 1'b1;
+    // Fill the MSHRs first
+    for (int i = 0; i < 12; i++) begin
+      misses.push_back(new_request(2, i % 4, i % 3 == 0, fresh_line(), PLAN_MISS, 0));
+      repeat (2) @(posedge clk);
+    end
+    for (int i = 0; i < 40; i++) begin
+      hits.push_back(new_request(0, i % 4, 1'b0, fresh_line(), PLAN_HIT, 0));
+      @(posedge clk);
+    end
+    repeat (40) @(posedge clk);
+    worst_hit = 0;
+    foreach (hits[i]) begin
+      if (first_issue[hits[i]] < 0) begin
+        $error("critical hit %0d did not issue while misses were parked", hits[i]);
+        errors++;
+      end else if (first_issue[hits[i]] - arrive_cycle[hits[i]] > worst_hit) begin
+        worst_hit = first_issue[hits[i]] - arrive_cycle[hits[i]];
+      end
+    end
+    if (worst_hit > 8) begin
+      $error("critical hits waited up to %0d cycles behind parked misses", worst_hit);
+      errors++;
+    end
+    hold_mshrs = 1'b0;
+    wait_drained(4000);
+    // MSHRs are granted in arrival order among the misses that waited
+    for (int i = 1; i < mshr_grant_order.size(); i++) begin
+      if (order[mshr_grant_order[i]] < order[mshr_grant_order[i-1]]) begin
+        $error("MSHR went to request %0d ahead of older waiter %0d", mshr_grant_order[i-1],
+               mshr_grant_order[i]);
+        errors++;
+      end
+    end
+    if (waiter_seen == 0) begin
+      $error("no request met an older MSHR waiter");
+      errors++;
+    end
+  endtask
+
+  // Requests on a few lines with replays and parks, so markers form
+  task automatic phase_same_line();
+    logic [LINE_ADDR_W-1:0] lines[4];
+    foreach (lines[i]) lines[i] = fresh_line();
+    for (int i = 0; i < 600; i++) begin
+      int    c;
+      plan_e how;
+      c = $urandom_range(0, 2);
+      case ($urandom_range(
+          0, 3
+      ))
+        0: how = PLAN_REPLAY;
+        1: how = PLAN_MISS;
+        default: how = PLAN_HIT;
+      endcase
+      if (send_queue[c].size() < 3) begin
+        void'(new_request(
+            c,
+            $urandom_range(
+                0, 3
+            ),
+            $urandom_range(
+                0, 1
+            ),
+            lines[$urandom_range(
+                0, 3
+            )],
+            how,
+            $urandom_range(
+                1, 4)
+        ));
+      end
+      if ($urandom_range(0, 2) == 0) begin
+        int k;
+        k = $urandom_range(0, INJECTORS - 1);
+        if (inject_queue[k].size() == 0) begin
+          void'(new_inject(k, LINE_ADDR_W'(INJECT_ID_BASE + next_inject)));
+        end
+      end
+      @(posedge clk);
+    end
+    wait_drained(4000);
+    if (replay_marks_seen == 0 || park_marks_seen == 0) begin
+      $error("markers never formed: replay %0d park %0d", replay_marks_seen, park_marks_seen);
+      errors++;
+    end
+  endtask
+
+  // A port without response space holds its requests, the others go on
+  task automatic phase_space_gating();
+    int blocked[$];
+    int others [$];
+    port_closed[2] = 1'b1;
+    for (int i = 0; i < 8; i++) begin
+      blocked.push_back(new_request(i % 3, 2, i % 2, fresh_line(), PLAN_HIT, 0));
+      others.push_back(new_request(i % 3, i % 2, i % 2, fresh_line(), PLAN_HIT, 0));
+      repeat (3) @(posedge clk);
+    end
+    repeat (200) @(posedge clk);
+    foreach (blocked[i]) begin
+      if (first_issue[blocked[i]] >= 0) begin
+        $error("request %0d for a port without space was issued", blocked[i]);
+        errors++;
+      end
+    end
+    foreach (others[i]) begin
+      if (first_issue[others[i]] < 0) begin
+        $error("request %0d was held behind a port without space", others[i]);
+        errors++;
+      end
+    end
+    port_closed[2] = 1'b0;
+    wait_drained(2000);
+  endtask
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+  initial begin
+    errors = 0;
+    next_request = 1;
+    next_inject = 0;
+    next_order = 0;
+    issued_count = 0;
+    marker_checks = 0;
+    replay_marks_seen = 0;
+    park_marks_seen = 0;
+    waiter_seen = 0;
+    mshr_used = 0;
+    hold_mshrs = 1'b0;
+    wake_now_q = 1'b0;
+    internal_wake_q = 1'b0;
+    unique_line = 34'h1000;
+    foreach (stage_valid[i]) stage_valid[i] = 1'b0;
+    foreach (port_closed[p]) port_closed[p] = 1'b0;
+    foreach (rd_count[p]) begin
+      rd_count[p] = 0;
+      wr_count[p] = 0;
+    end
+    for (int c = 0; c < 4; c++) max_wait[c] = 0;
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    #1 rst_n = 1'b1;
+
+    phase_init_and_order();
+    phase_bypass();
+    phase_aging();
+    phase_park_wake();
+    phase_same_line();
+    phase_space_gating();
+
+    // Everything returned
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (credits[c] != SLICE_QUEUE_DEPTH) begin
+        $error("class %0d ended with %0d credits", c, credits[c]);
+        errors++;
+      end
+    end
+    if (u_dut.is_free != '1) begin
+      $error("slots %b not free at the end", ~u_dut.is_free);
+      errors++;
+    end
+    $display("scheduler: %0d issues, %0d marker checks", issued_count, marker_checks);
+    if (errors != 0) $fatal(1, "scheduler test failed with %0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,724 @@
+// ============================================================================
+// mnd_slice_sched.sv : slice input queues, replay, park and issue
+// ============================================================================
+
+module mnd_slice_sched
+  import mnd_pkg::*;
+#(
+    parameter int unsigned NUM_PORTS      = DEF_PORTS,
+    parameter int unsigned HOLD_PER_CLASS = 8,
+    parameter int unsigned INJECT_SLOTS   = 8,
+    parameter int unsigned AGE_THRESHOLD  = 36
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+          mnd_slice_req_if.slice  slice_req,
+          mnd_inject_if.sched     fixup_mshr,
+          mnd_inject_if.sched     fixup_darray,
+          mnd_inject_if.sched     scrub,
+          mnd_inject_if.sched     maint,
+          mnd_inject_if.sched     sweep,
+          mnd_rsp_credit_if.sched rsp_credit,
+          mnd_sched_pipe_if.sched pipe
+);
+
+  // ==========================================================================
+  // Slot pool geometry
+  // ==========================================================================
+  // Every request lives in one slot from arrival until it leaves S4 without a
+  // replay or park. Each class owns SLICE_QUEUE_DEPTH queue places and
+  // HOLD_PER_CLASS places for issued requests; injected operations share
+  // their own group.
+  localparam int unsigned CLASS_SLOTS = SLICE_QUEUE_DEPTH + HOLD_PER_CLASS;
+  localparam int unsigned REQ_SLOTS = NUM_CLASSES * CLASS_SLOTS;
+  localparam int unsigned SLOTS = REQ_SLOTS + INJECT_SLOTS;
+  localparam int unsigned SLOT_W = $clog2(SLOTS);
+  localparam int unsigned CLASS_SLOT_W = $clog2(CLASS_SLOTS);
+  localparam int unsigned INJECT_SLOT_W = $clog2(INJECT_SLOTS);
+  localparam int unsigned HELD_W = $clog2(CLASS_SLOTS + 1);
+  localparam int unsigned QUEUED_W = $clog2(SLICE_QUEUE_DEPTH + 1);
+  localparam int unsigned WDATA_ADDR_W = $clog2(REQ_SLOTS);
+  localparam int unsigned INJECTORS = 5;
+  // A slot that has waited AGE_THRESHOLD cycles goes ahead of the critical
+  // class. At 36 the 64-cycle bound keeps 28 cycles for the aged slots that
+  // can be ahead of it (12 class queue places, 8 injected slots) and for the
+  // registered pick.
+  localparam int unsigned WAIT_W = $clog2(AGE_THRESHOLD + 1);
+  localparam logic [WAIT_W-1:0] AGED = WAIT_W'(AGE_THRESHOLD);
+
+  if (pipe.SLOTS != SLOTS) begin : g_slots_mismatch
+    $error("mnd_sched_pipe_if SLOTS must equal the scheduler pool size");
+  end
+
+  if (SLOT_W > 8 || AGE_THRESHOLD >= 64 || NUM_PORTS > MAX_PORTS) begin : g_bad_parameters
+    $error("scheduler parameters out of range");
+  end
+
+  typedef enum logic [2:0] {
+    SLOT_FREE          = 3'd0,
+    SLOT_QUEUED        = 3'd1,
+    SLOT_ISSUED        = 3'd2,
+    SLOT_REPLAY        = 3'd3,
+    SLOT_REPLAY_ISSUED = 3'd4,
+    SLOT_PARKED        = 3'd5,
+    SLOT_WOKEN         = 3'd6,
+    SLOT_WOKEN_ISSUED  = 3'd7
+  } slot_state_e;
+
+  // Lower value wins
+  typedef enum logic [2:0] {
+    LEVEL_AGED   = 3'd0,
+    LEVEL_REPLAY = 3'd1,
+    LEVEL_WOKEN  = 3'd2,
+    LEVEL_CRIT   = 3'd3,
+    LEVEL_RT     = 3'd4,
+    LEVEL_BULK   = 3'd5,
+    LEVEL_INJECT = 3'd6
+  } level_e;
+
+  // ==========================================================================
+  // Slot state
+  // ==========================================================================
+  slot_state_e [    SLOTS-1:0] state_q;
+  logic        [REQ_SLOTS-1:0] mshr_wait_q;
+  logic        [   WAIT_W-1:0] wait_q        [       SLOTS];
+  mnd_req_t                    req_q         [   REQ_SLOTS];
+  mnd_inject_t                 inject_q      [INJECT_SLOTS];
+
+  logic        [    SLOTS-1:0] is_free;
+  logic        [    SLOTS-1:0] is_queued;
+  logic        [    SLOTS-1:0] is_replay;
+  logic        [    SLOTS-1:0] is_woken;
+  logic        [    SLOTS-1:0] is_aged;
+  logic        [REQ_SLOTS-1:0] replay_marked;
+  logic        [REQ_SLOTS-1:0] park_marked;
+  logic        [    SLOTS-1:0] in_class      [ NUM_CLASSES];
+  logic        [    SLOTS-1:0] in_inject;
+
+  for (genvar i = 0; i < SLOTS; i++) begin : g_state_decode
+    assign is_free[i]   = (state_q[i] == SLOT_FREE);
+    assign is_queued[i] = (state_q[i] == SLOT_QUEUED);
+    assign is_replay[i] = (state_q[i] == SLOT_REPLAY);
+    assign is_woken[i]  = (state_q[i] == SLOT_WOKEN);
+    assign is_aged[i]   = is_queued[i] & (wait_q[i] == AGED);
+    assign in_inject[i] = (i >= REQ_SLOTS);
+  end
+
+  // Only requests replay or park, so only request slots carry markers
+  for (genvar i = 0; i < REQ_SLOTS; i++) begin : g_marker_decode
+    assign replay_marked[i] = (state_q[i] == SLOT_REPLAY) | (state_q[i] == SLOT_REPLAY_ISSUED);
+    assign park_marked[i]   = (state_q[i] == SLOT_PARKED) | (state_q[i] == SLOT_WOKEN) |
+        (state_q[i] == SLOT_WOKEN_ISSUED);
+  end
+
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class_group
+    for (genvar i = 0; i < SLOTS; i++) begin : g_member
+      assign in_class[c][i] = (i >= c * CLASS_SLOTS) && (i < (c + 1) * CLASS_SLOTS);
+    end
+  end
+
+  // ==========================================================================
+  // Class occupancy
+  // ==========================================================================
+  // Counted in registers so that the issue path does not wait for a
+  // population count over the slot states.
+  logic [NUM_CLASSES-1:0][HELD_W-1:0] held_q;
+  logic [NUM_CLASSES-1:0][QUEUED_W-1:0] queued_q;
+  logic [NUM_CLASSES-1:0] hold_ok;
+  logic [NUM_CLASSES-1:0] class_queued;
+
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_occupancy
+    assign hold_ok[c]      = (held_q[c] < HELD_W'(HOLD_PER_CLASS));
+    assign class_queued[c] = (queued_q[c] != '0);
+  end
+
+  // ==========================================================================
+  // Response space per slot
+  // ==========================================================================
+  logic [MAX_PORTS-1:0] rd_space;
+  logic [MAX_PORTS-1:0] wr_space;
+  logic [    SLOTS-1:0] space_ok;
+
+  assign rd_space = rsp_credit.rd_space;
+  assign wr_space = rsp_credit.wr_space;
+
+  for (genvar i = 0; i < SLOTS; i++) begin : g_space
+    if (i < REQ_SLOTS) begin : g_request
+      assign space_ok[i] = req_q[i].write ? wr_space[req_q[i].port] : rd_space[req_q[i].port];
+    end else begin : g_injected
+      assign space_ok[i] = 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Slot order
+  // ==========================================================================
+  // One flop per pair i < j holds "i arrived before j". Slots allocated in the
+  // same cycle are ordered by index, so an arrival counts as older than an
+  // injected operation accepted with it. older[j][i] reads "j before i".
+  logic [SLOTS-1:0] alloc_onehot;
+  logic [SLOTS-1:0] older        [SLOTS];
+
+  for (genvar i = 0; i < SLOTS; i++) begin : g_order_row
+    assign older[i][i] = 1'b0;
+
+    for (genvar j = i + 1; j < SLOTS; j++) begin : g_order_col
+      logic i_before_j_q;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          i_before_j_q <= 1'b1;
+        end else if (alloc_onehot[i] || alloc_onehot[j]) begin
+          i_before_j_q <= alloc_onehot[j];
+        end
+      end
+
+      assign older[i][j] = i_before_j_q;
+      assign older[j][i] = ~i_before_j_q;
+    end
+  end
+
+  // ==========================================================================
+  // Arrival
+  // ==========================================================================
+  logic                         arrival_valid;
+  mnd_req_t                     arrival_req;
+  logic     [  NUM_CLASSES-1:0] arrival_class_onehot;
+  logic     [      CLASS_W-1:0] arrival_class;
+  level_e                       arrival_level;
+  logic     [ CLASS_SLOT_W-1:0] class_free_index     [NUM_CLASSES];
+  logic     [  NUM_CLASSES-1:0] class_free_any;
+  logic     [INJECT_SLOT_W-1:0] inject_free_index;
+  logic                         inject_free_any;
+  logic     [       SLOT_W-1:0] arrival_slot;
+  logic                         arrival_slot_found;
+  logic                         arrival_space;
+  logic                         arrival_ok;
+
+  assign arrival_valid = slice_req.valid;
+  assign arrival_req   = slice_req.req;
+
+  // An unknown class code is served as bulk
+  always_comb begin
+    case (arrival_req.stamp.cfg.lat_class)
+      CLASS_CRIT: arrival_class_onehot = 3'b001;
+      CLASS_RT:   arrival_class_onehot = 3'b010;
+      default:    arrival_class_onehot = 3'b100;
+    endcase
+  end
+
+  assign arrival_class = arrival_class_onehot[0] ? CLASS_W'(0) :
+      arrival_class_onehot[1] ? CLASS_W'(1) : CLASS_W'(2);
+  assign arrival_level = level_e'(LEVEL_CRIT + 3'(arrival_class));
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Only the index of the free slot is needed.
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class_free
+    mnd_prio_enc #(
+        .N(CLASS_SLOTS)
+    ) u_free (
+        .bits  (is_free[c*CLASS_SLOTS+:CLASS_SLOTS]),
+        .onehot(),
+        .index (class_free_index[c]),
+        .valid (class_free_any[c])
+    );
+  end
+
+  mnd_prio_enc #(
+      .N(INJECT_SLOTS)
+  ) u_inject_free (
+      .bits  (is_free[REQ_SLOTS+:INJECT_SLOTS]),
+      .onehot(),
+      .index (inject_free_index),
+      .valid (inject_free_any)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  always_comb begin
+    arrival_slot       = '0;
+    arrival_slot_found = 1'b0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (arrival_class_onehot[c]) begin
+        arrival_slot       = SLOT_W'(c * CLASS_SLOTS) + SLOT_W'(class_free_index[c]);
+        arrival_slot_found = class_free_any[c];
+      end
+    end
+  end
+
+  assign arrival_space = arrival_req.write ? wr_space[arrival_req.port] :
+      rd_space[arrival_req.port];
+
+  // Empty-queue bypass candidate
+  assign arrival_ok = arrival_valid & pipe.init_done & arrival_space &
+      |(arrival_class_onehot & hold_ok & ~class_queued);
+
+  // ==========================================================================
+  // Injected operations
+  // ==========================================================================
+  logic        [INJECTORS-1:0] inject_valid;
+  mnd_inject_t                 inject_op          [INJECTORS];
+  logic        [INJECTORS-1:0] inject_grant;
+  logic                        inject_accept;
+  mnd_inject_t                 inject_accepted_op;
+  logic        [   SLOT_W-1:0] inject_slot;
+
+  assign inject_valid = {
+    sweep.valid, maint.valid, scrub.valid, fixup_darray.valid, fixup_mshr.valid
+  };
+  assign inject_op[0] = fixup_mshr.op;
+  assign inject_op[1] = fixup_darray.op;
+  assign inject_op[2] = scrub.op;
+  assign inject_op[3] = maint.op;
+  assign inject_op[4] = sweep.op;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // One injected operation is accepted per cycle, round robin over the ports;
+  // the one-hot grant steers the muxes, so the index is not used.
+  mnd_rr_arb #(
+      .N(INJECTORS)
+  ) u_inject_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (inject_valid & {INJECTORS{inject_free_any}}),
+      .advance    (inject_accept),
+      .grant      (inject_grant),
+      .grant_index(),
+      .any        (inject_accept)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign inject_slot = SLOT_W'(REQ_SLOTS) + SLOT_W'(inject_free_index);
+
+  // An operation's wait starts when it is offered, not when a slot takes it,
+  // so each port counts its offer time and hands it to the slot.
+  logic [WAIT_W-1:0] offer_wait_q      [INJECTORS];
+  logic [WAIT_W-1:0] inject_offer_wait;
+
+  for (genvar k = 0; k < INJECTORS; k++) begin : g_offer_wait
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        offer_wait_q[k] <= '0;
+      end else if (!inject_valid[k] || inject_grant[k]) begin
+        offer_wait_q[k] <= '0;
+      end else if (offer_wait_q[k] != AGED) begin
+        offer_wait_q[k] <= offer_wait_q[k] + 1'b1;
+      end
+    end
+  end
+
+  // Grant-selected offer, as a one-hot mux so no index passes the ports
+  always_comb begin
+    inject_accepted_op = '0;
+    inject_offer_wait  = '0;
+    for (int k = 0; k < INJECTORS; k++) begin
+      inject_accepted_op = inject_accepted_op |
+          ({$bits(mnd_inject_t) {inject_grant[k]}} & inject_op[k]);
+      inject_offer_wait = inject_offer_wait | ({WAIT_W{inject_grant[k]}} & offer_wait_q[k]);
+    end
+  end
+
+  assign fixup_mshr.ready = inject_grant[0];
+  assign fixup_darray.ready = inject_grant[1];
+  assign scrub.ready = inject_grant[2];
+  assign maint.ready = inject_grant[3];
+  assign sweep.ready = inject_grant[4];
+
+  // ==========================================================================
+  // Issue
+  // ==========================================================================
+  // The pool pick is chosen one cycle ahead and registered, so the set that
+  // reaches the tag arrays in S1 comes from flops. An arrival into empty
+  // queues overtakes the registered pick when its level is higher.
+  logic                          pick_valid_q;
+  logic        [     SLOT_W-1:0] pick_slot_q;
+  level_e                        pick_level_q;
+  logic                          pick_queued_q;
+  logic                          pick_injected_q;
+  logic        [NUM_CLASSES-1:0] pick_class_q;
+  mnd_op_e                       pick_op_q;
+  mnd_req_t                      pick_req_q;
+  mnd_inject_t                   pick_inject_q;
+
+  logic                          pick_space;
+  logic                          pick_ok;
+  logic                          bypass;
+  logic                          issue_pick;
+  logic                          issue_valid;
+  logic        [      SLOTS-1:0] issue_onehot;
+  logic        [      SLOTS-1:0] pick_onehot_q;
+
+  assign pick_space = pick_injected_q | (pick_req_q.write ? wr_space[pick_req_q.port] :
+      rd_space[pick_req_q.port]);
+  assign pick_ok = pick_valid_q & pipe.init_done & pick_space &
+      (~pick_queued_q | pick_injected_q | |(pick_class_q & hold_ok));
+  assign bypass = arrival_ok & (~pick_ok | (arrival_level < pick_level_q));
+  assign issue_pick = pick_ok & ~bypass;
+  assign issue_valid = bypass | issue_pick;
+
+  for (genvar i = 0; i < SLOTS; i++) begin : g_issue_onehot
+    assign issue_onehot[i] = issue_pick & pick_onehot_q[i];
+  end
+
+  assign pipe.issue_valid      = issue_valid;
+  assign pipe.issue_slot       = bypass ? arrival_slot : pick_slot_q;
+  assign pipe.issue_op         = bypass ? (arrival_req.write ? OP_WRITE : OP_READ) : pick_op_q;
+  assign pipe.issue_req        = bypass ? arrival_req : pick_req_q;
+  assign pipe.issue_inject     = bypass ? '0 : pick_inject_q;
+
+  // Response space taken at issue
+  assign rsp_credit.take_valid = bypass | (issue_pick & ~pick_injected_q);
+  assign rsp_credit.take_port  = bypass ? arrival_req.port : pick_req_q.port;
+  assign rsp_credit.take_read  = bypass ? ~arrival_req.write : ~pick_req_q.write;
+
+  // ==========================================================================
+  // Next pick
+  // ==========================================================================
+  logic   [     SLOTS-1:0] can_issue;
+  logic   [     SLOTS-1:0] level_vector[LEVEL_INJECT+1];
+  logic   [LEVEL_INJECT:0] level_any;
+  level_e                  next_level;
+  logic   [     SLOTS-1:0] eligible;
+  logic   [     SLOTS-1:0] next_onehot;
+  logic   [    SLOT_W-1:0] next_slot;
+  logic                    next_valid;
+
+  for (genvar i = 0; i < SLOTS; i++) begin : g_can_issue
+    logic hold_fits;
+
+    if (i < REQ_SLOTS) begin : g_request
+      assign hold_fits = hold_ok[i/CLASS_SLOTS] | ~is_queued[i];
+    end else begin : g_injected
+      assign hold_fits = 1'b1;
+    end
+
+    assign can_issue[i] = pipe.init_done & ~issue_onehot[i] & space_ok[i] & hold_fits;
+  end
+
+  assign level_vector[LEVEL_AGED]   = is_aged & can_issue;
+  assign level_vector[LEVEL_REPLAY] = is_replay & can_issue;
+  assign level_vector[LEVEL_WOKEN]  = is_woken & can_issue;
+  assign level_vector[LEVEL_CRIT]   = is_queued & in_class[0] & can_issue;
+  assign level_vector[LEVEL_RT]     = is_queued & in_class[1] & can_issue;
+  assign level_vector[LEVEL_BULK]   = is_queued & in_class[2] & can_issue;
+  assign level_vector[LEVEL_INJECT] = is_queued & in_inject & can_issue;
+
+  for (genvar l = 0; l <= LEVEL_INJECT; l++) begin : g_level_any
+    assign level_any[l] = |level_vector[l];
+  end
+
+  // Highest level with a candidate, and its candidates
+  always_comb begin
+    next_level = LEVEL_INJECT;
+    eligible   = level_vector[LEVEL_INJECT];
+    for (int l = int'(LEVEL_INJECT) - 1; l >= 0; l--) begin
+      if (level_any[l]) begin
+        next_level = level_e'(l);
+        eligible   = level_vector[l];
+      end
+    end
+  end
+
+  assign next_valid = |level_any;
+
+  // Oldest eligible slot
+  for (genvar i = 0; i < SLOTS; i++) begin : g_oldest
+    logic [SLOTS-1:0] blocker;
+
+    for (genvar j = 0; j < SLOTS; j++) begin : g_blocker
+      assign blocker[j] = eligible[j] & older[j][i];
+    end
+
+    assign next_onehot[i] = eligible[i] & ~|blocker;
+  end
+
+  mnd_onehot_to_bin #(
+      .N(SLOTS)
+  ) u_next_slot (
+      .onehot(next_onehot),
+      .index (next_slot)
+  );
+
+  // Record of the picked slot
+  mnd_req_t    next_req;
+  mnd_inject_t next_inject;
+  logic        next_injected;
+
+  always_comb begin
+    next_req = '0;
+    for (int i = 0; i < REQ_SLOTS; i++) begin
+      next_req = next_req | ({$bits(mnd_req_t) {next_onehot[i]}} & req_q[i]);
+    end
+  end
+
+  always_comb begin
+    next_inject = '0;
+    for (int i = 0; i < INJECT_SLOTS; i++) begin
+      next_inject = next_inject | ({$bits(mnd_inject_t) {next_onehot[REQ_SLOTS+i]}} & inject_q[i]);
+    end
+  end
+
+  assign next_injected = |next_onehot[REQ_SLOTS+:INJECT_SLOTS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pick_valid_q  <= 1'b0;
+      pick_onehot_q <= '0;
+    end else begin
+      pick_valid_q  <= next_valid;
+      pick_onehot_q <= next_onehot;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pick_slot_q <= next_slot;
+    pick_level_q <= next_level;
+    pick_queued_q <= (next_level == LEVEL_AGED) | (next_level >= LEVEL_CRIT);
+    pick_injected_q <= next_injected;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      pick_class_q[c] <= |(next_onehot & in_class[c]);
+    end
+    pick_op_q <= next_injected ? next_inject.op : (next_req.write ? OP_WRITE : OP_READ);
+    pick_req_q <= next_req;
+    pick_inject_q <= next_inject;
+  end
+
+  // ==========================================================================
+  // Allocation and slot updates
+  // ==========================================================================
+  logic [SLOTS-1:0] arrival_onehot;
+  logic [SLOTS-1:0] inject_onehot;
+  logic [SLOTS-1:0] decide_onehot;
+  logic             wake_q;
+  logic             internal_wake_q;
+  logic             wake_now;
+  logic             wake_recent;
+  logic             internal_wake;
+
+  for (genvar i = 0; i < SLOTS; i++) begin : g_alloc_onehot
+    assign arrival_onehot[i] = arrival_valid & arrival_slot_found & (arrival_slot == SLOT_W'(i));
+    assign inject_onehot[i]  = inject_accept & (inject_slot == SLOT_W'(i));
+    assign decide_onehot[i]  = pipe.decide_valid & (pipe.decide_slot == SLOT_W'(i));
+  end
+
+  assign alloc_onehot = arrival_onehot | inject_onehot;
+
+  // A request parked while a wake is under way must not miss it, so a park
+  // decided in the cycle of a wake or the one after goes straight to woken.
+  assign wake_now = pipe.wake | internal_wake_q;
+  assign wake_recent = wake_now | wake_q;
+
+  // A woken request that leaves the park group releases the requests parked
+  // behind its line, so it wakes the park queue once more.
+  always_comb begin
+    internal_wake = 1'b0;
+    for (int i = 0; i < SLOTS; i++) begin
+      if (decide_onehot[i] && state_q[i] == SLOT_WOKEN_ISSUED && !pipe.decide_park) begin
+        internal_wake = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wake_q          <= 1'b0;
+      internal_wake_q <= 1'b0;
+    end else begin
+      wake_q          <= wake_now;
+      internal_wake_q <= internal_wake;
+    end
+  end
+
+  for (genvar i = 0; i < SLOTS; i++) begin : g_slot
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        state_q[i] <= SLOT_FREE;
+        wait_q[i]  <= '0;
+      end else begin
+        if (arrival_onehot[i]) begin
+          state_q[i] <= bypass ? SLOT_ISSUED : SLOT_QUEUED;
+          wait_q[i]  <= '0;
+        end else if (inject_onehot[i]) begin
+          state_q[i] <= SLOT_QUEUED;
+          wait_q[i]  <= inject_offer_wait;
+        end else if (issue_onehot[i]) begin
+          case (state_q[i])
+            SLOT_REPLAY: state_q[i] <= SLOT_REPLAY_ISSUED;
+            SLOT_WOKEN:  state_q[i] <= SLOT_WOKEN_ISSUED;
+            default:     state_q[i] <= SLOT_ISSUED;
+          endcase
+        end else if (decide_onehot[i]) begin
+          if (pipe.decide_replay) begin
+            state_q[i] <= SLOT_REPLAY;
+          end else if (pipe.decide_park) begin
+            state_q[i] <= wake_recent ? SLOT_WOKEN : SLOT_PARKED;
+          end else begin
+            state_q[i] <= SLOT_FREE;
+          end
+        end else if (wake_now && state_q[i] == SLOT_PARKED) begin
+          state_q[i] <= SLOT_WOKEN;
+        end
+
+        if (is_queued[i] && !issue_onehot[i] && wait_q[i] != AGED) begin
+          wait_q[i] <= wait_q[i] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Class counters: queued waits for its first issue, held is issued and not
+  // yet gone past S4
+  logic [NUM_CLASSES-1:0] first_issue_class;
+  logic [NUM_CLASSES-1:0] queued_class;
+  logic [NUM_CLASSES-1:0] dequeued_class;
+  logic [NUM_CLASSES-1:0] done_class;
+
+  always_comb begin
+    first_issue_class = '0;
+    queued_class      = '0;
+    dequeued_class    = '0;
+    done_class        = '0;
+    if (bypass) begin
+      first_issue_class = arrival_class_onehot;
+    end else if (issue_pick && pick_queued_q && !pick_injected_q) begin
+      first_issue_class = pick_class_q;
+      dequeued_class    = pick_class_q;
+    end
+    if (arrival_valid && arrival_slot_found && !bypass) begin
+      queued_class = arrival_class_onehot;
+    end
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      done_class[c] = pipe.decide_valid & ~pipe.decide_replay & ~pipe.decide_park &
+          |(decide_onehot & in_class[c]);
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class_count
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        held_q[c]   <= '0;
+        queued_q[c] <= '0;
+      end else begin
+        held_q[c]   <= held_q[c] + HELD_W'(first_issue_class[c]) - HELD_W'(done_class[c]);
+        queued_q[c] <= queued_q[c] + QUEUED_W'(queued_class[c]) - QUEUED_W'(dequeued_class[c]);
+      end
+    end
+  end
+
+  // Park reason
+  for (genvar i = 0; i < REQ_SLOTS; i++) begin : g_park_reason
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        mshr_wait_q[i] <= 1'b0;
+      end else if (decide_onehot[i] && pipe.decide_park) begin
+        mshr_wait_q[i] <= pipe.decide_park_mshr;
+      end
+    end
+  end
+
+  // Records
+  for (genvar i = 0; i < REQ_SLOTS; i++) begin : g_req_record
+    always_ff @(posedge clk) begin
+      if (arrival_onehot[i]) begin
+        req_q[i] <= arrival_req;
+      end
+    end
+  end
+
+  for (genvar i = 0; i < INJECT_SLOTS; i++) begin : g_inject_record
+    always_ff @(posedge clk) begin
+      if (inject_onehot[REQ_SLOTS+i]) begin
+        inject_q[i] <= inject_accepted_op;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Credits to the router
+  // ==========================================================================
+  // A credit returns when a queue place empties, which is at the first issue.
+  logic [NUM_CLASSES-1:0] credit_q;
+  logic [NUM_CLASSES-1:0] credit_next;
+
+  always_comb begin
+    credit_next = '0;
+    if (bypass) begin
+      credit_next = arrival_class_onehot;
+    end else if (issue_pick && pick_queued_q && !pick_injected_q) begin
+      credit_next = pick_class_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      credit_q <= '0;
+    end else begin
+      credit_q <= credit_next;
+    end
+  end
+
+  assign slice_req.credit = credit_q;
+
+  // ==========================================================================
+  // S3 probe and S4 answers
+  // ==========================================================================
+  // The S3 op's line is compared with every request slot, and the pairs that
+  // are older than it are kept. In S4 the answers combine these with the slot
+  // states of that cycle, which already hold the decision of the op ahead.
+  logic [REQ_SLOTS-1:0] probe_older;
+  logic [REQ_SLOTS-1:0] probe_same_line;
+  logic [REQ_SLOTS-1:0] older_q;
+  logic [REQ_SLOTS-1:0] older_same_line_q;
+  logic                 probe_valid_q;
+  logic                 probe_write_q;
+  logic [   SLOT_W-1:0] probe_slot_q;
+
+  for (genvar j = 0; j < REQ_SLOTS; j++) begin : g_probe
+    logic [SLOTS-1:0] column_select;
+
+    for (genvar i = 0; i < SLOTS; i++) begin : g_column
+      assign column_select[i] = older[j][i] & (pipe.probe_slot == SLOT_W'(i));
+    end
+
+    assign probe_older[j]     = |column_select;
+    assign probe_same_line[j] = (req_q[j].line == pipe.probe_line);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      probe_valid_q     <= 1'b0;
+      older_q           <= '0;
+      older_same_line_q <= '0;
+    end else begin
+      probe_valid_q     <= pipe.probe_valid;
+      older_q           <= {REQ_SLOTS{pipe.probe_valid}} & probe_older;
+      older_same_line_q <= {REQ_SLOTS{pipe.probe_valid}} & probe_older & probe_same_line;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    probe_write_q <= pipe.probe_write;
+    probe_slot_q  <= pipe.probe_slot;
+  end
+
+  assign pipe.replay_marker = |(older_same_line_q & replay_marked);
+  assign pipe.park_marker   = |(older_same_line_q & park_marked);
+  assign pipe.mshr_waiter   = |(older_q & park_marked & mshr_wait_q);
+
+  // ==========================================================================
+  // Write data
+  // ==========================================================================
+  // Stored at arrival, read while the request is in S4 and handed to S5.
+  mnd_ram_1r1w #(
+      .DEPTH(REQ_SLOTS),
+      .WIDTH($bits(mnd_wdata_t))
+  ) u_wdata (
+      .clk  (clk),
+      .ren  (probe_valid_q & probe_write_q),
+      .raddr(probe_slot_q[WDATA_ADDR_W-1:0]),
+      .rdata(pipe.wdata),
+      .wen  (arrival_valid & arrival_slot_found & arrival_req.write),
+      .waddr(arrival_slot[WDATA_ADDR_W-1:0]),
+      .wdata(slice_req.wdata)
+  );
+
+endmodule
