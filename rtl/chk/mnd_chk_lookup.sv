@@ -1,0 +1,158 @@
+// ============================================================================
+// mnd_chk_lookup.sv : lookup pipeline and in-flight table rules
+// ============================================================================
+
+module mnd_chk_lookup
+  import mnd_pkg::*;
+#(
+    parameter  int unsigned NUM_WAYS         = DEF_WAYS,
+    parameter  int unsigned INFLIGHT_ENTRIES = 8,
+    localparam int unsigned INFLIGHT_W       = $clog2(INFLIGHT_ENTRIES)
+) (
+    input logic                                                     clk,
+    input logic                                                     rst_n,
+    // S4
+    input logic                                                     s4_valid,
+    input logic                                                     s4_request,
+    input logic                                                     s4_go,
+    input logic                                                     s4_replay,
+    input logic                                                     s4_park,
+    input logic                                                     s4_hit,
+    input mnd_ser_outcome_e                                         s4_outcome,
+    input logic             [           WAY_W-1:0]                  s4_way,
+    input logic             [        NUM_WAYS-1:0]                  s4_match,
+    input mnd_tag_t         [        NUM_WAYS-1:0]                  s4_tags,
+    input mnd_state_t       [        NUM_WAYS-1:0]                  s4_states,
+    input mnd_state_t       [        NUM_WAYS-1:0]                  s4_next_states,
+    input logic             [        MAX_WAYS-1:0]                  s4_way_mask,
+    input logic                                                     s4_part_en,
+    input logic             [          PART_W-1:0]                  s4_part,
+    input logic             [        NUM_WAYS-1:0]                  busy_ways,
+    input logic                                                     line_busy,
+    // In-flight table
+    input logic                                                     inflight_full,
+    input logic                                                     inflight_alloc,
+    input logic             [INFLIGHT_ENTRIES-1:0]                  inflight_valid,
+    input logic             [INFLIGHT_ENTRIES-1:0][LINE_ADDR_W-1:0] inflight_line,
+    input logic                                                     release_valid,
+    input logic             [      INFLIGHT_W-1:0]                  release_index,
+    // S5
+    input logic                                                     s5_valid,
+    input logic                                                     ser_valid,
+    input logic                                                     wack_valid,
+    input logic                                                     wack_ready,
+    input logic                                                     hit_valid,
+    input logic                                                     cmd_valid,
+    input logic                                                     tag_write,
+    input logic                                                     init_done
+);
+
+  logic                allocate;
+  logic [NUM_WAYS-1:0] victim;
+
+  assign allocate = s4_go & s4_request & (s4_outcome == SER_MISS_ALLOC);
+
+  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_victim
+    assign victim[w] = allocate & (s4_way == WAY_W'(w));
+  end
+
+  // ==========================================================================
+  // Outcome
+  // ==========================================================================
+  a_one_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n) s4_valid |-> $onehot(
+      {s4_go, s4_replay, s4_park}
+  ))
+  else $error("S4 op has not exactly one of go, replay, park");
+
+  a_injected_never_refused :
+  assert property (@(posedge clk) disable iff (!rst_n) s4_valid && !s4_request |-> s4_go)
+  else $error("injected operation replayed or parked");
+
+  a_match_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) s4_valid && s4_request |-> $onehot0(
+      s4_match
+  ))
+  else $error("line matched %b, more than one way", s4_match);
+
+  a_hit_way_usable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s4_go && s4_hit |-> s4_tags[s4_way].valid && !s4_states[s4_way].pending)
+  else $error("hit in way %0d that is invalid or pending", s4_way);
+
+  a_go_not_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) s4_go && s4_request |-> !line_busy)
+  else $error("request serialized while its line is in flight");
+
+  // ==========================================================================
+  // Victim
+  // ==========================================================================
+  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_victim_rules
+    a_victim_not_in_flight :
+    assert property (@(posedge clk) disable iff (!rst_n) victim[w] |-> !busy_ways[w])
+    else $error("way %0d chosen as victim while in flight", w);
+
+    a_victim_not_pending :
+    assert property (@(posedge clk) disable iff (!rst_n) victim[w] |-> !s4_states[w].pending)
+    else $error("way %0d chosen as victim with a fill pending", w);
+
+    a_victim_not_protected :
+    assert property (@(posedge clk) disable iff (!rst_n) victim[w] |-> !s4_states[w].prot)
+    else $error("way %0d chosen as victim while protected", w);
+
+    a_victim_in_mask :
+    assert property (@(posedge clk) disable iff (!rst_n) victim[w] |-> s4_way_mask[w])
+    else $error("way %0d chosen as victim outside the way mask", w);
+
+    a_victim_owned :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        victim[w] && s4_part_en |-> !s4_tags[w].valid || s4_tags[w].owner == s4_part)
+    else $error("way %0d of another partition chosen as victim", w);
+
+    a_victim_marked_pending :
+    assert property (@(posedge clk) disable iff (!rst_n) victim[w] |-> s4_next_states[w].pending)
+    else $error("allocated way %0d not marked pending", w);
+  end
+
+  // ==========================================================================
+  // In-flight table
+  // ==========================================================================
+  a_alloc_not_full :
+  assert property (@(posedge clk) disable iff (!rst_n) inflight_alloc |-> !inflight_full)
+  else $error("in-flight entry taken while the table is full");
+
+  a_release_valid_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_valid |-> inflight_valid[release_index])
+  else $error("in-flight entry %0d released while free", release_index);
+
+  for (genvar i = 0; i < INFLIGHT_ENTRIES; i++) begin : g_unique
+    for (genvar j = i + 1; j < INFLIGHT_ENTRIES; j++) begin : g_pair
+      a_unique_line :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(inflight_valid[i] && inflight_valid[j] && inflight_line[i] == inflight_line[j]))
+      else $error("in-flight entries %0d and %0d hold one line", i, j);
+    end
+  end
+
+  // ==========================================================================
+  // S5 never refused
+  // ==========================================================================
+  a_wack_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) wack_valid |-> wack_ready)
+  else $error("write acknowledgement refused");
+
+  a_ser_every_go :
+  assert property (@(posedge clk) disable iff (!rst_n) ser_valid == s5_valid)
+  else $error("serialization record missing or extra");
+
+  a_dispatch_on_go :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (hit_valid || cmd_valid || wack_valid) |-> s5_valid)
+  else $error("dispatch from S5 without a serialized operation");
+
+  a_no_write_before_init :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_write |-> init_done)
+  else $error("row written from S5 during the initialization sweep");
+
+endmodule

@@ -1,0 +1,98 @@
+// ============================================================================
+// mnd_inflight_table.sv : hits in flight to the data array
+// ============================================================================
+
+module mnd_inflight_table
+  import mnd_pkg::*;
+#(
+    parameter  int unsigned ENTRIES = 8,
+    localparam int unsigned INDEX_W = $clog2(ENTRIES)
+) (
+    input  logic                   clk,
+    input  logic                   rst_n,
+    // S4 lookup
+    input  logic [LINE_ADDR_W-1:0] lookup_line,
+    input  logic [      SET_W-1:0] lookup_set,
+    output logic                   line_busy,
+    output logic [   MAX_WAYS-1:0] busy_ways,
+    output logic                   full,
+    output logic [    INDEX_W-1:0] free_index,
+    // Entry taken by the hit leaving S4
+    input  logic                   alloc_valid,
+    input  logic [LINE_ADDR_W-1:0] alloc_line,
+    input  logic [      SET_W-1:0] alloc_set,
+    input  logic [      WAY_W-1:0] alloc_way,
+    // Entry released by the data array
+    input  logic                   release_valid,
+    input  logic [    INDEX_W-1:0] release_index
+);
+
+  logic [ENTRIES-1:0]                  valid_q;
+  logic [ENTRIES-1:0][LINE_ADDR_W-1:0] line_q;
+  logic [  SET_W-1:0]                  set_q       [ENTRIES];
+  logic [  WAY_W-1:0]                  way_q       [ENTRIES];
+
+  // ==========================================================================
+  // Free entry
+  // ==========================================================================
+  logic [ENTRIES-1:0]                  free_onehot;
+  logic                                free_any;
+
+  mnd_prio_enc #(
+      .N(ENTRIES)
+  ) u_free (
+      .bits  (~valid_q),
+      .onehot(free_onehot),
+      .index (free_index),
+      .valid (free_any)
+  );
+
+  assign full = ~free_any;
+
+  // ==========================================================================
+  // Lookup
+  // ==========================================================================
+  logic [ENTRIES-1:0] line_match;
+
+  always_comb begin
+    busy_ways = '0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      line_match[e] = valid_q[e] & (line_q[e] == lookup_line);
+      if (valid_q[e] && set_q[e] == lookup_set) begin
+        busy_ways[way_q[e]] = 1'b1;
+      end
+    end
+  end
+
+  assign line_busy = |line_match;
+
+  // ==========================================================================
+  // Entries
+  // ==========================================================================
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_entry
+    logic take;
+    logic drop;
+
+    assign take = alloc_valid & free_onehot[e];
+    assign drop = release_valid & (release_index == INDEX_W'(e));
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        valid_q[e] <= 1'b0;
+      end else if (take) begin
+        valid_q[e] <= 1'b1;
+      end else if (drop) begin
+        valid_q[e] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (take) begin
+        line_q[e] <= alloc_line;
+        set_q[e]  <= alloc_set;
+        way_q[e]  <= alloc_way;
+      end
+    end
+  end
+
+endmodule

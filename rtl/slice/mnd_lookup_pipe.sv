@@ -1,0 +1,539 @@
+// ============================================================================
+// mnd_lookup_pipe.sv : slice lookup pipeline S1 to S5
+// ============================================================================
+
+module mnd_lookup_pipe
+  import mnd_pkg::*;
+#(
+    parameter int unsigned NUM_SETS = DEF_SETS,
+    parameter int unsigned NUM_WAYS = DEF_WAYS
+) (
+    input  logic                  clk,
+    input  logic                  rst_n,
+           mnd_sched_pipe_if.pipe sched,
+           mnd_mshr_if.pipe       mshr,
+           mnd_darray_if.pipe     darray,
+           mnd_wack_if.src        wack,
+           mnd_rsp_credit_if.pipe rsp_credit,
+           mnd_ser_if.pipe        ser,
+           mnd_cfg_if.unit        cfg,
+    output mnd_count_evt_t        count_evt,
+    output mnd_err_evt_t          err_evt,
+    output logic                  init_done
+);
+
+  localparam int unsigned SET_BITS = $clog2(NUM_SETS);
+  localparam int unsigned SLOT_W = sched.SLOT_W;
+  localparam int unsigned INFLIGHT_ENTRIES = 8;
+  localparam int unsigned INFLIGHT_W = $clog2(INFLIGHT_ENTRIES);
+  localparam int unsigned WAY_INDEX_W = (NUM_WAYS > 1) ? $clog2(NUM_WAYS) : 1;
+
+  if (NUM_WAYS > MAX_WAYS || NUM_SETS > MAX_SETS || NUM_SETS < MIN_SETS) begin : g_bad_geometry
+    $error("lookup pipeline geometry out of range");
+  end
+
+  // Row compare of one operation against a row
+  function automatic logic [NUM_WAYS-1:0] row_match(input mnd_tag_t [NUM_WAYS-1:0] row,
+                                                    input logic [TAG_W-1:0] tag);
+    logic [NUM_WAYS-1:0] hits;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      hits[w] = row[w].valid & (row[w].tag == tag);
+    end
+    return hits;
+  endfunction
+
+  // ==========================================================================
+  // S5 row write, forwarded to every younger op of the same set
+  // ==========================================================================
+  logic                         s5_valid;
+  logic       [      SET_W-1:0] s5_set;
+  mnd_tag_t   [   NUM_WAYS-1:0] s5_tags;
+  mnd_state_t [   NUM_WAYS-1:0] s5_states;
+
+  // ==========================================================================
+  // S1 issue
+  // ==========================================================================
+  logic                         s1_valid;
+  logic                         s1_request;
+  logic       [LINE_ADDR_W-1:0] s1_line;
+  logic       [      SET_W-1:0] s1_set;
+
+  assign s1_valid = sched.issue_valid;
+  assign s1_request = (sched.issue_op == OP_READ) | (sched.issue_op == OP_WRITE);
+  assign s1_line = s1_request ? sched.issue_req.line : sched.issue_inject.line;
+  assign s1_set = s1_request ? line_set(sched.issue_req.line, SET_BITS) : sched.issue_inject.set;
+
+  // ==========================================================================
+  // Tag store
+  // ==========================================================================
+  mnd_tag_t   [NUM_WAYS-1:0] store_tags;
+  mnd_state_t [NUM_WAYS-1:0] store_states;
+  logic       [NUM_WAYS-1:0] tag_corrected;
+  logic       [NUM_WAYS-1:0] tag_uncorrectable;
+  logic       [NUM_WAYS-1:0] state_corrected;
+  logic       [NUM_WAYS-1:0] state_uncorrectable;
+
+  mnd_tag_store #(
+      .NUM_SETS(NUM_SETS),
+      .NUM_WAYS(NUM_WAYS)
+  ) u_tag_store (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .read_valid         (s1_valid),
+      .read_set           (s1_set),
+      .read_tags          (store_tags),
+      .read_states        (store_states),
+      .tag_corrected      (tag_corrected),
+      .tag_uncorrectable  (tag_uncorrectable),
+      .state_corrected    (state_corrected),
+      .state_uncorrectable(state_uncorrectable),
+      .write_valid        (s5_valid),
+      .write_set          (s5_set),
+      .write_tags         (s5_tags),
+      .write_states       (s5_states),
+      .init_done          (init_done)
+  );
+
+  assign sched.init_done = init_done;
+  assign sched.wake      = mshr.wake;
+
+  // ==========================================================================
+  // S2 check and correct
+  // ==========================================================================
+  logic                          s2_valid;
+  logic        [     SLOT_W-1:0] s2_slot;
+  mnd_op_e                       s2_op;
+  mnd_req_t                      s2_req;
+  mnd_inject_t                   s2_inject;
+  logic        [LINE_ADDR_W-1:0] s2_line;
+  logic        [      SET_W-1:0] s2_set;
+  logic                          s2_forward;
+  mnd_tag_t    [   NUM_WAYS-1:0] s2_tags;
+  mnd_state_t  [   NUM_WAYS-1:0] s2_states;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid <= 1'b0;
+    end else begin
+      s2_valid <= s1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s2_slot   <= sched.issue_slot;
+    s2_op     <= sched.issue_op;
+    s2_req    <= sched.issue_req;
+    s2_inject <= sched.issue_inject;
+    s2_line   <= s1_line;
+    s2_set    <= s1_set;
+  end
+
+  assign s2_forward = s5_valid & (s5_set == s2_set);
+  assign s2_tags    = s2_forward ? s5_tags : store_tags;
+  assign s2_states  = s2_forward ? s5_states : store_states;
+
+  // Tag and state errors
+  logic [   NUM_WAYS-1:0] s2_corrected;
+  logic [   NUM_WAYS-1:0] s2_uncorrectable;
+  logic [WAY_INDEX_W-1:0] s2_error_index;
+  logic                   s2_error;
+
+  assign s2_corrected = {NUM_WAYS{s2_valid & ~s2_forward}} & (tag_corrected | state_corrected);
+  assign s2_uncorrectable = {NUM_WAYS{s2_valid & ~s2_forward}} &
+      (tag_uncorrectable | state_uncorrectable);
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // The lowest way with an error is logged.
+  mnd_prio_enc #(
+      .N(NUM_WAYS)
+  ) u_error_way (
+      .bits  (s2_corrected | s2_uncorrectable),
+      .onehot(),
+      .index (s2_error_index),
+      .valid (s2_error)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      err_evt <= '0;
+    end else begin
+      err_evt.valid <= s2_error;
+      err_evt.kind  <= |s2_uncorrectable ? ERR_TAG_UNCORR : ERR_TAG_CORR;
+      err_evt.part  <= s2_req.stamp.part;
+      err_evt.line  <= s2_line;
+      err_evt.set   <= s2_set;
+      err_evt.way   <= WAY_W'(s2_error_index);
+    end
+  end
+
+  // ==========================================================================
+  // S3 compare
+  // ==========================================================================
+  logic                          s3_valid;
+  logic        [     SLOT_W-1:0] s3_slot;
+  mnd_op_e                       s3_op;
+  mnd_req_t                      s3_req;
+  mnd_inject_t                   s3_inject;
+  logic        [LINE_ADDR_W-1:0] s3_line;
+  logic        [      SET_W-1:0] s3_set;
+  mnd_tag_t    [   NUM_WAYS-1:0] s3_tags_q;
+  mnd_state_t  [   NUM_WAYS-1:0] s3_states_q;
+  logic                          s3_forward;
+  logic                          s3_forward_q;
+  mnd_tag_t    [   NUM_WAYS-1:0] s3_tags;
+  mnd_state_t  [   NUM_WAYS-1:0] s3_states;
+  logic        [   NUM_WAYS-1:0] s3_match;
+  logic                          s3_request;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s3_valid <= 1'b0;
+    end else begin
+      s3_valid <= s2_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s3_slot     <= s2_slot;
+    s3_op       <= s2_op;
+    s3_req      <= s2_req;
+    s3_inject   <= s2_inject;
+    s3_line     <= s2_line;
+    s3_set      <= s2_set;
+    s3_tags_q   <= s2_tags;
+    s3_states_q <= s2_states;
+  end
+
+  assign s3_forward = s3_forward_q;
+  assign s3_tags    = s3_forward ? s5_tags : s3_tags_q;
+  assign s3_states  = s3_forward ? s5_states : s3_states_q;
+  assign s3_match   = row_match(s3_tags, line_tag(s3_line, SET_BITS));
+  assign s3_request = (s3_op == OP_READ) | (s3_op == OP_WRITE);
+
+  // Slot pool probe for the replay and park markers
+  assign sched.probe_valid = s3_valid & s3_request;
+  assign sched.probe_slot  = s3_slot;
+  assign sched.probe_line  = s3_line;
+  assign sched.probe_write = s3_req.write;
+
+  // ==========================================================================
+  // S4 conflict check and serialization
+  // ==========================================================================
+  logic                          s4_valid;
+  logic        [     SLOT_W-1:0] s4_slot;
+  mnd_op_e                       s4_op;
+  mnd_req_t                      s4_req;
+  mnd_inject_t                   s4_inject;
+  logic        [LINE_ADDR_W-1:0] s4_line;
+  logic        [      SET_W-1:0] s4_set;
+  mnd_tag_t    [   NUM_WAYS-1:0] s4_tags_q;
+  mnd_state_t  [   NUM_WAYS-1:0] s4_states_q;
+  logic        [   NUM_WAYS-1:0] s4_match_q;
+  logic                          s4_forward;
+  logic                          s4_forward_q;
+  mnd_tag_t    [   NUM_WAYS-1:0] s4_tags;
+  mnd_state_t  [   NUM_WAYS-1:0] s4_states;
+  logic        [   NUM_WAYS-1:0] s4_match;
+  logic                          s4_request;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s4_valid <= 1'b0;
+    end else begin
+      s4_valid <= s3_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s4_slot     <= s3_slot;
+    s4_op       <= s3_op;
+    s4_req      <= s3_req;
+    s4_inject   <= s3_inject;
+    s4_line     <= s3_line;
+    s4_set      <= s3_set;
+    s4_tags_q   <= s3_tags;
+    s4_states_q <= s3_states;
+    s4_match_q  <= s3_match;
+  end
+
+  // The op in S5 wrote its rows after this op's compare, so the compare is
+  // repeated on the written row. Whether S5 will hold the same set is known
+  // a cycle ahead, so the select leaves a flop.
+  assign s4_forward = s4_forward_q;
+  assign s4_tags    = s4_forward ? s5_tags : s4_tags_q;
+  assign s4_states  = s4_forward ? s5_states : s4_states_q;
+  assign s4_match   = s4_forward ? row_match(s5_tags, line_tag(s4_line, SET_BITS)) : s4_match_q;
+  assign s4_request = (s4_op == OP_READ) | (s4_op == OP_WRITE);
+
+  // Protected lines of the requester's partition, counted on both candidate
+  // rows so that the forward select comes after the adders
+  localparam int unsigned PROT_COUNT_W = $clog2(NUM_WAYS + 1);
+
+  logic [    NUM_WAYS-1:0] s4_owned_protected_bits;
+  logic [    NUM_WAYS-1:0] s5_owned_protected_bits;
+  logic [PROT_COUNT_W-1:0] s4_owned_protected_count;
+  logic [PROT_COUNT_W-1:0] s5_owned_protected_count;
+  logic [PROT_COUNT_W-1:0] s4_owned_protected;
+
+  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_owned_protected
+    assign s4_owned_protected_bits[w] = s4_tags_q[w].valid & s4_states_q[w].prot &
+        (s4_tags_q[w].owner == s4_req.stamp.part);
+    assign s5_owned_protected_bits[w] = s5_tags[w].valid & s5_states[w].prot &
+        (s5_tags[w].owner == s4_req.stamp.part);
+  end
+
+  mnd_popcount #(
+      .N(NUM_WAYS)
+  ) u_s4_owned_protected (
+      .bits (s4_owned_protected_bits),
+      .count(s4_owned_protected_count)
+  );
+
+  mnd_popcount #(
+      .N(NUM_WAYS)
+  ) u_s5_owned_protected (
+      .bits (s5_owned_protected_bits),
+      .count(s5_owned_protected_count)
+  );
+
+  assign s4_owned_protected = s4_forward ? s5_owned_protected_count : s4_owned_protected_count;
+
+  // In-flight table
+  logic                               inflight_line_busy;
+  logic             [   MAX_WAYS-1:0] inflight_busy_ways;
+  logic                               inflight_full;
+  logic             [ INFLIGHT_W-1:0] inflight_free;
+
+  // S4 outcome
+  logic                               s4_go;
+  logic                               s4_replay;
+  logic                               s4_park;
+  logic                               s4_park_mshr;
+  logic                               s4_hit;
+  mnd_ser_outcome_e                   s4_outcome;
+  logic             [      WAY_W-1:0] s4_way;
+  logic                               s4_line_dirty;
+  logic                               s4_cmd_valid;
+  mnd_mshr_cmd_e                      s4_cmd;
+  logic             [     MSHR_W-1:0] s4_cmd_id;
+  logic                               s4_victim_dirty;
+  logic             [LINE_ADDR_W-1:0] s4_victim_line;
+  logic                               s4_give;
+  logic                               s4_wack;
+  mnd_tag_t         [   NUM_WAYS-1:0] s4_next_tags;
+  mnd_state_t       [   NUM_WAYS-1:0] s4_next_states;
+  logic                               s4_count_valid;
+  logic                               s4_count_hit;
+  logic                               s4_count_miss;
+  logic                               s4_count_bypass;
+  logic                               s4_count_overflow;
+
+  mnd_inflight_table #(
+      .ENTRIES(INFLIGHT_ENTRIES)
+  ) u_inflight (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .lookup_line  (s4_line),
+      .lookup_set   (s4_set),
+      .line_busy    (inflight_line_busy),
+      .busy_ways    (inflight_busy_ways),
+      .full         (inflight_full),
+      .free_index   (inflight_free),
+      .alloc_valid  (s4_go & s4_hit),
+      .alloc_line   (s4_line),
+      .alloc_set    (s4_set),
+      .alloc_way    (s4_way),
+      .release_valid(darray.done_valid),
+      .release_index(darray.done_inflight)
+  );
+
+  // MSHR lookup
+  assign mshr.s4_valid = s4_valid & s4_request;
+  assign mshr.s4_line  = s4_line;
+  assign mshr.s4_write = s4_req.write;
+  assign mshr.s4_full  = s4_req.full;
+
+  mnd_lookup_s4 #(
+      .NUM_SETS(NUM_SETS),
+      .NUM_WAYS(NUM_WAYS)
+  ) u_s4 (
+      .valid              (s4_valid),
+      .op                 (s4_op),
+      .req                (s4_req),
+      .inject             (s4_inject),
+      .set                (s4_set),
+      .tags               (s4_tags),
+      .states             (s4_states),
+      .match              (s4_match),
+      .inflight_line_busy (inflight_line_busy),
+      .inflight_busy_ways (inflight_busy_ways[NUM_WAYS-1:0]),
+      .inflight_full      (inflight_full),
+      .replay_marker      (sched.replay_marker),
+      .park_marker        (sched.park_marker),
+      .mshr_waiter        (sched.mshr_waiter),
+      .mshr_match         (mshr.s4_match),
+      .mshr_match_id      (mshr.s4_match_id),
+      .mshr_merge_ok      (mshr.s4_merge_ok),
+      .mshr_alloc_ok      (mshr.s4_alloc_ok),
+      .owned_protected    (s4_owned_protected),
+      .sweep_max_age      (cfg.max_age[s4_inject.part]),
+      .go                 (s4_go),
+      .replay             (s4_replay),
+      .park               (s4_park),
+      .park_mshr          (s4_park_mshr),
+      .hit                (s4_hit),
+      .outcome            (s4_outcome),
+      .way                (s4_way),
+      .line_dirty         (s4_line_dirty),
+      .mshr_cmd_valid     (s4_cmd_valid),
+      .mshr_cmd           (s4_cmd),
+      .mshr_id            (s4_cmd_id),
+      .victim_dirty       (s4_victim_dirty),
+      .victim_line        (s4_victim_line),
+      .rsp_give           (s4_give),
+      .wack               (s4_wack),
+      .next_tags          (s4_next_tags),
+      .next_states        (s4_next_states),
+      .count_valid        (s4_count_valid),
+      .count_hit          (s4_count_hit),
+      .count_miss         (s4_count_miss),
+      .count_bypass       (s4_count_bypass),
+      .count_prot_overflow(s4_count_overflow)
+  );
+
+  // Slot pool update
+  assign sched.decide_valid     = s4_valid;
+  assign sched.decide_slot      = s4_slot;
+  assign sched.decide_replay    = s4_replay;
+  assign sched.decide_park      = s4_park;
+  assign sched.decide_park_mshr = s4_park_mshr;
+
+  // ==========================================================================
+  // S5 write and dispatch
+  // ==========================================================================
+  mnd_op_e                            s5_op;
+  mnd_req_t                           s5_req;
+  logic             [     PART_W-1:0] s5_inject_part;
+  logic             [LINE_ADDR_W-1:0] s5_line;
+  logic                               s5_hit;
+  mnd_ser_outcome_e                   s5_outcome;
+  logic             [      WAY_W-1:0] s5_way;
+  logic                               s5_line_dirty;
+  logic             [ INFLIGHT_W-1:0] s5_inflight;
+  logic                               s5_cmd_valid;
+  mnd_mshr_cmd_e                      s5_cmd;
+  logic             [     MSHR_W-1:0] s5_cmd_id;
+  logic                               s5_victim_dirty;
+  logic             [LINE_ADDR_W-1:0] s5_victim_line;
+  logic                               s5_give;
+  logic                               s5_wack;
+  mnd_count_evt_t                     s5_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s3_forward_q <= 1'b0;
+      s4_forward_q <= 1'b0;
+    end else begin
+      s3_forward_q <= s4_go & (s4_set == s2_set);
+      s4_forward_q <= s4_go & (s4_set == s3_set);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s5_valid     <= 1'b0;
+      s5_hit       <= 1'b0;
+      s5_cmd_valid <= 1'b0;
+      s5_give      <= 1'b0;
+      s5_wack      <= 1'b0;
+      s5_count     <= '0;
+    end else begin
+      s5_valid               <= s4_go;
+      s5_hit                 <= s4_go & s4_hit;
+      s5_cmd_valid           <= s4_cmd_valid;
+      s5_give                <= s4_give;
+      s5_wack                <= s4_wack;
+      s5_count.valid         <= s4_count_valid;
+      s5_count.part          <= s4_req.stamp.part;
+      s5_count.hit           <= s4_count_hit;
+      s5_count.miss          <= s4_count_miss;
+      s5_count.bypass        <= s4_count_bypass;
+      s5_count.prot_overflow <= s4_count_overflow;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s5_op           <= s4_op;
+    s5_req          <= s4_req;
+    s5_inject_part  <= s4_inject.part;
+    s5_line         <= s4_line;
+    s5_set          <= s4_set;
+    s5_tags         <= s4_next_tags;
+    s5_states       <= s4_next_states;
+    s5_outcome      <= s4_outcome;
+    s5_way          <= s4_way;
+    s5_line_dirty   <= s4_line_dirty;
+    s5_inflight     <= inflight_free;
+    s5_cmd          <= s4_cmd;
+    s5_cmd_id       <= s4_cmd_id;
+    s5_victim_dirty <= s4_victim_dirty;
+    s5_victim_line  <= s4_victim_line;
+  end
+
+  // Data array hit
+  assign darray.hit_valid = s5_hit;
+  assign darray.hit.write = s5_req.write;
+  assign darray.hit.set = s5_set;
+  assign darray.hit.way = s5_way;
+  assign darray.hit.beats = s5_req.beats;
+  assign darray.hit.first_beat = s5_req.first_beat;
+  assign darray.hit.port = s5_req.port;
+  assign darray.hit.tag = s5_req.tag;
+  assign darray.hit.line = s5_line;
+  assign darray.hit.part = s5_req.stamp.part;
+  assign darray.hit.dirty = s5_line_dirty;
+  assign darray.hit.inflight = s5_inflight;
+  assign darray.hit.wdata = sched.wdata;
+
+  // MSHR command
+  assign mshr.cmd_valid = s5_cmd_valid;
+  assign mshr.cmd.cmd = s5_cmd;
+  assign mshr.cmd.id = s5_cmd_id;
+  assign mshr.cmd.line = s5_line;
+  assign mshr.cmd.set = s5_set;
+  assign mshr.cmd.way = s5_way;
+  assign mshr.cmd.victim_dirty = s5_victim_dirty;
+  assign mshr.cmd.victim_line = s5_victim_line;
+  assign mshr.cmd.req = s5_req;
+  assign mshr.cmd.wdata = sched.wdata;
+
+  // Write acknowledgement, space reserved at issue
+  assign wack.valid = s5_wack;
+  assign wack.ack.port = s5_req.port;
+  assign wack.ack.tag = s5_req.tag;
+  assign wack.ack.resp = RESP_OKAY;
+
+  // Response space not used
+  assign rsp_credit.give_valid = s5_give;
+  assign rsp_credit.give_port = s5_req.port;
+  assign rsp_credit.give_read = ~s5_req.write;
+
+  // Serialization record
+  assign ser.valid = s5_valid;
+  assign ser.rec.op = s5_op;
+  assign ser.rec.outcome = s5_outcome;
+  assign ser.rec.line = s5_line;
+  assign ser.rec.write = s5_req.write;
+  assign ser.rec.full = s5_req.full;
+  assign ser.rec.stash = s5_req.stash;
+  assign ser.rec.port = s5_req.port;
+  assign ser.rec.axi_id = s5_req.axi_id;
+  assign ser.rec.tag = s5_req.tag;
+  assign ser.rec.part          = ((s5_op == OP_READ) || (s5_op == OP_WRITE)) ?
+      s5_req.stamp.part : s5_inject_part;
+  assign ser.rec.way = s5_way;
+
+  assign count_evt = s5_count;
+
+endmodule

@@ -1,0 +1,402 @@
+// ============================================================================
+// mnd_lookup_s4.sv : lookup S4 conflict checks, outcome and row update
+// ============================================================================
+
+module mnd_lookup_s4
+  import mnd_pkg::*;
+#(
+    parameter int unsigned NUM_SETS = DEF_SETS,
+    parameter int unsigned NUM_WAYS = DEF_WAYS
+) (
+    // Operation in S4
+    input  logic                                      valid,
+    input  mnd_op_e                                   op,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Records are passed whole; S4 reads the fields that steer its outcome.
+    // Set bits above log2(NUM_SETS) are zero.
+    input  mnd_req_t                                  req,
+    input  mnd_inject_t                               inject,
+    input  logic             [             SET_W-1:0] set,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  mnd_tag_t         [          NUM_WAYS-1:0] tags,
+    input  mnd_state_t       [          NUM_WAYS-1:0] states,
+    input  logic             [          NUM_WAYS-1:0] match,
+    // Conflicts
+    input  logic                                      inflight_line_busy,
+    input  logic             [          NUM_WAYS-1:0] inflight_busy_ways,
+    input  logic                                      inflight_full,
+    input  logic                                      replay_marker,
+    input  logic                                      park_marker,
+    input  logic                                      mshr_waiter,
+    // MSHR file answers
+    input  logic                                      mshr_match,
+    input  logic             [            MSHR_W-1:0] mshr_match_id,
+    input  logic                                      mshr_merge_ok,
+    input  logic                                      mshr_alloc_ok,
+    // Protected lines of the requester's partition in the set
+    input  logic             [$clog2(NUM_WAYS+1)-1:0] owned_protected,
+    // Protection age limit of the swept partition
+    input  logic             [             AGE_W-1:0] sweep_max_age,
+    // Outcome
+    output logic                                      go,
+    output logic                                      replay,
+    output logic                                      park,
+    output logic                                      park_mshr,
+    output logic                                      hit,
+    output mnd_ser_outcome_e                          outcome,
+    output logic             [             WAY_W-1:0] way,
+    output logic                                      line_dirty,
+    // Dispatch
+    output logic                                      mshr_cmd_valid,
+    output mnd_mshr_cmd_e                             mshr_cmd,
+    output logic             [            MSHR_W-1:0] mshr_id,
+    output logic                                      victim_dirty,
+    output logic             [       LINE_ADDR_W-1:0] victim_line,
+    output logic                                      rsp_give,
+    output logic                                      wack,
+    // Rows written in S5
+    output mnd_tag_t         [          NUM_WAYS-1:0] next_tags,
+    output mnd_state_t       [          NUM_WAYS-1:0] next_states,
+    // Counter event
+    output logic                                      count_valid,
+    output logic                                      count_hit,
+    output logic                                      count_miss,
+    output logic                                      count_bypass,
+    output logic                                      count_prot_overflow
+);
+
+  localparam int unsigned SET_BITS = $clog2(NUM_SETS);
+  localparam int unsigned INDEX_W = (NUM_WAYS > 1) ? $clog2(NUM_WAYS) : 1;
+  localparam int unsigned PROT_COUNT_W = $clog2(NUM_WAYS + 1);
+  localparam logic [RRPV_W-1:0] INSERT_RRPV = RRPV_W'(2);
+  localparam logic [RRPV_W-1:0] MAX_RRPV = '1;
+  localparam logic [AGE_W-1:0] MAX_AGE = '1;
+
+  // ==========================================================================
+  // Way vectors
+  // ==========================================================================
+  logic [NUM_WAYS-1:0]             valid_ways;
+  logic [NUM_WAYS-1:0]             dirty_ways;
+  logic [NUM_WAYS-1:0]             pending_ways;
+  logic [NUM_WAYS-1:0]             protected_ways;
+  logic [NUM_WAYS-1:0]             owned_ways;
+  logic [NUM_WAYS-1:0][RRPV_W-1:0] rrpv_ways;
+
+  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_way_vector
+    assign valid_ways[w]     = tags[w].valid;
+    assign dirty_ways[w]     = tags[w].dirty;
+    assign pending_ways[w]   = states[w].pending;
+    assign protected_ways[w] = states[w].prot;
+    assign owned_ways[w]     = (tags[w].owner == req.stamp.part);
+    assign rrpv_ways[w]      = states[w].rrpv;
+  end
+
+  // ==========================================================================
+  // Hit
+  // ==========================================================================
+  logic                is_request;
+  logic                is_write;
+  logic [NUM_WAYS-1:0] hit_onehot;
+  logic [ INDEX_W-1:0] hit_index;
+  logic                tag_match;
+  logic                match_pending;
+  logic                tag_hit;
+
+  assign is_request = (op == OP_READ) | (op == OP_WRITE);
+  assign is_write   = req.write;
+
+  mnd_prio_enc #(
+      .N(NUM_WAYS)
+  ) u_hit (
+      .bits  (match),
+      .onehot(hit_onehot),
+      .index (hit_index),
+      .valid (tag_match)
+  );
+
+  assign match_pending = |(match & pending_ways);
+  assign tag_hit       = tag_match & ~match_pending;
+  assign line_dirty    = |(hit_onehot & dirty_ways);
+
+  // ==========================================================================
+  // Victim
+  // ==========================================================================
+  // A candidate is in the request's way mask, owned by its partition or
+  // invalid when partitioning is on, and neither pending, protected nor in
+  // flight.
+  logic [NUM_WAYS-1:0] candidates;
+  logic                victim_found;
+  logic [NUM_WAYS-1:0] victim_onehot;
+  logic [   WAY_W-1:0] victim_way;
+  logic [  RRPV_W-1:0] age_step;
+
+  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_candidate
+    assign candidates[w] = req.stamp.cfg.way_mask[w] &
+        (~req.stamp.part_en | ~valid_ways[w] | owned_ways[w]) &
+        ~pending_ways[w] & ~protected_ways[w] & ~inflight_busy_ways[w];
+  end
+
+  mnd_victim_select #(
+      .NUM_WAYS(NUM_WAYS)
+  ) u_victim (
+      .candidates   (candidates),
+      .valid        (valid_ways),
+      .rrpv         (rrpv_ways),
+      .found        (victim_found),
+      .victim_onehot(victim_onehot),
+      .victim_way   (victim_way),
+      .age_step     (age_step)
+  );
+
+  assign victim_dirty = |(victim_onehot & valid_ways & dirty_ways);
+
+  always_comb begin
+    logic [TAG_W-1:0] victim_tag;
+    victim_tag = '0;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (victim_onehot[w]) begin
+        victim_tag = tags[w].tag;
+      end
+    end
+    victim_line = (LINE_ADDR_W'(victim_tag) << SET_BITS) | LINE_ADDR_W'(set[SET_BITS-1:0]);
+  end
+
+  // ==========================================================================
+  // Protection
+  // ==========================================================================
+  logic                    stash_protect;
+  logic [PROT_COUNT_W-1:0] owned_protected_others;
+  logic                    alloc_protect_fits;
+  logic                    hit_protect_fits;
+  logic                    hit_owned;
+
+  assign stash_protect = is_write & req.stash & req.stamp.cfg.stash_en & (req.readers != '0);
+  assign hit_owned = |(hit_onehot & owned_ways);
+
+  // The hit way itself does not count against the cap when it is protected
+  assign owned_protected_others = owned_protected -
+      PROT_COUNT_W'(|(hit_onehot & valid_ways & protected_ways & owned_ways));
+
+  assign alloc_protect_fits = (32'(owned_protected) < 32'(req.stamp.cfg.prot_cap));
+  assign hit_protect_fits = (32'(owned_protected_others) < 32'(req.stamp.cfg.prot_cap));
+
+  // ==========================================================================
+  // Decision
+  // ==========================================================================
+  // The MSHR answers arrive late in the cycle, so they only steer the final
+  // selects below; everything else is prepared from registered inputs.
+  logic allocate_policy;
+  logic replay_request;
+  logic park_request;
+  logic new_miss;
+  logic merge;
+  logic allocate;
+  logic bypass;
+
+  assign allocate_policy = is_write ? (req.stamp.cfg.write_alloc |
+                                       (req.stash & req.stamp.cfg.stash_en)) :
+      req.stamp.cfg.read_alloc;
+
+  assign replay_request = inflight_line_busy | replay_marker |
+      (~mshr_match & (match_pending | (tag_hit & inflight_full)));
+
+  assign new_miss = ~mshr_match & ~tag_match;
+
+  assign park_request = ~replay_request & (park_marker | (mshr_match & ~mshr_merge_ok) |
+                                           (new_miss & (~mshr_alloc_ok | mshr_waiter)));
+
+  assign go = valid & (~is_request | (~replay_request & ~park_request));
+  assign replay = valid & is_request & replay_request;
+  assign park = valid & is_request & park_request;
+  assign park_mshr = park & ~park_marker & new_miss;
+
+  assign merge = is_request & mshr_match;
+  assign hit = is_request & ~mshr_match & tag_hit;
+  assign allocate = is_request & new_miss & allocate_policy & victim_found;
+  assign bypass = is_request & new_miss & ~allocate;
+
+  always_comb begin
+    if (!is_request) begin
+      outcome = SER_OTHER;
+      way     = inject.way;
+    end else if (merge) begin
+      outcome = SER_MISS_MERGE;
+      way     = WAY_W'(hit_index);
+    end else if (hit) begin
+      outcome = SER_HIT;
+      way     = WAY_W'(hit_index);
+    end else if (allocate) begin
+      outcome = SER_MISS_ALLOC;
+      way     = victim_way;
+    end else begin
+      outcome = SER_BYPASS;
+      way     = '0;
+    end
+  end
+
+  // ==========================================================================
+  // MSHR command
+  // ==========================================================================
+  logic fill_fixup;
+
+  assign fill_fixup = (op == OP_FIXUP) &&
+      (inject.fixup == FIXUP_FILL_DONE || inject.fixup == FIXUP_FILL_ERROR);
+
+  always_comb begin
+    mshr_cmd_valid = go & ((is_request & ~hit) | fill_fixup);
+    mshr_id        = '0;
+    if (!is_request) begin
+      mshr_cmd = MSHR_RETIRE;
+      mshr_id  = inject.mshr;
+    end else if (merge) begin
+      mshr_cmd = MSHR_MERGE;
+      mshr_id  = mshr_match_id;
+    end else if (allocate) begin
+      mshr_cmd = (is_write && req.full) ? MSHR_ALLOC_NOFILL : MSHR_ALLOC_FILL;
+    end else begin
+      mshr_cmd = is_write ? MSHR_BYPASS_WRITE : MSHR_BYPASS_READ;
+    end
+  end
+
+  // Reads that do not hit get their data from the MSHR file, so their
+  // response space goes back; a write keeps it for its acknowledgement.
+  assign rsp_give = (replay | park | (go & is_request & ~is_write & ~hit));
+  assign wack     = go & is_request & is_write;
+
+  // ==========================================================================
+  // Row updates
+  // ==========================================================================
+  mnd_tag_t   [NUM_WAYS-1:0] hit_tags;
+  mnd_state_t [NUM_WAYS-1:0] hit_states;
+  mnd_tag_t   [NUM_WAYS-1:0] alloc_tags;
+  mnd_state_t [NUM_WAYS-1:0] alloc_states;
+  mnd_tag_t   [NUM_WAYS-1:0] inject_tags;
+  mnd_state_t [NUM_WAYS-1:0] inject_states;
+  logic                      hit_protect;
+  logic                      hit_overflow;
+  logic                      alloc_protect;
+  logic                      alloc_overflow;
+
+  // A stash protects its line unless the partition already holds the cap
+  assign hit_protect    = stash_protect & hit_owned & hit_protect_fits;
+  assign hit_overflow   = stash_protect & hit_owned & ~hit_protect_fits;
+  assign alloc_protect  = stash_protect & alloc_protect_fits;
+  assign alloc_overflow = stash_protect & ~alloc_protect_fits;
+
+  // Hit: RRPV to zero, dirty on a write, reader count on another partition's
+  // read, protection on a stash write by the owner
+  always_comb begin
+    hit_tags   = tags;
+    hit_states = states;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (hit_onehot[w]) begin
+        hit_states[w].rrpv = '0;
+        if (is_write) begin
+          hit_tags[w].dirty = 1'b1;
+          if (hit_protect) begin
+            hit_states[w].prot    = 1'b1;
+            hit_states[w].readers = req.readers;
+            hit_states[w].age     = '0;
+          end
+        end else if (states[w].prot && !owned_ways[w] && states[w].readers != '0) begin
+          hit_states[w].readers = states[w].readers - 1'b1;
+          if (states[w].readers == READERS_W'(1)) begin
+            hit_states[w].prot = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Allocation: the victim takes the new line with its fill pending, and the
+  // other valid candidates age by the step the victim choice needed
+  always_comb begin
+    alloc_tags   = tags;
+    alloc_states = states;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (victim_onehot[w]) begin
+        alloc_tags[w].valid     = 1'b1;
+        alloc_tags[w].dirty     = 1'b0;
+        alloc_tags[w].owner     = req.stamp.part;
+        alloc_tags[w].tag       = line_tag(req.line, SET_BITS);
+        alloc_states[w].rrpv    = INSERT_RRPV;
+        alloc_states[w].pending = 1'b1;
+        alloc_states[w].prot    = alloc_protect;
+        alloc_states[w].readers = alloc_protect ? req.readers : '0;
+        alloc_states[w].age     = '0;
+      end else if (candidates[w] && valid_ways[w]) begin
+        alloc_states[w].rrpv = ((MAX_RRPV - states[w].rrpv) < age_step) ? MAX_RRPV :
+            states[w].rrpv + age_step;
+      end
+    end
+  end
+
+  // Injected operations
+  always_comb begin
+    inject_tags   = tags;
+    inject_states = states;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      case (op)
+        OP_FIXUP: begin
+          if (inject.way == WAY_W'(w)) begin
+            case (inject.fixup)
+              FIXUP_FILL_DONE: begin
+                inject_states[w].pending = 1'b0;
+                inject_tags[w].dirty     = tags[w].dirty | inject.dirty;
+              end
+              FIXUP_FILL_ERROR, FIXUP_INVALIDATE: begin
+                inject_tags[w].valid     = 1'b0;
+                inject_tags[w].dirty     = 1'b0;
+                inject_states[w].pending = 1'b0;
+                inject_states[w].prot    = 1'b0;
+                inject_states[w].readers = '0;
+              end
+              default: begin
+              end
+            endcase
+          end
+        end
+        OP_SWEEP: begin
+          if (valid_ways[w] && states[w].prot && tags[w].owner == inject.part) begin
+            logic [AGE_W-1:0] next_age;
+            next_age = (states[w].age == MAX_AGE) ? MAX_AGE : states[w].age + 1'b1;
+            inject_states[w].age = next_age;
+            if (next_age >= sweep_max_age) begin
+              inject_states[w].prot    = 1'b0;
+              inject_states[w].readers = '0;
+            end
+          end
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // Late select
+  always_comb begin
+    if (!is_request) begin
+      next_tags   = inject_tags;
+      next_states = inject_states;
+    end else if (hit) begin
+      next_tags   = hit_tags;
+      next_states = hit_states;
+    end else if (allocate) begin
+      next_tags   = alloc_tags;
+      next_states = alloc_states;
+    end else begin
+      next_tags   = tags;
+      next_states = states;
+    end
+  end
+
+  // ==========================================================================
+  // Counter event
+  // ==========================================================================
+  assign count_valid         = go & is_request;
+  assign count_hit           = hit;
+  assign count_miss          = merge | allocate;
+  assign count_bypass        = bypass;
+  assign count_prot_overflow = (hit & hit_overflow) | (allocate & alloc_overflow);
+
+endmodule
