@@ -1,0 +1,111 @@
+// ============================================================================
+// mnd_chk_data_array.sv : data array flow and release rules
+// ============================================================================
+
+module mnd_chk_data_array
+  import mnd_pkg::*;
+#(
+    parameter  int unsigned MISS_WAIT_BOUND  = 10,
+    parameter  int unsigned INFLIGHT_ENTRIES = 8,
+    localparam int unsigned INFLIGHT_W       = $clog2(INFLIGHT_ENTRIES)
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    // Hits from S5
+    input logic                  hit_valid,
+    input logic                  hit_write,
+    input logic [     BEATS-1:0] hit_beats,
+    input logic [INFLIGHT_W-1:0] hit_inflight,
+    input logic                  hit_queue_push,
+    input logic                  hit_queue_full,
+    // Miss-path operations
+    input logic                  miss_valid,
+    input logic                  miss_ready,
+    // Beat output
+    input logic                  rdata_valid,
+    input logic                  rdata_ready,
+    input logic                  out_load,
+    input logic                  out_send,
+    input logic                  out_last,
+    // Release
+    input logic                  done_valid,
+    input logic [INFLIGHT_W-1:0] done_inflight,
+    // Merge write
+    input logic [           1:0] merge_due,
+    input logic [           1:0] merge_issued
+);
+
+  // ==========================================================================
+  // Hits
+  // ==========================================================================
+  a_hit_queue_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) hit_queue_push |-> !hit_queue_full)
+  else $error("hit arrived with the hit queue full");
+
+  a_read_has_beats :
+  assert property (@(posedge clk) disable iff (!rst_n) hit_valid && !hit_write |-> hit_beats != '0)
+  else $error("hit read asks for no beat");
+
+  a_merge_follows_read :
+  assert property (@(posedge clk) disable iff (!rst_n) merge_due == merge_issued)
+  else $error("merge write not issued in the cycle after its read");
+
+  // ==========================================================================
+  // Beat output
+  // ==========================================================================
+  a_rdata_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) rdata_valid |-> rdata_ready)
+  else $error("hit read beat refused");
+
+  a_out_not_overwritten :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_load |-> !rdata_valid || (out_send && out_last))
+  else $error("hit read line overwrote beats still to be sent");
+
+  // ==========================================================================
+  // Miss-path bounded wait
+  // ==========================================================================
+  int unsigned miss_waited;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      miss_waited <= 0;
+    end else if (miss_valid && !miss_ready) begin
+      miss_waited <= miss_waited + 1;
+    end else begin
+      miss_waited <= 0;
+    end
+  end
+
+  a_miss_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) miss_waited <= MISS_WAIT_BOUND)
+  else $error("miss-path operation waited %0d cycles", miss_waited);
+
+  // ==========================================================================
+  // In-flight release
+  // ==========================================================================
+  logic [INFLIGHT_ENTRIES-1:0] outstanding_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding_q <= '0;
+    end else begin
+      for (int e = 0; e < INFLIGHT_ENTRIES; e++) begin
+        if (hit_valid && hit_inflight == INFLIGHT_W'(e)) begin
+          outstanding_q[e] <= 1'b1;
+        end else if (done_valid && done_inflight == INFLIGHT_W'(e)) begin
+          outstanding_q[e] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_hit_entry_free :
+  assert property (@(posedge clk) disable iff (!rst_n) hit_valid |-> !outstanding_q[hit_inflight])
+  else $error("hit arrived on in-flight entry %0d already outstanding", hit_inflight);
+
+  a_done_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> outstanding_q[done_inflight])
+  else $error("entry %0d released without an outstanding hit", done_inflight);
+
+endmodule

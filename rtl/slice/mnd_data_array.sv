@@ -1,0 +1,517 @@
+// ============================================================================
+// mnd_data_array.sv : four data banks, hit and miss-path access
+// ============================================================================
+
+module mnd_data_array
+  import mnd_pkg::*;
+#(
+    parameter int unsigned NUM_SETS        = DEF_SETS,
+    parameter int unsigned NUM_WAYS        = DEF_WAYS,
+    parameter int unsigned HIT_QUEUE_DEPTH = 8,
+    parameter int unsigned MISS_WAIT_LIMIT = 8
+) (
+    input  logic               clk,
+    input  logic               rst_n,
+           mnd_darray_if.array darray,
+           mnd_rdata_if.src    rdata,
+    output mnd_err_evt_t       err_evt
+);
+
+  localparam int unsigned SET_BITS = $clog2(NUM_SETS);
+  localparam int unsigned WAY_BITS = $clog2(NUM_WAYS);
+  localparam int unsigned ROWS = NUM_SETS * NUM_WAYS / 2;
+  localparam int unsigned ROW_W = $clog2(ROWS);
+  localparam int unsigned PAIRS = 2;
+  localparam int unsigned CHECK_W = ECC_WORD_W - WORD_W;
+  localparam int unsigned INFLIGHT_ENTRIES = 8;
+  localparam int unsigned INFLIGHT_W = $clog2(INFLIGHT_ENTRIES);
+  localparam int unsigned WAIT_W = $clog2(MISS_WAIT_LIMIT + 1);
+  localparam int unsigned WORD_BYTES = WORD_W / 8;
+
+  if (NUM_WAYS < 2 || NUM_SETS < MIN_SETS || NUM_SETS > MAX_SETS) begin : g_bad_geometry
+    $error("data array geometry out of range");
+  end
+
+  typedef enum logic [2:0] {
+    BANK_IDLE        = 3'd0,
+    BANK_HIT_READ    = 3'd1,
+    BANK_HIT_WRITE   = 3'd2,
+    BANK_MERGE_WRITE = 3'd3,
+    BANK_FILL        = 3'd4,
+    BANK_VICTIM      = 3'd5
+  } bank_op_e;
+
+  // Operation on one bank pair; bank 0 of the pair holds beat 0
+  typedef struct packed {
+    bank_op_e                                          kind;
+    logic [ROW_W-1:0]                                  row;
+    logic [BEATS-1:0]                                  read_bank;
+    logic [BEATS-1:0]                                  write_bank;
+    logic [BEATS-1:0]                                  merge_bank;
+    logic [BEATS-1:0][WORDS_PER_BEAT-1:0][WORD_W-1:0]  data;
+    logic [BEATS-1:0][WORDS_PER_BEAT-1:0][CHECK_W-1:0] check;
+    logic [BEATS-1:0][WORDS_PER_BEAT-1:0]              keep;
+    logic [BEATS-1:0][STRB_W-1:0]                      be;
+    logic [BEATS-1:0]                                  beats;
+    logic                                              first_beat;
+    logic [PORT_W-1:0]                                 port;
+    logic [ROB_W-1:0]                                  tag;
+    logic [INFLIGHT_W-1:0]                             inflight;
+    logic [MSHR_W-1:0]                                 mshr;
+    logic [LINE_ADDR_W-1:0]                            line;
+    logic [PART_W-1:0]                                 part;
+    logic [SET_W-1:0]                                  set;
+    logic [WAY_W-1:0]                                  way;
+    logic                                              dirty;
+  } bank_op_t;
+
+  // Bank row {set >> 1, way}; set and way bits above the geometry are zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [ROW_W-1:0] bank_row(input logic [SET_W-1:0] set,
+                                                input logic [WAY_W-1:0] way);
+    return ROW_W'((ROW_W'(set[SET_BITS-1:0]) >> 1) << WAY_BITS) | ROW_W'(way[WAY_BITS-1:0]);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ==========================================================================
+  // Hit queue
+  // ==========================================================================
+  // Hits arrive from S5 at most one per cycle and are never refused. Each
+  // holds an in-flight entry until its array operation is done, so the queue
+  // never holds more than the in-flight table.
+  mnd_darray_hit_t hit_head;
+  logic            hit_head_valid;
+  logic            hit_queue_push;
+  logic            hit_queue_pop;
+  logic            hit_queue_empty;
+  mnd_darray_hit_t hit_candidate;
+  logic            hit_candidate_valid;
+  logic            hit_go;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // The in-flight table bounds the queue, so the push side needs no ready.
+  mnd_fifo #(
+      .WIDTH($bits(mnd_darray_hit_t)),
+      .DEPTH(HIT_QUEUE_DEPTH)
+  ) u_hit_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(hit_queue_push),
+      .push_ready(),
+      .push_data (darray.hit),
+      .pop_valid (hit_head_valid),
+      .pop_ready (hit_queue_pop),
+      .pop_data  (hit_head),
+      .count     (),
+      .empty     (hit_queue_empty),
+      .full      ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Empty-queue bypass
+  assign hit_candidate_valid = hit_head_valid | darray.hit_valid;
+  assign hit_candidate       = hit_head_valid ? hit_head : darray.hit;
+  assign hit_queue_pop       = hit_head_valid & hit_go;
+  assign hit_queue_push      = darray.hit_valid & ~(hit_queue_empty & hit_go);
+
+  // ==========================================================================
+  // Pair arbitration
+  // ==========================================================================
+  // A merge write owns its pair in the cycle after its read returns. Hits go
+  // before miss-path operations unless the miss operation has waited past
+  // MISS_WAIT_LIMIT cycles. A two-beat hit read holds the beat output for two
+  // cycles, so the next hit read waits one cycle.
+  bank_op_t              iss_q        [PAIRS];
+  bank_op_e              iss_kind_q   [PAIRS];
+  bank_op_e              ret_kind_q   [PAIRS];
+  bank_op_t              ret_q        [PAIRS];
+  bank_op_t              iss_next     [PAIRS];
+  bank_op_t              merge_op     [PAIRS];
+  logic     [ PAIRS-1:0] merge_due;
+  logic                  read_block_q;
+  logic     [WAIT_W-1:0] miss_wait_q;
+  logic                  miss_urgent;
+  logic                  hit_pair;
+  logic                  miss_pair;
+  logic                  miss_go;
+
+  for (genvar p = 0; p < PAIRS; p++) begin : g_merge_due
+    assign merge_due[p] = (ret_kind_q[p] == BANK_HIT_WRITE) & |ret_q[p].merge_bank;
+  end
+
+  assign hit_pair = hit_candidate.set[0];
+  assign miss_pair = darray.miss.set[0];
+  assign miss_urgent = (miss_wait_q >= WAIT_W'(MISS_WAIT_LIMIT));
+
+  assign hit_go = hit_candidate_valid & ~merge_due[hit_pair] &
+      (hit_candidate.write | ~read_block_q) &
+      ~(darray.miss_valid & miss_urgent & (miss_pair == hit_pair) & ~merge_due[miss_pair]);
+
+  assign miss_go = darray.miss_valid & ~merge_due[miss_pair] & ~(hit_go & (hit_pair == miss_pair));
+
+  assign darray.miss_ready = miss_go;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      miss_wait_q  <= '0;
+      read_block_q <= 1'b0;
+    end else begin
+      if (darray.miss_valid && !miss_go) begin
+        if (!miss_urgent) begin
+          miss_wait_q <= miss_wait_q + 1'b1;
+        end
+      end else begin
+        miss_wait_q <= '0;
+      end
+      read_block_q <= hit_go & ~hit_candidate.write & (&hit_candidate.beats);
+    end
+  end
+
+  // ==========================================================================
+  // Operation build
+  // ==========================================================================
+  bank_op_t hit_op;
+  bank_op_t miss_op;
+
+  always_comb begin
+    hit_op            = '0;
+    hit_op.row        = bank_row(hit_candidate.set, hit_candidate.way);
+    hit_op.beats      = hit_candidate.beats;
+    hit_op.first_beat = hit_candidate.first_beat;
+    hit_op.port       = hit_candidate.port;
+    hit_op.tag        = hit_candidate.tag;
+    hit_op.inflight   = hit_candidate.inflight;
+    hit_op.line       = hit_candidate.line;
+    hit_op.part       = hit_candidate.part;
+    hit_op.set        = hit_candidate.set;
+    hit_op.way        = hit_candidate.way;
+    hit_op.dirty      = hit_candidate.dirty;
+    if (hit_candidate.write) begin
+      hit_op.kind = BANK_HIT_WRITE;
+      hit_op.be   = hit_candidate.wdata.be;
+      hit_op.data = hit_candidate.wdata.data;
+      for (int b = 0; b < BEATS; b++) begin
+        hit_op.write_bank[b] = &hit_op.be[b];
+        hit_op.read_bank[b]  = |hit_op.be[b] & ~&hit_op.be[b];
+        hit_op.merge_bank[b] = |hit_op.be[b] & ~&hit_op.be[b];
+      end
+    end else begin
+      hit_op.kind      = BANK_HIT_READ;
+      hit_op.read_bank = '1;
+    end
+  end
+
+  always_comb begin
+    miss_op      = '0;
+    miss_op.row  = bank_row(darray.miss.set, darray.miss.way);
+    miss_op.mshr = darray.miss.mshr;
+    miss_op.set  = darray.miss.set;
+    miss_op.way  = darray.miss.way;
+    if (darray.miss.fill) begin
+      miss_op.kind       = BANK_FILL;
+      miss_op.write_bank = '1;
+      miss_op.data       = darray.miss.data;
+    end else begin
+      miss_op.kind      = BANK_VICTIM;
+      miss_op.read_bank = '1;
+    end
+  end
+
+  for (genvar p = 0; p < PAIRS; p++) begin : g_issue
+    always_comb begin
+      if (merge_due[p]) begin
+        iss_next[p] = merge_op[p];
+      end else if (hit_go && hit_pair == 1'(p)) begin
+        iss_next[p] = hit_op;
+      end else if (miss_go && miss_pair == 1'(p)) begin
+        iss_next[p] = miss_op;
+      end else begin
+        iss_next[p] = '0;
+      end
+    end
+
+    // Only the kinds are reset; the payload follows them
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        iss_kind_q[p] <= BANK_IDLE;
+        ret_kind_q[p] <= BANK_IDLE;
+      end else begin
+        iss_kind_q[p] <= iss_next[p].kind;
+        ret_kind_q[p] <= iss_kind_q[p];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      iss_q[p] <= iss_next[p];
+      ret_q[p] <= iss_q[p];
+    end
+  end
+
+  // ==========================================================================
+  // Banks
+  // ==========================================================================
+  logic [PAIRS-1:0][BEATS-1:0][WORDS_PER_BEAT-1:0][ WORD_W-1:0] read_raw;
+  logic [PAIRS-1:0][BEATS-1:0][WORDS_PER_BEAT-1:0][CHECK_W-1:0] read_check;
+  logic [PAIRS-1:0][BEATS-1:0][WORDS_PER_BEAT-1:0][ WORD_W-1:0] read_corrected;
+  logic [PAIRS-1:0][BEATS-1:0][WORDS_PER_BEAT-1:0]              read_single;
+  logic [PAIRS-1:0][BEATS-1:0][WORDS_PER_BEAT-1:0]              read_double;
+
+  logic [PAIRS-1:0][BEATS-1:0]                                  bank_enable;
+  logic [PAIRS-1:0][BEATS-1:0]                                  bank_write;
+
+  for (genvar p = 0; p < PAIRS; p++) begin : g_pair
+    for (genvar b = 0; b < BEATS; b++) begin : g_bank
+      assign bank_enable[p][b] = (iss_kind_q[p] != BANK_IDLE) &
+          (iss_q[p].read_bank[b] | iss_q[p].write_bank[b]);
+      assign bank_write[p][b] = (iss_kind_q[p] != BANK_IDLE) & iss_q[p].write_bank[b];
+
+      mnd_data_bank #(
+          .ROWS(ROWS)
+      ) u_bank (
+          .clk           (clk),
+          .en            (bank_enable[p][b]),
+          .we            (bank_write[p][b]),
+          .row           (iss_q[p].row),
+          .write_data    (iss_q[p].data[b]),
+          .write_check   (iss_q[p].check[b]),
+          .write_keep    (iss_q[p].keep[b]),
+          .read_raw      (read_raw[p][b]),
+          .read_check    (read_check[p][b]),
+          .read_corrected(read_corrected[p][b]),
+          .read_single   (read_single[p][b]),
+          .read_double   (read_double[p][b])
+      );
+    end
+  end
+
+  // ==========================================================================
+  // Read return
+  // ==========================================================================
+  logic [PAIRS-1:0][BEATS-1:0] beat_corrected;
+  logic [PAIRS-1:0][BEATS-1:0] beat_uncorrectable;
+
+  for (genvar p = 0; p < PAIRS; p++) begin : g_return
+    for (genvar b = 0; b < BEATS; b++) begin : g_beat
+      assign beat_corrected[p][b]     = ret_q[p].read_bank[b] & |read_single[p][b];
+      assign beat_uncorrectable[p][b] = ret_q[p].read_bank[b] & |read_double[p][b];
+    end
+
+    // Merge write: bytes of the store over the corrected beat. A word with an
+    // uncorrectable error that the store does not fully cover is written back
+    // as it was read, so the error stays visible.
+    always_comb begin
+      merge_op[p]            = ret_q[p];
+      merge_op[p].kind       = BANK_MERGE_WRITE;
+      merge_op[p].read_bank  = '0;
+      merge_op[p].write_bank = ret_q[p].merge_bank;
+      merge_op[p].merge_bank = '0;
+      for (int b = 0; b < BEATS; b++) begin
+        for (int k = 0; k < WORDS_PER_BEAT; k++) begin
+          for (int byte_index = 0; byte_index < WORD_BYTES; byte_index++) begin
+            merge_op[p].data[b][k][byte_index*8+:8] =
+                ret_q[p].be[b][k*WORD_BYTES+byte_index] ?
+                ret_q[p].data[b][k][byte_index*8+:8] :
+                read_corrected[p][b][k][byte_index*8+:8];
+          end
+          merge_op[p].keep[b][k]  = read_double[p][b][k] &
+              ~&ret_q[p].be[b][k*WORD_BYTES+:WORD_BYTES];
+          merge_op[p].check[b][k] = read_check[p][b][k];
+          if (merge_op[p].keep[b][k]) begin
+            merge_op[p].data[b][k] = read_raw[p][b][k];
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Beat output
+  // ==========================================================================
+  // Both beats are checked before the first one leaves. Reads are spaced by
+  // the arbitration so that one line register suffices. A line wanted whole
+  // leaves with the beat its first transfer needs.
+  logic                               out_valid_q;
+  logic      [ BEATS-1:0]             out_beats_q;
+  logic                               out_first_q;
+  logic      [ BEATS-1:0][DATA_W-1:0] out_data_q;
+  mnd_resp_e                          out_resp_q;
+  logic      [PORT_W-1:0]             out_port_q;
+  logic      [ ROB_W-1:0]             out_tag_q;
+  logic                               out_load;
+  logic                               out_pair;
+  logic                               out_send;
+  logic                               out_beat;
+  logic                               out_last;
+
+  assign out_load = (ret_kind_q[0] == BANK_HIT_READ) | (ret_kind_q[1] == BANK_HIT_READ);
+  assign out_pair = (ret_kind_q[1] == BANK_HIT_READ);
+  assign out_beat = (&out_beats_q) ? out_first_q : out_beats_q[1];
+  assign out_last = ~(out_beats_q[0] & out_beats_q[1]);
+  assign out_send = out_valid_q & rdata.ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+      out_beats_q <= '0;
+    end else if (out_load) begin
+      out_valid_q <= |ret_q[out_pair].beats;
+      out_beats_q <= ret_q[out_pair].beats;
+    end else if (out_send) begin
+      out_valid_q <= ~out_last;
+      out_beats_q <= out_beats_q & ~(out_beat ? 2'b10 : 2'b01);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_load) begin
+      out_data_q <= read_corrected[out_pair];
+      out_resp_q <= |(beat_uncorrectable[out_pair] & ret_q[out_pair].beats) ? RESP_SLVERR :
+          RESP_OKAY;
+      out_port_q <= ret_q[out_pair].port;
+      out_tag_q <= ret_q[out_pair].tag;
+      out_first_q <= ret_q[out_pair].first_beat;
+    end
+  end
+
+  assign rdata.valid     = out_valid_q;
+  assign rdata.beat.port = out_port_q;
+  assign rdata.beat.tag  = out_tag_q;
+  assign rdata.beat.beat = out_beat;
+  assign rdata.beat.last = out_last;
+  assign rdata.beat.resp = out_resp_q;
+  assign rdata.beat.data = out_data_q[out_beat];
+
+  // ==========================================================================
+  // In-flight release
+  // ==========================================================================
+  // A read is done once its data is captured and a write once its last bank
+  // write is issued. Releases leave one per cycle, lowest entry first.
+  logic [INFLIGHT_ENTRIES-1:0] done_pending_q;
+  logic [INFLIGHT_ENTRIES-1:0] done_set;
+  logic [INFLIGHT_ENTRIES-1:0] done_onehot;
+  logic [      INFLIGHT_W-1:0] done_index;
+  logic                        done_any;
+
+  always_comb begin
+    done_set = '0;
+    for (int p = 0; p < PAIRS; p++) begin
+      if (ret_kind_q[p] == BANK_HIT_READ) begin
+        done_set[ret_q[p].inflight] = 1'b1;
+      end
+      if ((iss_kind_q[p] == BANK_HIT_WRITE && !(|iss_q[p].merge_bank)) ||
+          iss_kind_q[p] == BANK_MERGE_WRITE) begin
+        done_set[iss_q[p].inflight] = 1'b1;
+      end
+    end
+  end
+
+  mnd_prio_enc #(
+      .N(INFLIGHT_ENTRIES)
+  ) u_done (
+      .bits  (done_pending_q),
+      .onehot(done_onehot),
+      .index (done_index),
+      .valid (done_any)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done_pending_q <= '0;
+    end else begin
+      done_pending_q <= (done_pending_q & ~done_onehot) | done_set;
+    end
+  end
+
+  assign darray.done_valid    = done_any;
+  assign darray.done_inflight = done_index;
+
+  // ==========================================================================
+  // Fill completion and victim output
+  // ==========================================================================
+  logic                     fill_done_q;
+  logic        [MSHR_W-1:0] fill_done_mshr_q;
+  logic                     victim_valid_q;
+  mnd_victim_t              victim_q;
+  logic                     victim_load;
+  logic                     victim_pair;
+  logic                     fill_issue;
+  logic                     fill_pair;
+
+  assign fill_issue  = (iss_kind_q[0] == BANK_FILL) | (iss_kind_q[1] == BANK_FILL);
+  assign fill_pair   = (iss_kind_q[1] == BANK_FILL);
+  assign victim_load = (ret_kind_q[0] == BANK_VICTIM) | (ret_kind_q[1] == BANK_VICTIM);
+  assign victim_pair = (ret_kind_q[1] == BANK_VICTIM);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fill_done_q    <= 1'b0;
+      victim_valid_q <= 1'b0;
+    end else begin
+      fill_done_q    <= fill_issue;
+      victim_valid_q <= victim_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill_issue) begin
+      fill_done_mshr_q <= iss_q[fill_pair].mshr;
+    end
+    if (victim_load) begin
+      victim_q.mshr          <= ret_q[victim_pair].mshr;
+      victim_q.data          <= read_corrected[victim_pair];
+      victim_q.corrected     <= |beat_corrected[victim_pair];
+      victim_q.uncorrectable <= |beat_uncorrectable[victim_pair];
+    end
+  end
+
+  assign darray.fill_done      = fill_done_q;
+  assign darray.fill_done_mshr = fill_done_mshr_q;
+  assign darray.victim_valid   = victim_valid_q;
+  assign darray.victim         = victim_q;
+
+  // ==========================================================================
+  // Error events
+  // ==========================================================================
+  // One event per cycle; an uncorrectable error is reported ahead of a
+  // corrected one.
+  logic     [PAIRS-1:0] pair_corrected;
+  logic     [PAIRS-1:0] pair_uncorrectable;
+  logic                 error_pair;
+  mnd_err_e             error_kind;
+
+  for (genvar p = 0; p < PAIRS; p++) begin : g_error
+    assign pair_corrected[p]     = |beat_corrected[p];
+    assign pair_uncorrectable[p] = |beat_uncorrectable[p];
+  end
+
+  always_comb begin
+    error_pair = 1'b0;
+    if (pair_uncorrectable[1] && !pair_uncorrectable[0]) begin
+      error_pair = 1'b1;
+    end else if (!(|pair_uncorrectable) && pair_corrected[1] && !pair_corrected[0]) begin
+      error_pair = 1'b1;
+    end
+
+    if (!pair_uncorrectable[error_pair]) begin
+      error_kind = ERR_DATA_CORR;
+    end else if (ret_q[error_pair].dirty) begin
+      error_kind = ERR_DATA_UNCORR_DIRTY;
+    end else begin
+      error_kind = ERR_DATA_UNCORR_CLEAN;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      err_evt <= '0;
+    end else begin
+      err_evt.valid <= |(pair_corrected | pair_uncorrectable);
+      err_evt.kind  <= error_kind;
+      err_evt.part  <= ret_q[error_pair].part;
+      err_evt.line  <= ret_q[error_pair].line;
+      err_evt.set   <= ret_q[error_pair].set;
+      err_evt.way   <= ret_q[error_pair].way;
+    end
+  end
+
+endmodule
