@@ -1,0 +1,289 @@
+// ============================================================================
+// mnd_slice.sv : one cache slice
+// ============================================================================
+
+module mnd_slice
+  import mnd_pkg::*;
+#(
+    parameter int unsigned NUM_SETS    = DEF_SETS,
+    parameter int unsigned NUM_WAYS    = DEF_WAYS,
+    parameter int unsigned NUM_MSHRS   = DEF_MSHRS,
+    parameter int unsigned NUM_PORTS   = DEF_PORTS,
+    parameter int unsigned SLICE_INDEX = 0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    mnd_slice_req_if.slice slice_req,
+    mnd_rdata_if.src       port_rdata[NUM_PORTS],
+    mnd_wack_if.src        port_wack [NUM_PORTS],
+    mnd_mem_if.master      mem,
+    mnd_cfg_if.unit        cfg,
+    mnd_evt_if.slice       evt,
+    mnd_maint_if.walker    maint
+);
+
+  localparam int unsigned INDEX_W = (NUM_MSHRS > 1) ? $clog2(NUM_MSHRS) : 1;
+
+  // ==========================================================================
+  // Internal channels
+  // ==========================================================================
+  mnd_sched_pipe_if sched_pipe ();
+  mnd_mshr_if mshr ();
+  mnd_darray_if darray ();
+  mnd_rsp_credit_if rsp_credit ();
+  mnd_rdata_if hit_rdata ();
+  mnd_rdata_if miss_rdata ();
+  mnd_wack_if wack ();
+  mnd_ser_if ser ();
+  mnd_inject_if fixup_mshr ();
+  mnd_inject_if fixup_darray ();
+  mnd_inject_if scrub ();
+  mnd_inject_if maint_inject ();
+  mnd_inject_if sweep ();
+
+  // Injectors that the error handling, maintenance walker and stash sweep
+  // will drive stay idle until those units exist.
+  assign fixup_darray.valid = 1'b0;
+  assign fixup_darray.op    = '0;
+  assign scrub.valid        = 1'b0;
+  assign scrub.op           = '0;
+  assign maint_inject.valid = 1'b0;
+  assign maint_inject.op    = '0;
+  assign sweep.valid        = 1'b0;
+  assign sweep.op           = '0;
+
+  // No maintenance walker yet: commands are never taken.
+  assign maint.ready        = 1'b0;
+  assign maint.done         = 1'b0;
+
+  // ==========================================================================
+  // Scheduler and lookup pipeline
+  // ==========================================================================
+  mnd_count_evt_t pipe_count;
+  mnd_err_evt_t   pipe_err;
+  logic           init_done;
+
+  mnd_slice_sched #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_sched (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .slice_req   (slice_req),
+      .fixup_mshr  (fixup_mshr),
+      .fixup_darray(fixup_darray),
+      .scrub       (scrub),
+      .maint       (maint_inject),
+      .sweep       (sweep),
+      .rsp_credit  (rsp_credit),
+      .pipe        (sched_pipe)
+  );
+
+  mnd_lookup_pipe #(
+      .NUM_SETS(NUM_SETS),
+      .NUM_WAYS(NUM_WAYS)
+  ) u_pipe (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .sched     (sched_pipe),
+      .mshr      (mshr),
+      .darray    (darray),
+      .wack      (wack),
+      .rsp_credit(rsp_credit),
+      .ser       (ser),
+      .cfg       (cfg),
+      .count_evt (pipe_count),
+      .err_evt   (pipe_err),
+      .init_done (init_done)
+  );
+
+  // ==========================================================================
+  // Data array
+  // ==========================================================================
+  mnd_err_evt_t array_err;
+
+  mnd_data_array #(
+      .NUM_SETS(NUM_SETS),
+      .NUM_WAYS(NUM_WAYS)
+  ) u_array (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .darray (darray),
+      .rdata  (hit_rdata),
+      .err_evt(array_err)
+  );
+
+  // ==========================================================================
+  // Miss path
+  // ==========================================================================
+  logic                           line_poisoned;
+  logic                           poison_full;
+  logic                           fill_req_valid;
+  logic         [    INDEX_W-1:0] fill_req_entry;
+  logic         [LINE_ADDR_W-1:0] fill_req_line;
+  logic                           victim_req_valid;
+  logic         [    INDEX_W-1:0] victim_req_entry;
+  logic         [LINE_ADDR_W-1:0] victim_req_line;
+  logic         [      SET_W-1:0] victim_req_set;
+  logic         [      WAY_W-1:0] victim_req_way;
+  logic         [     PART_W-1:0] victim_req_part;
+  logic                           xfer_valid;
+  logic                           xfer_ready;
+  logic         [    INDEX_W-1:0] xfer_entry;
+  logic         [LINE_ADDR_W-1:0] xfer_line;
+  logic         [      SET_W-1:0] xfer_set;
+  logic         [      WAY_W-1:0] xfer_way;
+  logic         [     PART_W-1:0] xfer_part;
+  logic                           xfer_lost;
+  mnd_wdata_t                     xfer_data;
+  logic         [  NUM_MSHRS-1:0] write_busy;
+  logic                           mem_r_valid;
+  mnd_mem_r_t                     mem_r;
+  mnd_err_evt_t                   mshr_err;
+  mnd_err_evt_t                   writeback_err;
+
+  mnd_mshr_file #(
+      .NUM_MSHRS(NUM_MSHRS),
+      .NUM_PORTS(NUM_PORTS)
+  ) u_mshr (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .mshr            (mshr),
+      .darray          (darray),
+      .inject          (fixup_mshr),
+      .rdata           (miss_rdata),
+      .line_poisoned   (line_poisoned),
+      .fill_req_valid  (fill_req_valid),
+      .fill_req_entry  (fill_req_entry),
+      .fill_req_line   (fill_req_line),
+      .victim_req_valid(victim_req_valid),
+      .victim_req_entry(victim_req_entry),
+      .victim_req_line (victim_req_line),
+      .victim_req_set  (victim_req_set),
+      .victim_req_way  (victim_req_way),
+      .victim_req_part (victim_req_part),
+      .xfer_valid      (xfer_valid),
+      .xfer_ready      (xfer_ready),
+      .xfer_entry      (xfer_entry),
+      .xfer_line       (xfer_line),
+      .xfer_set        (xfer_set),
+      .xfer_way        (xfer_way),
+      .xfer_part       (xfer_part),
+      .xfer_lost       (xfer_lost),
+      .xfer_data       (xfer_data),
+      .write_busy      (write_busy),
+      .mem_r_valid     (mem_r_valid),
+      .mem_r           (mem_r),
+      .err             (mshr_err)
+  );
+
+  // The poison table gets its entries from the error handling, so nothing
+  // adds to it yet.
+  mnd_writeback #(
+      .NUM_MSHRS  (NUM_MSHRS),
+      .SLICE_INDEX(SLICE_INDEX)
+  ) u_writeback (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .mem             (mem),
+      .darray          (darray),
+      .s4_line         (mshr.s4_line),
+      .s4_poisoned     (line_poisoned),
+      .poison_add_valid(1'b0),
+      .poison_add_line ('0),
+      .poison_full     (poison_full),
+      .fill_req_valid  (fill_req_valid),
+      .fill_req_entry  (fill_req_entry),
+      .fill_req_line   (fill_req_line),
+      .victim_req_valid(victim_req_valid),
+      .victim_req_entry(victim_req_entry),
+      .victim_req_line (victim_req_line),
+      .victim_req_set  (victim_req_set),
+      .victim_req_way  (victim_req_way),
+      .victim_req_part (victim_req_part),
+      .xfer_valid      (xfer_valid),
+      .xfer_ready      (xfer_ready),
+      .xfer_entry      (xfer_entry),
+      .xfer_line       (xfer_line),
+      .xfer_set        (xfer_set),
+      .xfer_way        (xfer_way),
+      .xfer_part       (xfer_part),
+      .xfer_lost       (xfer_lost),
+      .xfer_data       (xfer_data),
+      .write_busy      (write_busy),
+      .mem_r_valid     (mem_r_valid),
+      .mem_r           (mem_r),
+      .err             (writeback_err)
+  );
+
+  // ==========================================================================
+  // Response queues
+  // ==========================================================================
+  mnd_slice_rsp #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_rsp (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .credit    (rsp_credit),
+      .hit_rdata (hit_rdata),
+      .miss_rdata(miss_rdata),
+      .wack_in   (wack),
+      .port_rdata(port_rdata),
+      .port_wack (port_wack)
+  );
+
+  // ==========================================================================
+  // Events
+  // ==========================================================================
+  // Four units can report an error in the same cycle. Each report waits in
+  // its own register and the reports leave one per cycle in turn. A second
+  // report from a unit whose register is still full is dropped.
+  localparam int unsigned ERR_SOURCES = 4;
+  localparam int unsigned ERR_INDEX_W = $clog2(ERR_SOURCES);
+
+  mnd_err_evt_t                   err_in      [ERR_SOURCES];
+  mnd_err_evt_t                   err_held_q  [ERR_SOURCES];
+  logic         [ERR_SOURCES-1:0] err_pending;
+  logic         [ERR_SOURCES-1:0] err_grant;
+  logic         [ERR_INDEX_W-1:0] err_index;
+  logic                           err_any;
+
+  assign err_in[0] = pipe_err;
+  assign err_in[1] = array_err;
+  assign err_in[2] = mshr_err;
+  assign err_in[3] = writeback_err;
+
+  for (genvar source = 0; source < ERR_SOURCES; source++) begin : g_err
+    assign err_pending[source] = err_held_q[source].valid;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        err_held_q[source] <= '0;
+      end else if (err_grant[source] || !err_held_q[source].valid) begin
+        err_held_q[source] <= err_in[source];
+      end
+    end
+  end
+
+  mnd_rr_arb #(
+      .N(ERR_SOURCES)
+  ) u_err_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (err_pending),
+      .advance    (1'b1),
+      .grant      (err_grant),
+      .grant_index(err_index),
+      .any        (err_any)
+  );
+
+  always_comb begin
+    evt.err = err_held_q[err_index];
+    evt.err.valid = err_any;
+  end
+
+  assign evt.count       = pipe_count;
+  assign evt.init_done   = init_done;
+  assign evt.poison_full = poison_full;
+
+endmodule
