@@ -203,8 +203,9 @@ Cycle  Unit                 Work
                             state arrays
 5      S2                   Row data, SECDED check and correction
 6      S3                   16-way compare, hit way, candidate mask
-7      S4                   Conflict checks, replay or park, serialization
-8      S5                   Row writes, victim selection, dispatch
+7      S4                   Conflict checks, replay or park, serialization,
+                            victim selection
+8      S5                   Row writes, dispatch
 9      Data array           Bank address presented to the macros
 10     Data array           Macro data, SECDED correction, registered
 11     Slice response       Queue bypass, rdata valid, registered by the
@@ -321,8 +322,9 @@ S1     Read the set's tag row and state row
 S2     SECDED check and correction of all tag and state entries
 S3     16-way tag compare, hit way, candidate-victim mask
 S4     Compare the line with the MSHRs, the in-flight table, the poison table
-       and the replay and park markers, then replay, park or serialize
-S5     Write both rows whole, select the victim of a miss, dispatch
+       and the replay and park markers, then replay, park or serialize.
+       Select the victim of a miss
+S5     Write both rows whole, dispatch
 =====  =======================================================================
 
 S4 is the serialization point. It replays an operation whose line is in the
@@ -352,7 +354,17 @@ Row writes of S5 are forwarded to all younger operations of the same set in
 S1 to S4. This includes the operation whose array read happens in the cycle
 of the write, because the 1R1W arrays return the old row for a read and a
 write of one address in the same cycle. No lookup slot is ever given up for a
-row write.
+row write. The victim is chosen in S4 from the forwarded row, so S5 only
+writes and dispatches. When S5 writes the set of the operation in S4, S4
+repeats its tag compare on the row that S5 writes. This keeps the forwarding
+path into S4 starting at registers.
+
+The pipeline and the MSHR file follow the rules found with the protocol
+models (Protocol Models, section 5). In particular S4 treats the operation in
+S5 as already entered in the in-flight table and the MSHR file, S5 never
+evicts the way that the same-set operation in S4 hits, an MSHR closes to
+merges only in a cycle in which S5 holds no merge into it, and a wake raised
+in the cycle in which S4 parks an operation also wakes that operation.
 
 5.3 Tag and state rows
 ----------------------
