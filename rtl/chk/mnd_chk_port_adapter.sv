@@ -31,6 +31,16 @@ module mnd_chk_port_adapter
     input logic              s_rvalid,
     input logic              s_rready,
 
+    // Address registers holding a transaction that cannot leave this cycle
+    input logic ar_wait,
+    input logic aw_wait,
+
+    // Line requests per class
+    input logic [NUM_CLASSES-1:0]            req_valid,
+    input logic [NUM_CLASSES-1:0]            req_write,
+    input logic [NUM_CLASSES-1:0]            req_first_beat,
+    input logic [NUM_CLASSES-1:0][BEATS-1:0] req_beats,
+
     // Line data arriving at the reorder buffer
     input logic                 rsp_valid,
     input logic [    ROB_W-1:0] rsp_tag,
@@ -136,19 +146,38 @@ module mnd_chk_port_adapter
   // ==========================================================================
   // Handshake rules on the adapter's outputs
   // ==========================================================================
-  a_r_known :
+  a_handshake_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      s_rvalid
-  ) && !$isunknown(
-      s_bvalid
-  ) && !$isunknown(
-      s_arready
-  ) && !$isunknown(
-      s_awready
-  ) && !$isunknown(
-      s_wready
+      {s_arready, s_awready, s_wready, s_rvalid, s_bvalid}
   ))
-  else $error("control output unknown");
+  else
+    $error(
+        "handshake output unknown: ARREADY %b AWREADY %b WREADY %b RVALID %b BVALID %b",
+        $sampled(
+            s_arready
+        ),
+        $sampled(
+            s_awready
+        ),
+        $sampled(
+            s_wready
+        ),
+        $sampled(
+            s_rvalid
+        ),
+        $sampled(
+            s_bvalid
+        )
+    );
+
+  // A transaction waiting in an address register holds its channel
+  a_ar_wait_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_wait |-> !s_arready)
+  else $error("AR accepted while the address register could not empty");
+
+  a_aw_wait_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_wait |-> !s_awready)
+  else $error("AW accepted while the address register could not empty");
 
   a_r_held :
   assert property (@(posedge clk) disable iff (!rst_n) s_rvalid && !s_rready |=> s_rvalid &&
@@ -206,6 +235,26 @@ module mnd_chk_port_adapter
   a_write_limit :
   assert property (@(posedge clk) disable iff (!rst_n) write_total <= WR_TXNS)
   else $error("%0d writes outstanding", write_total);
+
+  // ==========================================================================
+  // Line requests
+  // ==========================================================================
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
+    a_first_beat_wanted :
+    assert property (@(posedge clk) disable iff (!rst_n) req_valid[c] && !req_write[c] |->
+                     req_beats[c][req_first_beat[c]])
+    else
+      $error(
+          "class %0d read request leads with beat %0d of beats %b",
+          c,
+          $sampled(
+              req_first_beat[c]
+          ),
+          $sampled(
+              req_beats[c]
+          )
+      );
+  end
 
   // ==========================================================================
   // Reorder buffer

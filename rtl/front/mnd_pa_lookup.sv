@@ -10,6 +10,7 @@ module mnd_pa_lookup
            mnd_cfg_if.unit                 cfg,
     input  logic           [PART_ID_W-1:0] part_id,
     input  logic           [    QOS_W-1:0] qos,
+    input  logic                           gen,
     output mnd_stamp_t                     stamp,
     output logic           [  CLASS_W-1:0] lat_class
 );
@@ -23,7 +24,7 @@ module mnd_pa_lookup
   assign stamp.part    = part;
   assign stamp.cfg     = part_cfg;
   assign stamp.part_en = cfg.part_en;
-  assign stamp.gen     = cfg.gen;
+  assign stamp.gen     = gen;
 
   // The unused class encoding is served as bulk
   assign lat_class     = (part_cfg.lat_class > CLASS_BULK) ? CLASS_BULK : part_cfg.lat_class;

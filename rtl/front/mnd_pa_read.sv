@@ -51,6 +51,18 @@ module mnd_pa_read
   localparam int unsigned TXN_QUEUE_DEPTH = 4;
   localparam int unsigned LINE_QUEUE_DEPTH = 2;
 
+  // AR payload as taken at the handshake, with the generation it was accepted under
+  typedef struct packed {
+    logic [S_ID_W-1:0]    id;
+    logic [ADDR_W-1:0]    addr;
+    logic [LEN_W-1:0]     len;
+    logic [SIZE_W-1:0]    size;
+    logic [BURST_W-1:0]   burst;
+    logic [QOS_W-1:0]     qos;
+    logic [PART_ID_W-1:0] part_id;
+    logic                 gen;
+  } ar_reg_t;
+
   // Admitted transaction; addr and remaining advance line by line
   typedef struct packed {
     logic [S_ID_W-1:0]  id;
@@ -63,11 +75,73 @@ module mnd_pa_read
     mnd_stamp_t         stamp;
   } txn_t;
 
+  // Next line of a class, with what the reorder buffer keeps of it
+  typedef struct packed {
+    mnd_req_t                 req;
+    logic [TXN_W-1:0]         txn;
+    logic [LINE_OFFSET_W-1:0] offset;
+    logic [LEN_W-1:0]         left;
+    mnd_burst_e               mode;
+    logic [SIZE_W-1:0]        size;
+    logic [LINE_OFFSET_W-1:0] wrap_mask;
+    logic                     last;
+  } line_t;
+
+  // ==========================================================================
+  // Address register
+  // ==========================================================================
+  // ARREADY looks only at the register and the limits, never at the AR
+  // payload. A transaction held by the class rule keeps the register, so no
+  // later AR is taken until it leaves.
+  logic                  ar_valid_q;
+  ar_reg_t               ar_q;
+  logic                  ar_fire;
+  logic                  ar_admit;
+  logic    [COUNT_W-1:0] outstanding_q;
+  logic                  retire_valid;
+  logic    [  TXN_W-1:0] retire_txn;
+
+  assign s_arready = rst_n & cfg.accept & (outstanding_q < COUNT_W'(RD_TXNS)) &
+      (~ar_valid_q | ar_admit);
+  assign ar_fire = s_arvalid & s_arready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ar_valid_q <= 1'b0;
+    end else if (ar_fire) begin
+      ar_valid_q <= 1'b1;
+    end else if (ar_admit) begin
+      ar_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ar_fire) begin
+      ar_q.id      <= s_arid;
+      ar_q.addr    <= s_araddr;
+      ar_q.len     <= s_arlen;
+      ar_q.size    <= s_arsize;
+      ar_q.burst   <= s_arburst;
+      ar_q.qos     <= s_arqos;
+      ar_q.part_id <= s_arpart;
+      ar_q.gen     <= cfg.gen;
+    end
+  end
+
+  // The register counts as outstanding, so the table always has an entry for it
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding_q <= '0;
+    end else if (ar_fire && !retire_valid) begin
+      outstanding_q <= outstanding_q + 1'b1;
+    end else if (retire_valid && !ar_fire) begin
+      outstanding_q <= outstanding_q - 1'b1;
+    end
+  end
+
   // ==========================================================================
   // Partition lookup and stamp
   // ==========================================================================
-  // The lookup runs on the AR payload before the handshake, because the
-  // same-ID class rule holds ARREADY low for an AR of the wrong class.
   mnd_stamp_t                   ar_stamp;
   logic       [    CLASS_W-1:0] ar_class;
   logic       [NUM_CLASSES-1:0] ar_class_onehot;
@@ -76,8 +150,9 @@ module mnd_pa_read
       .PORT_INDEX(PORT_INDEX)
   ) u_lookup (
       .cfg      (cfg),
-      .part_id  (s_arpart),
-      .qos      (s_arqos),
+      .part_id  (ar_q.part_id),
+      .qos      (ar_q.qos),
+      .gen      (ar_q.gen),
       .stamp    (ar_stamp),
       .lat_class(ar_class)
   );
@@ -89,27 +164,40 @@ module mnd_pa_read
   // ==========================================================================
   // Transaction table
   // ==========================================================================
-  logic [RD_TXNS-1:0] txn_valid_q;
-  logic [RD_TXNS-1:0] txn_gen_q;
-  logic [ S_ID_W-1:0] txn_id_q        [RD_TXNS];
-  logic [CLASS_W-1:0] txn_class_q     [RD_TXNS];
+  logic [    RD_TXNS-1:0] txn_valid_q;
+  logic [    RD_TXNS-1:0] txn_gen_q;
+  logic [     S_ID_W-1:0] txn_id_q        [RD_TXNS];
+  logic [    CLASS_W-1:0] txn_class_q     [RD_TXNS];
 
-  logic [RD_TXNS-1:0] class_clash;
-  logic               conflict;
-  logic [RD_TXNS-1:0] txn_free_onehot;
-  logic [  TXN_W-1:0] txn_free_index;
-  logic               txn_free_any;
-  logic [COUNT_W-1:0] outstanding_q;
-  logic               slot_free;
-  logic               retire_valid;
-  logic [  TXN_W-1:0] retire_txn;
+  logic [    RD_TXNS-1:0] same_id;
+  logic                   conflict;
+  logic                   ar_clear;
+  logic [    RD_TXNS-1:0] txn_free_onehot;
+  logic [      TXN_W-1:0] txn_free_index;
+  logic                   txn_free_any;
+  logic                   slot_free;
 
-  // Same-ID class rule: wait while the ID is outstanding in another class
-  for (genvar t = 0; t < RD_TXNS; t++) begin : g_clash
-    assign class_clash[t] = txn_valid_q[t] & (txn_id_q[t] == s_arid) & (txn_class_q[t] != ar_class);
+  // Same-ID class rule: wait while the ID is outstanding in another class.
+  // The clash is found for every class alongside the lookup, which then only
+  // selects one.
+  logic [NUM_CLASSES-1:0] clash_by_class;
+
+  for (genvar t = 0; t < RD_TXNS; t++) begin : g_same_id
+    assign same_id[t] = txn_valid_q[t] & (txn_id_q[t] == ar_q.id);
   end
 
-  assign conflict = |class_clash;
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_clash
+    logic [RD_TXNS-1:0] clash;
+
+    for (genvar t = 0; t < RD_TXNS; t++) begin : g_entry
+      assign clash[t] = same_id[t] & (txn_class_q[t] != CLASS_W'(c));
+    end
+
+    assign clash_by_class[c] = |clash;
+  end
+
+  assign conflict = |(clash_by_class & ar_class_onehot);
+  assign ar_clear = ar_valid_q & ~conflict & txn_free_any;
 
   mnd_prio_enc #(
       .N(RD_TXNS)
@@ -120,47 +208,11 @@ module mnd_pa_read
       .valid (txn_free_any)
   );
 
-  // ==========================================================================
-  // AR acceptance into the class queues
-  // ==========================================================================
-  logic [NUM_CLASSES-1:0] queue_push_ready;
-  logic [NUM_CLASSES-1:0] queue_valid;
-  logic [NUM_CLASSES-1:0] queue_pop;
-  txn_t                   queue_head       [NUM_CLASSES];
-  txn_t                   ar_txn;
-  logic                   queue_room;
-  logic                   ar_fire;
-
-  assign ar_txn.id = s_arid;
-  assign ar_txn.txn = txn_free_index;
-  assign ar_txn.addr = s_araddr;
-  assign ar_txn.remaining = (LEN_W + 1)'(s_arlen) + 1'b1;
-  assign ar_txn.len = s_arlen;
-  assign ar_txn.size = s_arsize;
-  assign ar_txn.burst = s_arburst;
-  assign ar_txn.stamp = ar_stamp;
-
-  // Accept gating: reset, initialization or remap hold, limits, class rule
-  assign queue_room = |(ar_class_onehot & queue_push_ready);
-  assign s_arready        = rst_n & cfg.accept & (outstanding_q < COUNT_W'(RD_TXNS)) &
-      slot_free & txn_free_any & ~conflict & queue_room;
-  assign ar_fire = s_arvalid & s_arready;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      outstanding_q <= '0;
-    end else if (ar_fire && !retire_valid) begin
-      outstanding_q <= outstanding_q + 1'b1;
-    end else if (retire_valid && !ar_fire) begin
-      outstanding_q <= outstanding_q - 1'b1;
-    end
-  end
-
   always_ff @(posedge clk) begin
     for (int t = 0; t < RD_TXNS; t++) begin
       if (!rst_n) begin
         txn_valid_q[t] <= 1'b0;
-      end else if (ar_fire && txn_free_onehot[t]) begin
+      end else if (ar_admit && txn_free_onehot[t]) begin
         txn_valid_q[t] <= 1'b1;
       end else if (retire_valid && retire_txn == TXN_W'(t)) begin
         txn_valid_q[t] <= 1'b0;
@@ -170,19 +222,48 @@ module mnd_pa_read
 
   always_ff @(posedge clk) begin
     for (int t = 0; t < RD_TXNS; t++) begin
-      if (ar_fire && txn_free_onehot[t]) begin
-        txn_id_q[t]    <= s_arid;
+      if (ar_admit && txn_free_onehot[t]) begin
+        txn_id_q[t]    <= ar_q.id;
         txn_class_q[t] <= ar_class;
-        txn_gen_q[t]   <= ar_stamp.gen;
+        txn_gen_q[t]   <= ar_q.gen;
       end
     end
   end
 
-  // The queue head is the AR register of the hit path
+  // ==========================================================================
+  // Admission into the class queues
+  // ==========================================================================
+  // A transaction whose class has nothing queued is split straight from the
+  // register, which keeps the line request two cycles after the handshake.
+  logic [NUM_CLASSES-1:0] queue_push_ready;
+  logic [NUM_CLASSES-1:0] queue_valid;
+  logic [NUM_CLASSES-1:0] queue_pop;
+  txn_t                   queue_head       [NUM_CLASSES];
+  txn_t                   ar_txn;
+  logic [NUM_CLASSES-1:0] ar_direct;
+  logic [NUM_CLASSES-1:0] ar_push;
+  logic [NUM_CLASSES-1:0] cur_valid_q;
+  logic [NUM_CLASSES-1:0] pick_onehot;
+
+  assign ar_txn.id = ar_q.id;
+  assign ar_txn.txn = txn_free_index;
+  assign ar_txn.addr = ar_q.addr;
+  assign ar_txn.remaining = (LEN_W + 1)'(ar_q.len) + 1'b1;
+  assign ar_txn.len = ar_q.len;
+  assign ar_txn.size = ar_q.size;
+  assign ar_txn.burst = ar_q.burst;
+  assign ar_txn.stamp = ar_stamp;
+
+  assign ar_admit = ar_clear & |(ar_class_onehot & queue_push_ready);
+
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_queue
     logic [$clog2(TXN_QUEUE_DEPTH+1)-1:0] count;
     logic                                 empty;
     logic                                 full;
+
+    assign ar_direct[c] = ar_clear & ar_class_onehot[c] & ~cur_valid_q[c] & ~queue_valid[c];
+    assign ar_push[c]   = ar_admit & ar_class_onehot[c] & ~(ar_direct[c] & pick_onehot[c]);
+    assign queue_pop[c] = pick_onehot[c] & ~cur_valid_q[c] & queue_valid[c];
 
     mnd_fifo #(
         .WIDTH($bits(txn_t)),
@@ -190,7 +271,7 @@ module mnd_pa_read
     ) u_txn_queue (
         .clk       (clk),
         .rst_n     (rst_n),
-        .push_valid(ar_fire & ar_class_onehot[c]),
+        .push_valid(ar_push[c]),
         .push_ready(queue_push_ready[c]),
         .push_data (ar_txn),
         .pop_valid (queue_valid[c]),
@@ -208,36 +289,73 @@ module mnd_pa_read
   // ==========================================================================
   // Burst split, critical first
   // ==========================================================================
-  logic       [  NUM_CLASSES-1:0] source_valid;
-  txn_t                           source             [NUM_CLASSES];
-  logic       [  NUM_CLASSES-1:0] line_push_ready;
-  logic       [  NUM_CLASSES-1:0] can_split;
-  logic       [  NUM_CLASSES-1:0] pick_onehot;
-  logic       [      CLASS_W-1:0] pick_index;
-  logic                           pick_valid;
-  txn_t                           split;
-
-  logic       [        ROB_W-1:0] alloc_slot;
-  logic       [  LINE_ADDR_W-1:0] seg_line;
-  logic       [        BEATS-1:0] seg_beats;
-  logic       [          LEN_W:0] seg_count;
-  logic                           seg_last;
-  logic       [       ADDR_W-1:0] seg_next_addr;
-  logic       [          LEN_W:0] seg_next_remaining;
-  mnd_burst_e                     seg_step_mode;
-  logic       [       SIZE_W-1:0] seg_step_size;
-  logic       [LINE_OFFSET_W-1:0] seg_wrap_mask;
-  mnd_req_t                       split_req;
-
-  // A transaction is split from its queue head; once its first line has left,
-  // the rest of it moves into the class cursor.
-  logic       [  NUM_CLASSES-1:0] cur_valid_q;
-  txn_t                           cur_q              [NUM_CLASSES];
+  // Each class splits its own source, so the pick only selects a finished
+  // line and stays off the path through the burst arithmetic.
+  logic  [NUM_CLASSES-1:0] source_valid;
+  txn_t                    source          [NUM_CLASSES];
+  line_t                   class_line      [NUM_CLASSES];
+  logic  [     ADDR_W-1:0] next_addr       [NUM_CLASSES];
+  logic  [        LEN_W:0] next_remaining  [NUM_CLASSES];
+  logic  [NUM_CLASSES-1:0] line_push_ready;
+  logic  [NUM_CLASSES-1:0] can_split;
+  logic  [    CLASS_W-1:0] pick_index;
+  logic                    pick_valid;
+  line_t                   split;
+  logic  [      ROB_W-1:0] alloc_slot;
+  txn_t                    cur_q           [NUM_CLASSES];
 
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_source
-    assign source_valid[c] = cur_valid_q[c] | queue_valid[c];
-    assign source[c]       = cur_valid_q[c] ? cur_q[c] : queue_head[c];
-    assign can_split[c]    = source_valid[c] & line_push_ready[c] & slot_free;
+    logic       [          LEN_W:0] count;
+    mnd_burst_e                     mode;
+    logic       [       SIZE_W-1:0] size;
+    logic       [LINE_OFFSET_W-1:0] wrap_mask;
+
+    assign source_valid[c] = cur_valid_q[c] | queue_valid[c] | ar_direct[c];
+
+    always_comb begin
+      if (cur_valid_q[c]) begin
+        source[c] = cur_q[c];
+      end else if (queue_valid[c]) begin
+        source[c] = queue_head[c];
+      end else begin
+        source[c] = ar_txn;
+      end
+    end
+
+    mnd_pa_burst u_burst (
+        .addr          (source[c].addr),
+        .remaining     (source[c].remaining),
+        .size          (source[c].size),
+        .burst         (source[c].burst),
+        .len           (source[c].len),
+        .line          (class_line[c].req.line),
+        .beats         (class_line[c].req.beats),
+        .count         (count),
+        .last          (class_line[c].last),
+        .next_addr     (next_addr[c]),
+        .next_remaining(next_remaining[c]),
+        .step_mode     (mode),
+        .step_size     (size),
+        .wrap_mask     (wrap_mask)
+    );
+
+    assign class_line[c].req.write      = 1'b0;
+    assign class_line[c].req.first_beat = source[c].addr[LINE_OFFSET_W-1];
+    assign class_line[c].req.full       = 1'b0;
+    assign class_line[c].req.stash      = 1'b0;
+    assign class_line[c].req.readers    = '0;
+    assign class_line[c].req.port       = PORT_W'(PORT_INDEX);
+    assign class_line[c].req.tag        = alloc_slot;
+    assign class_line[c].req.axi_id     = source[c].id;
+    assign class_line[c].req.stamp      = source[c].stamp;
+    assign class_line[c].txn            = source[c].txn;
+    assign class_line[c].offset         = source[c].addr[LINE_OFFSET_W-1:0];
+    assign class_line[c].left           = LEN_W'(count - 1'b1);
+    assign class_line[c].mode           = mode;
+    assign class_line[c].size           = size;
+    assign class_line[c].wrap_mask      = wrap_mask;
+
+    assign can_split[c]                 = source_valid[c] & line_push_ready[c] & slot_free;
   end
 
   mnd_prio_enc #(
@@ -252,57 +370,29 @@ module mnd_pa_read
   always_comb begin
     split = '0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      split = split | ({$bits(txn_t) {pick_onehot[c]}} & source[c]);
+      split = split | ({$bits(line_t) {pick_onehot[c]}} & class_line[c]);
     end
   end
-
-  mnd_pa_burst u_burst (
-      .addr          (split.addr),
-      .remaining     (split.remaining),
-      .size          (split.size),
-      .burst         (split.burst),
-      .len           (split.len),
-      .line          (seg_line),
-      .beats         (seg_beats),
-      .count         (seg_count),
-      .last          (seg_last),
-      .next_addr     (seg_next_addr),
-      .next_remaining(seg_next_remaining),
-      .step_mode     (seg_step_mode),
-      .step_size     (seg_step_size),
-      .wrap_mask     (seg_wrap_mask)
-  );
-
-  assign split_req.line    = seg_line;
-  assign split_req.write   = 1'b0;
-  assign split_req.beats   = seg_beats;
-  assign split_req.full    = 1'b0;
-  assign split_req.stash   = 1'b0;
-  assign split_req.readers = '0;
-  assign split_req.port    = PORT_W'(PORT_INDEX);
-  assign split_req.tag     = alloc_slot;
-  assign split_req.axi_id  = split.id;
-  assign split_req.stamp   = split.stamp;
 
   // ==========================================================================
   // Class cursors
   // ==========================================================================
+  // Once the first line of a transaction has left, the rest of it moves into
+  // the class cursor.
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_cursor
-    assign queue_pop[c] = pick_onehot[c] & ~cur_valid_q[c];
-
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         cur_valid_q[c] <= 1'b0;
       end else if (pick_onehot[c]) begin
-        cur_valid_q[c] <= ~seg_last;
+        cur_valid_q[c] <= ~class_line[c].last;
       end
     end
 
     always_ff @(posedge clk) begin
-      if (pick_onehot[c] && !seg_last) begin
-        cur_q[c]           <= split;
-        cur_q[c].addr      <= seg_next_addr;
-        cur_q[c].remaining <= seg_next_remaining;
+      if (pick_onehot[c] && !class_line[c].last) begin
+        cur_q[c]           <= source[c];
+        cur_q[c].addr      <= next_addr[c];
+        cur_q[c].remaining <= next_remaining[c];
       end
     end
   end
@@ -323,7 +413,7 @@ module mnd_pa_read
         .rst_n     (rst_n),
         .push_valid(pick_onehot[c]),
         .push_ready(line_push_ready[c]),
-        .push_data (split_req),
+        .push_data (class_line[c].req),
         .pop_valid (line_valid[c]),
         .pop_ready (line_ready[c]),
         .pop_data  (line_req[c]),
@@ -347,14 +437,14 @@ module mnd_pa_read
       .alloc_ready    (slot_free),
       .alloc_slot     (alloc_slot),
       .alloc_valid    (pick_valid),
-      .alloc_id       (split.id),
+      .alloc_id       (split.req.axi_id),
       .alloc_txn      (split.txn),
-      .alloc_offset   (split.addr[LINE_OFFSET_W-1:0]),
-      .alloc_left     (LEN_W'(seg_count - 1'b1)),
-      .alloc_mode     (seg_step_mode),
-      .alloc_size     (seg_step_size),
-      .alloc_wrap_mask(seg_wrap_mask),
-      .alloc_last     (seg_last),
+      .alloc_offset   (split.offset),
+      .alloc_left     (split.left),
+      .alloc_mode     (split.mode),
+      .alloc_size     (split.size),
+      .alloc_wrap_mask(split.wrap_mask),
+      .alloc_last     (split.last),
       .rsp_valid      (rsp_valid),
       .rsp_ready      (rsp_ready),
       .rsp_beat       (rsp_beat),
@@ -371,12 +461,13 @@ module mnd_pa_read
   // ==========================================================================
   // Admission generation
   // ==========================================================================
-  assign old_gen_busy = |(txn_valid_q & (txn_gen_q ^{RD_TXNS{cfg.gen}}));
+  assign old_gen_busy = |(txn_valid_q & (txn_gen_q ^ {RD_TXNS{cfg.gen}})) |
+      (ar_valid_q & (ar_q.gen ^ cfg.gen));
 
   // ==========================================================================
   // Unused
   // ==========================================================================
   logic unused;
-  assign unused = ^{pick_index};
+  assign unused = ^{pick_index, split.req};
 
 endmodule

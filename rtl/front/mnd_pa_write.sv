@@ -58,6 +58,18 @@ module mnd_pa_write
   localparam int unsigned STASH_BIT = 3;
   localparam int unsigned READERS_LSB = 4;
 
+  // AW payload as taken at the handshake, with the generation it was accepted under
+  typedef struct packed {
+    logic [S_ID_W-1:0]  id;
+    logic [ADDR_W-1:0]  addr;
+    logic [LEN_W-1:0]   len;
+    logic [SIZE_W-1:0]  size;
+    logic [BURST_W-1:0] burst;
+    logic [QOS_W-1:0]   qos;
+    logic [USER_W-1:0]  user;
+    logic               gen;
+  } aw_reg_t;
+
   typedef struct packed {
     logic [S_ID_W-1:0]    id;
     logic [TXN_W-1:0]     txn;
@@ -77,10 +89,59 @@ module mnd_pa_write
   } line_entry_t;
 
   // ==========================================================================
+  // Address register
+  // ==========================================================================
+  // AWREADY looks only at the register and the limits, never at the AW
+  // payload. A transaction held by the class rule keeps the register, so no
+  // later AW is taken until it leaves.
+  logic                  aw_valid_q;
+  aw_reg_t               aw_q;
+  logic                  aw_fire;
+  logic                  aw_admit;
+  logic                  b_fire;
+  logic    [COUNT_W-1:0] outstanding_q;
+
+  assign s_awready = rst_n & cfg.accept & (outstanding_q < COUNT_W'(WR_TXNS)) &
+      (~aw_valid_q | aw_admit);
+  assign aw_fire = s_awvalid & s_awready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_valid_q <= 1'b0;
+    end else if (aw_fire) begin
+      aw_valid_q <= 1'b1;
+    end else if (aw_admit) begin
+      aw_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_fire) begin
+      aw_q.id    <= s_awid;
+      aw_q.addr  <= s_awaddr;
+      aw_q.len   <= s_awlen;
+      aw_q.size  <= s_awsize;
+      aw_q.burst <= s_awburst;
+      aw_q.qos   <= s_awqos;
+      aw_q.user  <= s_awuser;
+      aw_q.gen   <= cfg.gen;
+    end
+  end
+
+  // The register counts as outstanding, so the table always has an entry for it
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding_q <= '0;
+    end else if (aw_fire && !b_fire) begin
+      outstanding_q <= outstanding_q + 1'b1;
+    end else if (b_fire && !aw_fire) begin
+      outstanding_q <= outstanding_q - 1'b1;
+    end
+  end
+
+  // ==========================================================================
   // Partition lookup and stamp
   // ==========================================================================
-  // The lookup runs on the AW payload before the handshake, because the
-  // same-ID class rule holds AWREADY low for an AW of the wrong class.
   mnd_stamp_t               aw_stamp;
   logic       [CLASS_W-1:0] aw_class;
 
@@ -88,8 +149,9 @@ module mnd_pa_write
       .PORT_INDEX(PORT_INDEX)
   ) u_lookup (
       .cfg      (cfg),
-      .part_id  (s_awuser[PART_ID_W-1:0]),
-      .qos      (s_awqos),
+      .part_id  (aw_q.user[PART_ID_W-1:0]),
+      .qos      (aw_q.qos),
+      .gen      (aw_q.gen),
       .stamp    (aw_stamp),
       .lat_class(aw_class)
   );
@@ -99,41 +161,52 @@ module mnd_pa_write
   // ==========================================================================
   // Transactions of one ID are linked in AW order; head marks the one whose
   // B goes next.
-  logic [WR_TXNS-1:0] txn_valid_q;
-  logic [WR_TXNS-1:0] txn_gen_q;
-  logic [WR_TXNS-1:0] txn_head_q;
-  logic [WR_TXNS-1:0] txn_has_next_q;
-  logic [WR_TXNS-1:0] txn_issued_q;
-  logic [ S_ID_W-1:0] txn_id_q         [WR_TXNS];
-  logic [  TXN_W-1:0] txn_next_q       [WR_TXNS];
-  logic [    LEN_W:0] txn_pending_q    [WR_TXNS];
-  logic [        1:0] txn_resp_q       [WR_TXNS];
-  logic [CLASS_W-1:0] txn_class_q      [WR_TXNS];
+  logic [    WR_TXNS-1:0] txn_valid_q;
+  logic [    WR_TXNS-1:0] txn_gen_q;
+  logic [    WR_TXNS-1:0] txn_head_q;
+  logic [    WR_TXNS-1:0] txn_has_next_q;
+  logic [    WR_TXNS-1:0] txn_issued_q;
+  logic [     S_ID_W-1:0] txn_id_q         [WR_TXNS];
+  logic [      TXN_W-1:0] txn_next_q       [WR_TXNS];
+  logic [        LEN_W:0] txn_pending_q    [WR_TXNS];
+  logic [            1:0] txn_resp_q       [WR_TXNS];
+  logic [    CLASS_W-1:0] txn_class_q      [WR_TXNS];
 
-  logic [WR_TXNS-1:0] class_clash;
-  logic [WR_TXNS-1:0] tail_hit;
-  logic               tail_any;
-  logic               conflict;
-  logic [WR_TXNS-1:0] free_onehot;
-  logic [  TXN_W-1:0] free_index;
-  logic               free_any;
-  logic [WR_TXNS-1:0] b_free_onehot;
-  logic [  TXN_W-1:0] b_txn_q;
-  logic [COUNT_W-1:0] outstanding_q;
-  logic               order_push_ready;
-  logic               aw_fire;
-  logic               b_fire;
+  logic [    WR_TXNS-1:0] same_id;
+  logic [    WR_TXNS-1:0] tail_hit;
+  logic                   tail_any;
+  logic                   conflict;
+  logic [    WR_TXNS-1:0] free_onehot;
+  logic [      TXN_W-1:0] free_index;
+  logic                   free_any;
+  logic [    WR_TXNS-1:0] b_free_onehot;
+  logic [      TXN_W-1:0] b_txn_q;
+  logic                   order_push_ready;
+
+  // Same-ID class rule: wait while the ID is outstanding in another class.
+  // The clash is found for every class alongside the lookup, which then only
+  // selects one.
+  logic [NUM_CLASSES-1:0] clash_by_class;
+  logic [NUM_CLASSES-1:0] aw_class_onehot;
 
   for (genvar t = 0; t < WR_TXNS; t++) begin : g_match
-    logic same_id;
-
-    assign same_id          = txn_valid_q[t] & (txn_id_q[t] == s_awid);
-    assign class_clash[t]   = same_id & (txn_class_q[t] != aw_class);
+    assign same_id[t]       = txn_valid_q[t] & (txn_id_q[t] == aw_q.id);
     assign b_free_onehot[t] = b_fire & (b_txn_q == TXN_W'(t));
-    assign tail_hit[t]      = same_id & ~txn_has_next_q[t] & ~b_free_onehot[t];
+    assign tail_hit[t]      = same_id[t] & ~txn_has_next_q[t] & ~b_free_onehot[t];
   end
 
-  assign conflict = |class_clash;
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_clash
+    logic [WR_TXNS-1:0] clash;
+
+    for (genvar t = 0; t < WR_TXNS; t++) begin : g_entry
+      assign clash[t] = same_id[t] & (txn_class_q[t] != CLASS_W'(c));
+    end
+
+    assign clash_by_class[c]  = |clash;
+    assign aw_class_onehot[c] = (aw_class == CLASS_W'(c));
+  end
+
+  assign conflict = |(clash_by_class & aw_class_onehot);
   assign tail_any = |tail_hit;
 
   mnd_prio_enc #(
@@ -146,7 +219,7 @@ module mnd_pa_write
   );
 
   // ==========================================================================
-  // AW acceptance into the AW order queue
+  // Admission into the AW order queue
   // ==========================================================================
   wtxn_t                               aw_txn;
   wtxn_t                               order_head;
@@ -156,31 +229,18 @@ module mnd_pa_write
   logic                                order_empty;
   logic                                order_full;
 
-  assign aw_txn.id = s_awid;
+  assign aw_txn.id = aw_q.id;
   assign aw_txn.txn = free_index;
-  assign aw_txn.addr = s_awaddr;
-  assign aw_txn.len = s_awlen;
-  assign aw_txn.size = s_awsize;
-  assign aw_txn.burst = s_awburst;
-  assign aw_txn.stash = s_awuser[STASH_BIT];
-  assign aw_txn.readers = s_awuser[READERS_LSB+:READERS_W];
+  assign aw_txn.addr = aw_q.addr;
+  assign aw_txn.len = aw_q.len;
+  assign aw_txn.size = aw_q.size;
+  assign aw_txn.burst = aw_q.burst;
+  assign aw_txn.stash = aw_q.user[STASH_BIT];
+  assign aw_txn.readers = aw_q.user[READERS_LSB+:READERS_W];
   assign aw_txn.lat_class = aw_class;
   assign aw_txn.stamp = aw_stamp;
 
-  // Accept gating: reset, initialization or remap hold, limits, class rule
-  assign s_awready = rst_n & cfg.accept & (outstanding_q < COUNT_W'(WR_TXNS)) & free_any &
-      ~conflict & order_push_ready;
-  assign aw_fire = s_awvalid & s_awready;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      outstanding_q <= '0;
-    end else if (aw_fire && !b_fire) begin
-      outstanding_q <= outstanding_q + 1'b1;
-    end else if (b_fire && !aw_fire) begin
-      outstanding_q <= outstanding_q - 1'b1;
-    end
-  end
+  assign aw_admit = aw_valid_q & ~conflict & free_any & order_push_ready;
 
   mnd_fifo #(
       .WIDTH($bits(wtxn_t)),
@@ -188,7 +248,7 @@ module mnd_pa_write
   ) u_order (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(aw_fire),
+      .push_valid(aw_admit),
       .push_ready(order_push_ready),
       .push_data (aw_txn),
       .pop_valid (order_valid),
@@ -352,18 +412,19 @@ module mnd_pa_write
   // ==========================================================================
   line_entry_t line_entry;
 
-  assign line_entry.req.line    = seg_line;
-  assign line_entry.req.write   = 1'b1;
-  assign line_entry.req.beats   = seg_beats;
-  assign line_entry.req.full    = &merged_be;
-  assign line_entry.req.stash   = order_head.stash;
-  assign line_entry.req.readers = order_head.readers;
-  assign line_entry.req.port    = PORT_W'(PORT_INDEX);
-  assign line_entry.req.tag     = ROB_W'(order_head.txn);
-  assign line_entry.req.axi_id  = order_head.id;
-  assign line_entry.req.stamp   = order_head.stamp;
-  assign line_entry.wdata.data  = merged_data;
-  assign line_entry.wdata.be    = merged_be;
+  assign line_entry.req.line       = seg_line;
+  assign line_entry.req.write      = 1'b1;
+  assign line_entry.req.beats      = seg_beats;
+  assign line_entry.req.first_beat = view_addr[LINE_OFFSET_W-1];
+  assign line_entry.req.full       = &merged_be;
+  assign line_entry.req.stash      = order_head.stash;
+  assign line_entry.req.readers    = order_head.readers;
+  assign line_entry.req.port       = PORT_W'(PORT_INDEX);
+  assign line_entry.req.tag        = ROB_W'(order_head.txn);
+  assign line_entry.req.axi_id     = order_head.id;
+  assign line_entry.req.stamp      = order_head.stamp;
+  assign line_entry.wdata.data     = merged_data;
+  assign line_entry.wdata.be       = merged_be;
 
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_line_queue
     line_entry_t                                  head;
@@ -471,8 +532,8 @@ module mnd_pa_write
     logic issue;
     logic acknowledge;
 
-    assign allocate    = aw_fire & free_onehot[t];
-    assign link        = aw_fire & tail_hit[t];
+    assign allocate    = aw_admit & free_onehot[t];
+    assign link        = aw_admit & tail_hit[t];
     assign issue       = line_push & (order_head.txn == TXN_W'(t));
     assign acknowledge = ack_valid & (ack_txn == TXN_W'(t));
 
@@ -519,9 +580,9 @@ module mnd_pa_write
 
     always_ff @(posedge clk) begin
       if (allocate) begin
-        txn_id_q[t]    <= s_awid;
+        txn_id_q[t]    <= aw_q.id;
         txn_class_q[t] <= aw_class;
-        txn_gen_q[t]   <= aw_stamp.gen;
+        txn_gen_q[t]   <= aw_q.gen;
       end
       if (link) begin
         txn_next_q[t] <= free_index;
@@ -532,7 +593,8 @@ module mnd_pa_write
   // ==========================================================================
   // Admission generation
   // ==========================================================================
-  assign old_gen_busy = |(txn_valid_q & (txn_gen_q ^{WR_TXNS{cfg.gen}}));
+  assign old_gen_busy = |(txn_valid_q & (txn_gen_q ^ {WR_TXNS{cfg.gen}})) |
+      (aw_valid_q & (aw_q.gen ^ cfg.gen));
 
   // ==========================================================================
   // Unused

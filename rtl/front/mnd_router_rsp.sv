@@ -28,11 +28,9 @@ module mnd_router_rsp
   // ==========================================================================
   // Read data
   // ==========================================================================
-  // After a first beat the grant stays with its slice until the last beat,
-  // so the two beats of a line reach the port back to back.
-  logic                        lock_q;
-  logic       [NUM_SLICES-1:0] lock_onehot_q;
-  logic       [NUM_SLICES-1:0] rdata_request;
+  // Beats are arbitrated one at a time. A grant held for a line's second beat
+  // can deadlock against another port, because a slice sends fill beats in
+  // memory order through one miss data path shared by all its ports.
   logic       [NUM_SLICES-1:0] rdata_grant;
   logic       [   INDEX_W-1:0] rdata_index;
   logic                        rdata_any;
@@ -41,14 +39,12 @@ module mnd_router_rsp
   logic                        rdata_valid_q;
   mnd_rdata_t                  rdata_beat_q;
 
-  assign rdata_request = lock_q ? (rdata_valid & lock_onehot_q) : rdata_valid;
-
   mnd_rr_arb #(
       .N(NUM_SLICES)
   ) u_rdata_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (rdata_request),
+      .req        (rdata_valid),
       .advance    (rdata_take),
       .grant      (rdata_grant),
       .grant_index(rdata_index),
@@ -71,12 +67,8 @@ module mnd_router_rsp
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rdata_valid_q <= 1'b0;
-      lock_q        <= 1'b0;
-      lock_onehot_q <= '0;
     end else if (rdata_take) begin
       rdata_valid_q <= 1'b1;
-      lock_q        <= ~rdata_pick.last;
-      lock_onehot_q <= rdata_grant;
     end else if (port_rdata.ready) begin
       rdata_valid_q <= 1'b0;
     end

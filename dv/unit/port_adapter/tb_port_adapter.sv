@@ -25,6 +25,7 @@ module tb_port_adapter;
   class Segment;
     longint unsigned                 line;
     logic            [    BEATS-1:0] beats;
+    int unsigned                     first_beat;
     logic            [LINE_BE_W-1:0] be;
     logic            [   LINE_W-1:0] data;
     logic            [          1:0] resp;
@@ -33,6 +34,7 @@ module tb_port_adapter;
     bit                              acked;
     logic            [    BEATS-1:0] sent;
     longint                          first_data_cycle;
+    longint                          need_data_cycle;
     longint                          request_cycle;
   endclass
 
@@ -63,9 +65,10 @@ module tb_port_adapter;
   endclass
 
   class Pending;
-    Txn              txn;
-    Segment          seg;
-    longint unsigned due;
+    Txn                          txn;
+    Segment                      seg;
+    longint unsigned             due;
+    logic            [BEATS-1:0] left;
   endclass
 
   // ==========================================================================
@@ -292,13 +295,14 @@ module tb_port_adapter;
       a    = transfer_address(t, i);
       beat = int'((a >> 5) & 1);
       if (seg == null || seg.line != (a >> 6)) begin
-        seg       = new();
-        seg.line  = a >> 6;
-        seg.beats = '0;
-        seg.be    = '0;
-        seg.data  = '0;
-        seg.resp  = RESP_OKAY;
-        seg.sent  = '0;
+        seg            = new();
+        seg.line       = a >> 6;
+        seg.beats      = '0;
+        seg.first_beat = beat;
+        seg.be         = '0;
+        seg.data       = '0;
+        seg.resp       = RESP_OKAY;
+        seg.sent       = '0;
         t.segs.push_back(seg);
       end
       seg.beats[beat] = 1'b1;
@@ -423,6 +427,7 @@ module tb_port_adapter;
   int unsigned class_delay      [NUM_CLASSES];
   bit          hold;
   bit          fixed_delay;
+  bit          fill_order;
 
   function automatic void fail(string message);
     errors++;
@@ -453,43 +458,36 @@ module tb_port_adapter;
   endfunction
 
   // ==========================================================================
-  // Same-ID class rule at the address handshake
-  // ==========================================================================
-  function automatic void check_class_rule(Txn t, Txn open_txns[$]);
-    foreach (open_txns[i]) begin
-      if (open_txns[i].lat_class != t.lat_class) begin
-        fail($sformatf(
-             "%s ID %0h accepted in class %0d while class %0d is outstanding",
-             t.write ? "AW" : "AR",
-             t.id,
-             t.lat_class,
-             open_txns[i].lat_class
-             ));
-        return;
-      end
-    end
-  endfunction
-
-  // ==========================================================================
   // AXI master: AR
   // ==========================================================================
   Txn          ar_cur;
   int unsigned ar_gap;
 
+  // The payload is unknown whenever ARVALID is low, as AXI allows
+  task automatic ar_idle();
+    s_arvalid <= 1'b0;
+    s_arid    <= 'x;
+    s_araddr  <= 'x;
+    s_arlen   <= 'x;
+    s_arsize  <= 'x;
+    s_arburst <= 'x;
+    s_arqos   <= 'x;
+    s_aruser  <= 'x;
+  endtask
+
   always @(posedge clk) begin
     if (reset_req) begin
-      s_arvalid <= 1'b0;
+      ar_idle();
       ar_cur = null;
       ar_gap = 0;
     end else begin
       if (s_arvalid && s_arready) begin
-        check_class_rule(ar_cur, read_by_id[ar_cur.id]);
         ar_cur.addr_cycle = cycle;
         read_by_id[ar_cur.id].push_back(ar_cur);
         reads_open++;
         ar_handshakes++;
         ar_cur = null;
-        s_arvalid <= 1'b0;
+        ar_idle();
         ar_gap = $urandom_range(addr_gap_max);
       end
       if (ar_cur == null && ar_plan.size() != 0) begin
@@ -518,20 +516,30 @@ module tb_port_adapter;
   Txn          w_cur;
   int unsigned w_beat;
 
+  task automatic aw_idle();
+    s_awvalid <= 1'b0;
+    s_awid    <= 'x;
+    s_awaddr  <= 'x;
+    s_awlen   <= 'x;
+    s_awsize  <= 'x;
+    s_awburst <= 'x;
+    s_awqos   <= 'x;
+    s_awuser  <= 'x;
+  endtask
+
   always @(posedge clk) begin
     if (reset_req) begin
-      s_awvalid <= 1'b0;
+      aw_idle();
       aw_cur = null;
       aw_gap = 0;
     end else begin
       if (s_awvalid && s_awready) begin
-        check_class_rule(aw_cur, write_by_id[aw_cur.id]);
         aw_cur.addr_cycle = cycle;
         write_by_id[aw_cur.id].push_back(aw_cur);
         writes_open++;
         aw_handshakes++;
         aw_cur = null;
-        s_awvalid <= 1'b0;
+        aw_idle();
         aw_gap = $urandom_range(addr_gap_max);
       end
       if (aw_cur == null && aw_plan.size() != 0) begin
@@ -553,15 +561,22 @@ module tb_port_adapter;
   end
 
   // W beats follow the planned AW order and may start before their AW
+  task automatic w_idle();
+    s_wvalid <= 1'b0;
+    s_wdata  <= 'x;
+    s_wstrb  <= 'x;
+    s_wlast  <= 'x;
+  endtask
+
   always @(posedge clk) begin
     if (reset_req) begin
-      s_wvalid <= 1'b0;
+      w_idle();
       w_cur  = null;
       w_beat = 0;
     end else begin
       if (s_wvalid && s_wready) begin
         w_beat++;
-        s_wvalid <= 1'b0;
+        w_idle();
         if (w_beat > w_cur.len) begin
           w_cur = null;
         end
@@ -731,6 +746,16 @@ module tb_port_adapter;
     if (r.beats !== seg.beats) begin
       fail($sformatf("beats %b, expected %b for line %0h", r.beats, seg.beats, seg.line));
     end
+    if (r.first_beat !== 1'(seg.first_beat)) begin
+      fail($sformatf(
+           "first beat %0d, expected %0d for line %0h (ID %0h address %0h)",
+           r.first_beat,
+           seg.first_beat,
+           seg.line,
+           t.id,
+           t.addr
+           ));
+    end
     if (c != t.lat_class) begin
       fail($sformatf("line %0h on class queue %0d, expected %0d", seg.line, c, t.lat_class));
     end
@@ -771,6 +796,7 @@ module tb_port_adapter;
     p = new();
     p.txn = t;
     p.seg = seg;
+    p.left = seg.beats;
     if (hold) begin
       p.due = HOLD_FOREVER;
     end else if (fixed_delay) begin
@@ -798,6 +824,10 @@ module tb_port_adapter;
   // ==========================================================================
   // Slice side: read data, out of order
   // ==========================================================================
+  // A hit sends the beat of the first transfer first, a fill sends beat 0
+  // first. Fixed-delay runs model hits only. In the other runs the second
+  // beat of a line may come later, after beats of other lines, as fill data
+  // does when memory interleaves its responses.
   Pending      rd_cur;
   int unsigned rd_beat;
 
@@ -827,28 +857,43 @@ module tb_port_adapter;
       rd_cur = null;
     end else begin
       if (rdata.valid && rdata.ready) begin
-        if (rd_beat == 0 && rd_cur.seg.beats[1]) begin
-          rd_beat = 1;
-        end else begin
+        rd_cur.left[rd_beat] = 1'b0;
+        if (rd_cur.left == '0) begin
           rd_cur = null;
+        end else if (!fixed_delay && $urandom_range(1) == 0) begin
+          rd_cur.due = cycle + $urandom_range(8);
+          read_pending.push_back(rd_cur);
+          rd_cur = null;
+        end else begin
+          rd_beat = 1 - rd_beat;
         end
       end
       if (rd_cur == null) begin
         rd_cur = take_due(read_pending);
-        if (rd_cur != null) rd_beat = rd_cur.seg.beats[0] ? 0 : 1;
+        if (rd_cur != null) begin
+          if (rd_cur.left != 2'b11) begin
+            rd_beat = rd_cur.left[0] ? 0 : 1;
+          end else if (!fill_order && (fixed_delay || $urandom_range(1) == 0)) begin
+            rd_beat = rd_cur.seg.first_beat;
+          end else begin
+            rd_beat = 0;
+          end
+        end
       end
       if (rd_cur != null) begin
         rdata.valid     <= 1'b1;
         rdata.beat.port <= PORT_W'(PORT);
         rdata.beat.tag  <= rd_cur.seg.tag;
         rdata.beat.beat <= 1'(rd_beat);
-        rdata.beat.last <= (rd_beat == 1) || !rd_cur.seg.beats[1];
+        rdata.beat.last <= (rd_cur.left != 2'b11);
         rdata.beat.resp <= mnd_resp_e'(rd_cur.seg.resp);
         rdata.beat.data <= pattern(rd_cur.seg.line, rd_beat);
         if (rd_cur.seg.sent == '0) rd_cur.seg.first_data_cycle = cycle + 1;
+        if (rd_beat == rd_cur.seg.first_beat) rd_cur.seg.need_data_cycle = cycle + 1;
         rd_cur.seg.sent[rd_beat] = 1'b1;
       end else begin
         rdata.valid <= 1'b0;
+        rdata.beat  <= 'x;
       end
     end
   end
@@ -877,16 +922,33 @@ module tb_port_adapter;
         wk_cur.seg.acked = 1'b1;
       end else begin
         wack.valid <= 1'b0;
+        wack.ack   <= 'x;
       end
     end
   end
 
   // ==========================================================================
-  // Quiet outputs in reset
+  // Quiet outputs in reset, known outputs out of reset
   // ==========================================================================
   always @(posedge clk) begin
     if (!rst_n && (s_arready || s_awready || s_wready || s_rvalid || s_bvalid)) begin
       fail("AXI handshake signal active in reset");
+    end
+    if (rst_n && $isunknown({s_arready, s_awready, s_wready, s_rvalid, s_bvalid})) begin
+      fail($sformatf(
+           "unknown handshake output: ARREADY %b AWREADY %b WREADY %b RVALID %b BVALID %b",
+           s_arready,
+           s_awready,
+           s_wready,
+           s_rvalid,
+           s_bvalid
+           ));
+    end
+    if (rst_n && s_rvalid && $isunknown({s_rid, s_rlast, s_rresp})) begin
+      fail("RID, RLAST or RRESP unknown with RVALID");
+    end
+    if (rst_n && s_bvalid && $isunknown({s_bid, s_bresp})) begin
+      fail("BID or BRESP unknown with BVALID");
     end
   end
 
@@ -906,6 +968,7 @@ module tb_port_adapter;
     error_pct     = err;
     hold          = 1'b0;
     fixed_delay   = 1'b0;
+    fill_order    = 1'b0;
     for (int c = 0; c < NUM_CLASSES; c++) class_delay[c] = 0;
   endfunction
 
@@ -958,28 +1021,78 @@ module tb_port_adapter;
   // ==========================================================================
   // Directed: hit-path timing
   // ==========================================================================
+  // One-line reads of several shapes, four of them starting in the upper beat
+  function automatic Txn make_shaped_read(int unsigned k);
+    Txn              t;
+    longint unsigned line;
+    line = 64'h40_0000 + k;
+    t    = make_line_read(k, line, $urandom_range(15), $urandom_range(7));
+    case (k % 6)
+      1: begin  // WRAP of two 32-byte transfers from the upper beat
+        t.addr  = (line << 6) + 32;
+        t.burst = 2;
+      end
+      2: begin  // unaligned INCR inside the upper beat
+        t.addr = (line << 6) + 41;
+        t.size = 3;
+        t.len  = 2;
+      end
+      3: begin  // FIXED in the upper beat
+        t.addr  = (line << 6) + 48;
+        t.size  = 2;
+        t.burst = 0;
+        t.len   = 3;
+      end
+      4: begin  // WRAP of four 16-byte transfers from the upper beat
+        t.addr  = (line << 6) + 48;
+        t.size  = 4;
+        t.burst = 2;
+        t.len   = 3;
+      end
+      5: begin  // INCR into the upper beat from the lower one
+        t.addr = (line << 6) + 24;
+        t.size = 3;
+        t.len  = 4;
+      end
+      default: ;
+    endcase
+    t.segs.delete();
+    t.xfer_addr.delete();
+    t.xfer_seg.delete();
+    build(t, 100);
+    return t;
+  endfunction
+
+  // The first R beat leaves in the cycle its beat arrives, whether the line
+  // comes in hit order (needed beat first) or fill order (beat 0 first).
   task automatic hit_latency_phase();
     Txn t;
     set_knobs(100, 100, 100, 0, 0, 8, 8, 0);
     fixed_delay = 1'b1;
-    for (int k = 0; k < 4; k++) begin
-      t = make_line_read(k, 64'h40_0000 + k, $urandom_range(15), $urandom_range(7));
+    for (int k = 0; k < 24; k++) begin
+      fill_order = (k >= 12);
+      t = make_shaped_read(k % 12);
+      t.id = k;
       plan(t);
-      wait_idle("hit latency");
+      wait_idle(fill_order ? "fill-order latency" : "hit latency");
       if (t.first_req_cycle - t.addr_cycle != 2) begin
         fail($sformatf(
              "line request %0d cycles after the AR handshake, expected 2",
              t.first_req_cycle - t.addr_cycle
              ));
       end
-      if (t.first_r_cycle != t.segs[0].first_data_cycle) begin
+      if (t.first_r_cycle != t.segs[0].need_data_cycle) begin
         fail($sformatf(
-             "first R beat in cycle %0d, line data arrived in cycle %0d",
+             "first R beat in cycle %0d, its line beat arrived in cycle %0d",
              t.first_r_cycle,
-             t.segs[0].first_data_cycle
+             t.segs[0].need_data_cycle
              ));
       end
+      if (!fill_order && t.segs[0].need_data_cycle != t.segs[0].first_data_cycle) begin
+        fail("hit-order model sent another beat first");
+      end
     end
+    fill_order = 1'b0;
   endtask
 
   // ==========================================================================
@@ -1102,11 +1215,62 @@ module tb_port_adapter;
   // ==========================================================================
   // Directed: same-ID class rule
   // ==========================================================================
+  // The second transaction of an ID in another class is taken into the
+  // address register at once and waits there, and the port takes no further
+  // address until it has left.
+  // The bound on the first request after the wait covers the W beats of a
+  // two-beat write.
+  function automatic void check_class_wait(string kind, Txn slow, Txn fast, Txn next,
+                                           int unsigned issue_bound);
+    if (fast.addr_cycle > slow.addr_cycle + 4) begin
+      fail($sformatf(
+           "%s of the second class accepted only in cycle %0d, the first in %0d",
+           kind,
+           fast.addr_cycle,
+           slow.addr_cycle
+           ));
+    end
+    if (fast.first_req_cycle <= slow.done_cycle) begin
+      fail($sformatf(
+           "%s of the second class issued in cycle %0d, the first finished in %0d",
+           kind,
+           fast.first_req_cycle,
+           slow.done_cycle
+           ));
+    end
+    if (fast.first_req_cycle > slow.done_cycle + issue_bound) begin
+      fail($sformatf(
+           "%s held until cycle %0d after the first finished in %0d",
+           kind,
+           fast.first_req_cycle,
+           slow.done_cycle
+           ));
+    end
+    if (next.addr_cycle <= slow.done_cycle) begin
+      fail($sformatf(
+           "%s of another ID accepted in cycle %0d while one waited until %0d",
+           kind,
+           next.addr_cycle,
+           slow.done_cycle
+           ));
+    end
+    if (next.addr_cycle > slow.done_cycle + 2) begin
+      fail($sformatf(
+           "%s of another ID accepted only in cycle %0d, the wait ended in %0d",
+           kind,
+           next.addr_cycle,
+           slow.done_cycle
+           ));
+    end
+  endfunction
+
   task automatic class_rule_phase();
     Txn slow_read;
     Txn fast_read;
+    Txn next_read;
     Txn slow_write;
     Txn fast_write;
+    Txn next_write;
     // Partition 0 is bulk and partition 1 critical
     @(negedge clk);
     part_cfg[0].lat_class = CLASS_BULK;
@@ -1117,23 +1281,19 @@ module tb_port_adapter;
     class_delay[CLASS_BULK] = 150;
     slow_read = make_line_read(5, 64'h70_0000, 0, 0);
     fast_read = make_line_read(5, 64'h70_0001, 1, 0);
+    next_read = make_line_read(6, 64'h70_0002, 1, 0);
     slow_write = make_line_write(9, 64'h71_0000, 0, 0, 1);
     fast_write = make_line_write(9, 64'h71_0001, 1, 0, 1);
+    next_write = make_line_write(10, 64'h71_0002, 1, 0, 1);
     plan(slow_read);
     plan(fast_read);
+    plan(next_read);
     plan(slow_write);
     plan(fast_write);
+    plan(next_write);
     wait_idle("class rule");
-    if (fast_read.addr_cycle <= slow_read.done_cycle) begin
-      fail("critical AR of an ID accepted before its bulk read finished");
-    end
-    if (fast_write.addr_cycle <= slow_write.done_cycle) begin
-      fail("critical AW of an ID accepted before its bulk write finished");
-    end
-    if (fast_read.addr_cycle > slow_read.done_cycle + 2 ||
-        fast_write.addr_cycle > slow_write.done_cycle + 2) begin
-      fail("AR or AW held back after the other class finished");
-    end
+    check_class_wait("AR", slow_read, fast_read, next_read, 2);
+    check_class_wait("AW", slow_write, fast_write, next_write, 4);
   endtask
 
   // ==========================================================================
@@ -1203,6 +1363,42 @@ module tb_port_adapter;
     hold = 1'b0;
     release_all();
     wait_idle("admission generation");
+  endtask
+
+  // A transaction accepted before the generation changes belongs to the old
+  // generation, also while it waits in the address register for the class rule
+  task automatic generation_wait_phase();
+    Txn slow_read;
+    Txn fast_read;
+    set_knobs(100, 100, 100, 0, 0, 1, 4, 0);
+    @(negedge clk);
+    part_cfg[0].lat_class = CLASS_BULK;
+    part_cfg[1].lat_class = CLASS_CRIT;
+    qos_map[{3'd0, 4'd0}] = 3'd0;
+    qos_map[{3'd0, 4'd1}] = 3'd1;
+    hold                  = 1'b1;
+    gen                   = 1'b0;
+    slow_read             = make_line_read(12, 64'h83_0000, 0, 0);
+    fast_read             = make_line_read(12, 64'h83_0001, 1, 0);
+    plan(slow_read);
+    plan(fast_read);
+    while (!slow_read.segs[0].requested || fast_read.addr_cycle == 0) @(negedge clk);
+    repeat (3) @(negedge clk);
+    if (fast_read.segs[0].requested) fail("critical read issued while its ID was bulk");
+    gen = 1'b1;
+    #1;
+    if (!old_gen_busy) fail("old_gen_busy low with an old read waiting in the address register");
+    foreach (read_pending[i]) begin
+      if (read_pending[i].txn == slow_read) read_pending[i].due = cycle;
+    end
+    while (!slow_read.done) @(negedge clk);
+    while (!fast_read.segs[0].requested) @(negedge clk);
+    repeat (3) @(negedge clk);
+    if (!old_gen_busy) fail("old_gen_busy low with the formerly waiting read outstanding");
+    hold = 1'b0;
+    release_all();
+    wait_idle("generation of a waiting read");
+    gen = 1'b0;
   endtask
 
   // ==========================================================================
@@ -1299,6 +1495,7 @@ module tb_port_adapter;
     class_rule_phase();
     accept_phase();
     generation_phase();
+    generation_wait_phase();
 
     randomize_settings();
     reset_phase();

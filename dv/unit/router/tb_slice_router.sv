@@ -513,15 +513,16 @@ module tb_slice_router #(
   int unsigned expect_rseq    [    LANES];
   int unsigned expect_rbeat   [    LANES];
   int unsigned expect_wseq    [    LANES];
-  bit          port_locked    [NUM_PORTS];
-  int unsigned port_lock_slice[NUM_PORTS];
   bit          rvalid_prev    [NUM_PORTS];
   bit          rtaken_prev    [NUM_PORTS];
   bit          wvalid_prev    [NUM_PORTS];
   bit          wtaken_prev    [NUM_PORTS];
-  int unsigned rline_waited   [    LANES];
+  int unsigned rbeat_waited   [    LANES];
   int unsigned wack_waited    [    LANES];
   int unsigned rbeats_checked;
+  int unsigned interleaved;
+  int unsigned open_lane      [NUM_PORTS];
+  bit          line_open      [NUM_PORTS];
   int unsigned wacks_checked;
 
   function automatic void check_port_rdata(int unsigned p);
@@ -540,26 +541,25 @@ module tb_slice_router #(
         ) || b.beat !== 1'(expect_rbeat[lane])) begin
       fail($sformatf("port %0d: slice %0d beat out of order or corrupt", p, s));
     end
-    if (port_locked[p] && port_lock_slice[p] != s) begin
-      fail(
-          $sformatf(
-          "port %0d: slice %0d beat between the beats of slice %0d's line", p, s, port_lock_slice[p]
-          ));
+    // Beats are arbitrated one at a time: every other slice with a beat
+    // waiting has waited one more beat
+    if (rbeat_waited[lane] > NUM_SLICES - 1) begin
+      fail($sformatf("port %0d: slice %0d waited %0d beats", p, s, rbeat_waited[lane]));
     end
-    // A new line: every other slice with a line waiting has waited one more line
-    if (!port_locked[p]) begin
-      if (rline_waited[lane] > NUM_SLICES - 1) begin
-        fail($sformatf("port %0d: slice %0d waited %0d lines", p, s, rline_waited[lane]));
-      end
-      rline_waited[lane] = 0;
-      for (int o = 0; o < NUM_SLICES; o++) begin
-        int unsigned other;
-        other = o * NUM_PORTS + p;
-        if (o != s && lane_rvalid[other] && rline_beat[other] == 0) rline_waited[other]++;
-      end
+    rbeat_waited[lane] = 0;
+    for (int o = 0; o < NUM_SLICES; o++) begin
+      int unsigned other;
+      other = o * NUM_PORTS + p;
+      if (o != s && lane_rvalid[other]) rbeat_waited[other]++;
     end
-    port_locked[p]     = !b.last;
-    port_lock_slice[p] = s;
+    // A split line must not hold the port against the other slices
+    if (line_open[p] && open_lane[p] != lane) interleaved++;
+    if (!b.last) begin
+      line_open[p] = 1'b1;
+      open_lane[p] = lane;
+    end else if (open_lane[p] == lane) begin
+      line_open[p] = 1'b0;
+    end
     if (b.last) begin
       expect_rseq[lane]++;
       expect_rbeat[lane] = 0;
@@ -602,7 +602,6 @@ module tb_slice_router #(
       if (reset_req) begin
         p_rready[p] <= 1'b0;
         p_wready[p] <= 1'b0;
-        port_locked[p] = 1'b0;
         rvalid_prev[p] = 1'b0;
         rtaken_prev[p] = 1'b0;
         wvalid_prev[p] = 1'b0;
@@ -889,9 +888,10 @@ module tb_slice_router #(
       expect_rseq[l]  = rseq[l];
       expect_rbeat[l] = 0;
       expect_wseq[l]  = wseq[l];
-      rline_waited[l] = 0;
+      rbeat_waited[l] = 0;
       wack_waited[l]  = 0;
     end
+    for (int p = 0; p < NUM_PORTS; p++) line_open[p] = 1'b0;
     reset_req = 1'b0;
     @(posedge clk);
   endtask
@@ -906,14 +906,16 @@ module tb_slice_router #(
     latency_sum       = 0;
     latency_min_count = 0;
     rbeats_checked    = 0;
-    wacks_checked     = 0;
-    in_gap_pct        = 0;
-    rsp_gap_pct       = 0;
-    port_ready_pct    = 100;
-    credit_delay_max  = 0;
-    credit_hold       = 1'b0;
-    reset_req         = 1'b1;
-    rst_n             = 1'b0;
+    interleaved       = 0;
+    for (int p = 0; p < NUM_PORTS; p++) line_open[p] = 1'b0;
+    wacks_checked    = 0;
+    in_gap_pct       = 0;
+    rsp_gap_pct      = 0;
+    port_ready_pct   = 100;
+    credit_delay_max = 0;
+    credit_hold      = 1'b0;
+    reset_req        = 1'b1;
+    rst_n            = 1'b0;
     for (int l = 0; l < LANES; l++) begin
       // Write ack tags hold the slice in their low three bits
       wseq[l]        = l / NUM_PORTS;
@@ -963,6 +965,10 @@ module tb_slice_router #(
     rsp_gap_pct      = 0;
     response_load(60, 60, 1'b0);
     random_phase("random, saturated", 4000);
+
+    if (NUM_SLICES > 1 && interleaved == 0) begin
+      fail("no beat of another slice went between the beats of a split line");
+    end
 
     if (errors == 0) begin
       $display("TEST PASSED");
