@@ -269,9 +269,11 @@ pulse when an entry frees. Requests of one port and class keep their order to
 each slice.
 
 The response crossbar has one read arbiter and one acknowledgement arbiter per
-port, each round robin over the slices. A read grant stays with its slice
-until the last beat of the line, so the beats of one line reach the port back
-to back. Each port takes one beat and one acknowledgement per cycle.
+port, each round robin over the slices, and each takes one beat or one
+acknowledgement per cycle. Beats are arbitrated one at a time. Holding a
+grant until the second beat of a line deadlocked two ports whose slices shared
+one fill path, and the reorder buffer accepts beats in any order, so nothing
+needs them back to back.
 
 5 Slice
 =======
@@ -471,9 +473,8 @@ S4 checks for each request.
 
 The response unit keeps one read-beat queue and one acknowledgement queue per
 port. Reads reserve two beats at issue, so data-array beats are never
-refused. MSHR fill beats use a valid and ready handshake. The two beats of
-one line stay together on a port's output, and an empty queue is bypassed on
-the hit path.
+refused. MSHR fill beats use a valid and ready handshake, and an empty queue
+is bypassed on the hit path.
 
 6 Memory side
 =============

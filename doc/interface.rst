@@ -271,9 +271,11 @@ A port raises ARREADY and AWREADY only when the block accepts new
 transactions (STATUS.INIT_DONE set and no region remap holding the ports) and
 the port is below its limits. A read is outstanding from its AR handshake to
 its last R handshake, and a write from its AW handshake to its B handshake.
-Each port holds at most 64 reads and 32 writes outstanding. ARREADY can also be
-low while the reorder buffer has no free line, and either ready is low while
-an accepted transaction waits under the latency-class rule of section 3.6.
+Each port holds at most 64 reads and 32 writes outstanding. Either ready is
+low while the port's address register still holds a transaction, which is
+the case while its class queue (four transactions) is full or while it waits
+under the latency-class rule of section 3.6. ARREADY and AWREADY depend only
+on the port's own state, never on the address-channel payload.
 WREADY can stay low until the write's AW has been accepted, so a master must
 not wait for WREADY before presenting AW.
 
