@@ -471,7 +471,26 @@ module mnd_regfile
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Drain tracking. The ports' busy flags follow cfg.gen, so they are not
+  // trusted in the cycle right after a flip.
+  logic drain_busy_q;
+  logic gen_recent_q;
+  logic drained;
+
+  assign drained = !drain_busy_q && !gen_recent_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drain_busy_q <= 1'b0;
+      gen_recent_q <= 1'b0;
+    end else begin
+      drain_busy_q <= |old_gen_busy;
+      gen_recent_q <= gen_flip_pending_q && drained && !gen_change;
+    end
+  end
+
   // Global control
+  logic                 gen_change;
   logic                 ctrl_write;
   logic                 epoch_advance_write;
   logic [NUM_PARTS-1:0] epoch_advance;
@@ -490,6 +509,9 @@ module mnd_regfile
           (shadow_q[part] != active_q[part]);
     end
   end
+
+  assign gen_change = (|commit_changes) || (ctrl_write && pstrb[0] && write_data[0] != part_en_q) ||
+      remap_state_q == REMAP_FLIP;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -546,10 +568,9 @@ module mnd_regfile
 
       // A second change while the first still drains waits, so that the two
       // generations never mix
-      if ((|commit_changes) || (ctrl_write && pstrb[0] && write_data[0] != part_en_q) ||
-          remap_state_q == REMAP_FLIP) begin
+      if (gen_change) begin
         gen_flip_pending_q <= 1'b1;
-      end else if (gen_flip_pending_q && !(|old_gen_busy)) begin
+      end else if (gen_flip_pending_q && drained) begin
         gen_flip_pending_q <= 1'b0;
         gen_q              <= !gen_q;
       end
@@ -647,7 +668,7 @@ module mnd_regfile
         end
         REMAP_FLIP: remap_state_q <= REMAP_DRAIN;
         REMAP_DRAIN: begin
-          if (!gen_flip_pending_q && !(|old_gen_busy)) begin
+          if (!gen_flip_pending_q && drained) begin
             remap_state_q <= REMAP_CLEAN;
           end
         end
@@ -727,10 +748,53 @@ module mnd_regfile
     end
   end
 
-  assign maint_start     = write_strobe && paddr == ADDR_MAINT_CTRL && pstrb[3] && write_data[31] &&
-      pstrb[0] && write_data[3:2] != 2'd3 && !maint_busy;
-  assign maint_cmd.op = mnd_maint_op_e'((write_data[1:0] == 2'd3) ? 2'd2 : write_data[1:0]);
-  assign maint_cmd.kind = mnd_maint_kind_e'(write_data[3:2]);
+  // Reclaim walk after a mask reduction or PART_EN rising, once the
+  // transactions admitted under the old settings have drained
+  logic software_start;
+  logic reclaim_trigger;
+  logic reclaim_pending_q;
+  logic reclaim_start;
+  logic reclaim_running_q;
+
+  always_comb begin
+    reclaim_trigger = ctrl_write && pstrb[0] && write_data[0] && !part_en_q;
+    for (int unsigned part = 0; part < NUM_PARTS; part++) begin
+      if (epoch_boundary[part] && commit_q[part] &&
+          (active_q[part].way_mask & ~shadow_q[part].way_mask) != '0) begin
+        reclaim_trigger = 1'b1;
+      end
+    end
+  end
+
+  assign software_start = write_strobe && paddr == ADDR_MAINT_CTRL && pstrb[3] &&
+      write_data[31] && pstrb[0] && write_data[3:2] != 2'd3 && !maint_busy;
+  assign reclaim_start = reclaim_pending_q && !reclaim_trigger && !gen_flip_pending_q &&
+      drained && !maint_busy && !software_start &&
+      (remap_state_q == REMAP_IDLE || remap_state_q == REMAP_DRAIN);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reclaim_pending_q <= 1'b0;
+      reclaim_running_q <= 1'b0;
+    end else begin
+      if (reclaim_trigger) begin
+        reclaim_pending_q <= 1'b1;
+      end else if (reclaim_start) begin
+        reclaim_pending_q <= 1'b0;
+      end
+
+      if (reclaim_start) begin
+        reclaim_running_q <= 1'b1;
+      end else if (maint_done) begin
+        reclaim_running_q <= 1'b0;
+      end
+    end
+  end
+
+  assign maint_start = software_start || reclaim_start;
+  assign maint_cmd.op = reclaim_start ? MAINT_CLEAN_INV :
+      mnd_maint_op_e'((write_data[1:0] == 2'd3) ? 2'd2 : write_data[1:0]);
+  assign maint_cmd.kind = reclaim_start ? MAINT_RECLAIM : mnd_maint_kind_e'(write_data[3:2]);
   assign maint_cmd.base = maint_base_q;
   assign maint_cmd.limit = maint_limit_q;
   assign maint_cmd.part = maint_part_q;
@@ -849,7 +913,7 @@ module mnd_regfile
     if (|slice_poison_full) begin
       irq_set[IRQ_POISON_FULL] = 1'b1;
     end
-    if (maint_done) begin
+    if (maint_done && !reclaim_running_q) begin
       irq_set[IRQ_MAINT_DONE] = 1'b1;
     end
   end
