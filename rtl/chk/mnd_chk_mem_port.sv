@@ -35,7 +35,13 @@ module mnd_chk_mem_port
     input logic [ M_ID_W-1:0] m_rid,
     input logic               m_rlast,
     input logic               m_rvalid,
-    input logic               m_rready
+    input logic               m_rready,
+
+    // Response registers toward the crossbar
+    input logic r_held,
+    input logic r_taken,
+    input logic b_held,
+    input logic b_taken
 );
 
   localparam int unsigned IDS = 1 << M_ID_W;
@@ -131,6 +137,14 @@ module mnd_chk_mem_port
   a_no_valid_in_reset :
   assert property (@(posedge clk) !rst_n |-> !m_arvalid && !m_awvalid && !m_wvalid)
   else $error("memory port drives a valid in reset");
+
+  a_rready_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && !m_rready |-> r_held && !r_taken)
+  else $error("RREADY low while the read data register is free");
+
+  a_bready_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && !m_bready |-> b_held && !b_taken)
+  else $error("BREADY low while the write response register is free");
 
   a_line_read :
   assert property (@(posedge clk) disable iff (!rst_n)

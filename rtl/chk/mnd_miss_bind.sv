@@ -145,5 +145,38 @@ bind mnd_mem_port mnd_chk_mem_port u_chk_axi (
     .m_rid    (m_rid),
     .m_rlast  (m_rlast),
     .m_rvalid (m_rvalid),
-    .m_rready (m_rready)
+    .m_rready (m_rready),
+    .r_held   (mem.r_valid),
+    .r_taken  (mem.r_ready),
+    .b_held   (mem.b_valid),
+    .b_taken  (mem.b_ready)
+);
+
+// ============================================================================
+// Memory responses back to the slices
+// ============================================================================
+bind mnd_mem_xbar mnd_chk_mem_xbar #(
+    .NUM_SLICES   (NUM_SLICES),
+    .NUM_MEM_PORTS(NUM_MEM_PORTS),
+    .CHANNEL      ("R")
+) u_chk_r_return (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .port_valid (r_valid),
+    .port_slice (r_slice),
+    .port_taken (port_r_ready),
+    .slice_ready(r_ready)
+);
+
+bind mnd_mem_xbar mnd_chk_mem_xbar #(
+    .NUM_SLICES   (NUM_SLICES),
+    .NUM_MEM_PORTS(NUM_MEM_PORTS),
+    .CHANNEL      ("B")
+) u_chk_b_return (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .port_valid (b_valid),
+    .port_slice (b_slice),
+    .port_taken (port_b_ready),
+    .slice_ready(b_ready)
 );

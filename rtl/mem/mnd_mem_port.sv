@@ -66,7 +66,6 @@ module mnd_mem_port
   localparam logic [LEN_W-1:0] LINE_LEN = LEN_W'(BEATS - 1);
   localparam logic [SIZE_W-1:0] BEAT_SIZE = SIZE_W'($clog2(STRB_W));
   localparam logic [3:0] LINE_CACHE = 4'b0011;
-  localparam int unsigned RESPONSE_DEPTH = 2;
 
   // ==========================================================================
   // Read address
@@ -165,63 +164,62 @@ module mnd_mem_port
   // ==========================================================================
   // Read data and write responses
   // ==========================================================================
-  // Both are registered on entry. The queues are two deep, so READY stays
-  // high unless another memory port is returning to the same slice.
-  localparam int unsigned R_W = M_ID_W + DATA_W + 2 + 1;
-  localparam int unsigned B_W = M_ID_W + 2;
+  // Both are registered on entry. READY drops only while the register holds
+  // a beat or response that the crossbar does not take in that cycle, which
+  // happens when another memory port delivers to the same slice.
+  logic                   r_valid_q;
+  logic      [M_ID_W-1:0] r_id_q;
+  logic      [DATA_W-1:0] r_data_q;
+  mnd_resp_e              r_resp_q;
+  logic                   r_last_q;
+  logic                   b_valid_q;
+  logic      [M_ID_W-1:0] b_id_q;
+  mnd_resp_e              b_resp_q;
 
-  logic [R_W-1:0] r_head;
-  logic           r_space;
-  logic [B_W-1:0] b_head;
-  logic           b_space;
+  assign m_rready = rst_n & (~r_valid_q | mem.r_ready);
+  assign m_bready = rst_n & (~b_valid_q | mem.b_ready);
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  mnd_fifo #(
-      .WIDTH(R_W),
-      .DEPTH(RESPONSE_DEPTH)
-  ) u_r_queue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(m_rvalid & m_rready),
-      .push_ready(r_space),
-      .push_data ({m_rid, m_rdata, m_rresp, m_rlast}),
-      .pop_valid (mem.r_valid),
-      .pop_ready (mem.r_ready),
-      .pop_data  (r_head),
-      .count     (),
-      .empty     (),
-      .full      ()
-  );
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r_valid_q <= 1'b0;
+      b_valid_q <= 1'b0;
+    end else begin
+      if (m_rvalid && m_rready) begin
+        r_valid_q <= 1'b1;
+      end else if (mem.r_ready) begin
+        r_valid_q <= 1'b0;
+      end
+      if (m_bvalid && m_bready) begin
+        b_valid_q <= 1'b1;
+      end else if (mem.b_ready) begin
+        b_valid_q <= 1'b0;
+      end
+    end
+  end
 
-  mnd_fifo #(
-      .WIDTH(B_W),
-      .DEPTH(RESPONSE_DEPTH)
-  ) u_b_queue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(m_bvalid & m_bready),
-      .push_ready(b_space),
-      .push_data ({m_bid, m_bresp}),
-      .pop_valid (mem.b_valid),
-      .pop_ready (mem.b_ready),
-      .pop_data  (b_head),
-      .count     (),
-      .empty     (),
-      .full      ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
+  always_ff @(posedge clk) begin
+    if (m_rvalid && m_rready) begin
+      r_id_q   <= m_rid;
+      r_data_q <= m_rdata;
+      r_resp_q <= mnd_resp_e'(m_rresp);
+      r_last_q <= m_rlast;
+    end
+    if (m_bvalid && m_bready) begin
+      b_id_q   <= m_bid;
+      b_resp_q <= mnd_resp_e'(m_bresp);
+    end
+  end
 
-  assign m_rready = rst_n & r_space;
-  assign m_bready = rst_n & b_space;
-
-  assign mem.r_slice = r_head[R_W-1-:SLICE_W];
+  assign mem.r_valid = r_valid_q;
+  assign mem.r_slice = r_id_q[M_ID_W-1-:SLICE_W];
   assign mem.r = mnd_mem_r_t'{
-          id: r_head[R_W-SLICE_W-1-:MSHR_W],
-          data: r_head[3+:DATA_W],
-          resp: mnd_resp_e'(r_head[2:1]),
-          last: r_head[0]
+          id: r_id_q[MSHR_W-1:0],
+          data: r_data_q,
+          resp: r_resp_q,
+          last: r_last_q
       };
-  assign mem.b_slice = b_head[B_W-1-:SLICE_W];
-  assign mem.b = mnd_mem_b_t'{id: b_head[B_W-SLICE_W-1-:MSHR_W], resp: mnd_resp_e'(b_head[1:0])};
+  assign mem.b_valid = b_valid_q;
+  assign mem.b_slice = b_id_q[M_ID_W-1-:SLICE_W];
+  assign mem.b = mnd_mem_b_t'{id: b_id_q[MSHR_W-1:0], resp: b_resp_q};
 
 endmodule

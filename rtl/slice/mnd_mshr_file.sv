@@ -300,7 +300,10 @@ module mnd_mshr_file
   assign fill_candidate = active & kind_alloc & closed_q & fill_complete & ~fill_error &
       ~fill_started_q;
   assign victim_candidate = victim_read_q;
-  assign send_candidate = send_needed & ~send_started_q & ~victim_wait_q & ~write_busy;
+  // Merged bytes of a failed fill leave only once the entry is closed and no
+  // late merge sits in S5, so that the row read holds every merged write.
+  assign send_candidate = send_needed & ~send_started_q & ~victim_wait_q & ~write_busy &
+      (kind_bypass_write | (closed_q & ~merge_event));
 
   mnd_prio_enc #(
       .N(NUM_MSHRS)
@@ -484,11 +487,13 @@ module mnd_mshr_file
   logic                        inject_valid_q;
   mnd_inject_t                 inject_op_q;
 
-  // The error fix-up invalidates the way, so it waits for the victim to leave
-  // the array and for merged bytes to be handed to memory.
+  // The error fix-up invalidates the way and retires the entry, so it waits
+  // for the victim to leave the array and for the response of the write that
+  // carries merged bytes. Until then the entry keeps its line and requests to
+  // it park. A merge in S5 in the cycle after closing still counts.
   assign done_candidate = fill_written_q & ~injected_q;
-  assign error_candidate = active & kind_alloc & fill_error & ~victim_wait_q & ~injected_q &
-      (~has_write_q | send_done_q);
+  assign error_candidate = active & kind_alloc & fill_error & closed_q & ~merge_event &
+      ~victim_wait_q & ~injected_q & (~has_write_q | (send_done_q & ~write_busy));
 
   mnd_prio_enc #(
       .N(NUM_MSHRS)

@@ -123,12 +123,23 @@ module mnd_mshr_targets
   // Direct delivery of an arriving beat
   // ==========================================================================
   // A beat goes straight from memory to the output when it is the next beat
-  // of its entry's head target and that target wants unmerged fill data.
-  logic direct_fire;
+  // of its entry's head target and that target wants unmerged fill data. The
+  // terms are formed for every entry and the arriving entry picks its own, so
+  // the decode of the beat's ID runs beside them.
+  logic [NUM_MSHRS-1:0] has_target;
+  logic [NUM_MSHRS-1:0] direct_ok;
+  logic [NUM_MSHRS-1:0] arrive_onehot;
+  logic [NUM_MSHRS-1:0] arrive_match;
+  logic                 direct_fire;
 
-  assign direct_fire = arrive_valid & (count_q[arrive_entry] != '0) &
-      (cursor_beat[arrive_entry] == arrive_beat) & ~head_target[arrive_entry].after_write &
-      lock_ok[arrive_entry] & direct_room;
+  for (genvar entry = 0; entry < NUM_MSHRS; entry++) begin : g_direct
+    assign has_target[entry] = (count_q[entry] != '0);
+    assign direct_ok[entry]  = has_target[entry] & ~head_target[entry].after_write & lock_ok[entry];
+  end
+
+  assign arrive_onehot = NUM_MSHRS'(1) << arrive_entry;
+  assign arrive_match  = arrive_onehot & direct_ok & (arrive_beat ? cursor_beat : ~cursor_beat);
+  assign direct_fire   = arrive_valid & direct_room & (|arrive_match);
 
   // ==========================================================================
   // Delivery from the buffer
@@ -137,9 +148,10 @@ module mnd_mshr_targets
   logic [NUM_MSHRS-1:0] pick_onehot;
   logic [  INDEX_W-1:0] pick_index;
   logic                 pick_any;
+  logic                 buffered_fire;
 
   for (genvar entry = 0; entry < NUM_MSHRS; entry++) begin : g_eligible
-    assign eligible[entry] = (count_q[entry] != '0) & beat_present[entry][cursor_beat[entry]] &
+    assign eligible[entry] = has_target[entry] & beat_present[entry][cursor_beat[entry]] &
         lock_ok[entry];
   end
 
@@ -149,13 +161,17 @@ module mnd_mshr_targets
       .clk        (clk),
       .rst_n      (rst_n),
       .req        (eligible),
-      .advance    (read_grant),
+      .advance    (buffered_fire),
       .grant      (pick_onehot),
       .grant_index(pick_index),
       .any        (pick_any)
   );
 
-  assign read_valid = pick_any & buffered_room & ~direct_fire;
+  // The request does not wait for the arriving beat's outcome, which would
+  // put the ID decode in front of the buffer address. A grant in a cycle
+  // with a direct delivery is dropped and the row read goes unused.
+  assign read_valid    = pick_any & buffered_room;
+  assign buffered_fire = read_grant & ~direct_fire;
   assign read_entry = pick_index;
 
   // ==========================================================================
@@ -170,9 +186,9 @@ module mnd_mshr_targets
   logic                 issue_beat;
   logic                 issue_last;
 
-  assign issue_fire = direct_fire | read_grant;
+  assign issue_fire = direct_fire | buffered_fire;
   assign issue_entry = direct_fire ? arrive_entry : pick_index;
-  assign issue_onehot = direct_fire ? (NUM_MSHRS'(1) << arrive_entry) : pick_onehot;
+  assign issue_onehot = direct_fire ? arrive_onehot : pick_onehot;
   assign issue_port = head_target[issue_entry].port;
   assign issue_tag = head_target[issue_entry].tag;
   assign issue_after_write = head_target[issue_entry].after_write;
@@ -184,8 +200,10 @@ module mnd_mshr_targets
   logic [NUM_MSHRS-1:0] step_onehot;
 
   assign push_onehot = push_valid ? (NUM_MSHRS'(1) << push_entry) : '0;
+  // Each entry's own cursor decides its pop, which keeps the issue mux off
+  // the count update.
   assign step_onehot = issue_fire ? issue_onehot : '0;
-  assign pop_onehot  = issue_last ? step_onehot : '0;
+  assign pop_onehot  = step_onehot & cursor_last;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -249,12 +267,12 @@ module mnd_mshr_targets
     if (!rst_n) begin
       stage_valid_q <= 1'b0;
     end else begin
-      stage_valid_q <= read_grant;
+      stage_valid_q <= buffered_fire;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (read_grant) begin
+    if (buffered_fire) begin
       stage_beat_q <= mnd_rdata_t'{
           port: issue_port,
           tag: issue_tag,

@@ -26,6 +26,7 @@ module mnd_slice_rsp
 );
 
   localparam int unsigned HIT_COUNT_W = $clog2(HIT_DEPTH + 1);
+  localparam int unsigned MISS_COUNT_W = $clog2(MISS_DEPTH + 1);
   localparam int unsigned WACK_COUNT_W = $clog2(WACK_DEPTH + 1);
   localparam int unsigned READ_RES_W = $clog2(HIT_DEPTH + 1) + 2;
   localparam int unsigned WRITE_RES_W = $clog2(WACK_DEPTH + 1) + 2;
@@ -62,22 +63,24 @@ module mnd_slice_rsp
     // ========================================================================
     // Read data queues
     // ========================================================================
-    logic                         hit_arrive;
-    logic                         hit_push;
-    logic                         hit_pop_valid;
-    logic                         hit_pop;
-    mnd_rdata_t                   hit_head;
-    logic       [HIT_COUNT_W-1:0] hit_count;
-    logic                         hit_empty;
-    logic                         hit_bypass;
+    logic                          hit_arrive;
+    logic                          hit_push;
+    logic                          hit_pop_valid;
+    logic                          hit_pop;
+    mnd_rdata_t                    hit_head;
+    logic       [ HIT_COUNT_W-1:0] hit_count;
+    logic                          hit_empty;
+    logic                          hit_bypass;
+    logic                          hit_room;
 
-    logic                         miss_arrive;
-    logic                         miss_push;
-    logic                         miss_pop_valid;
-    logic                         miss_pop;
-    mnd_rdata_t                   miss_head;
-    logic                         miss_empty;
-    logic                         miss_bypass;
+    logic                          miss_arrive;
+    logic                          miss_push;
+    logic                          miss_pop_valid;
+    logic                          miss_pop;
+    mnd_rdata_t                    miss_head;
+    logic       [MISS_COUNT_W-1:0] miss_count;
+    logic                          miss_empty;
+    logic                          miss_bypass;
 
     assign hit_arrive = hit_rdata.valid & (hit_rdata.beat.port == PORT_W'(port));
     assign miss_arrive = miss_rdata.valid & miss_rdata.ready &
@@ -92,7 +95,7 @@ module mnd_slice_rsp
         .clk       (clk),
         .rst_n     (rst_n),
         .push_valid(hit_push),
-        .push_ready(),
+        .push_ready(hit_room),
         .push_data (hit_rdata.beat),
         .pop_valid (hit_pop_valid),
         .pop_ready (hit_pop),
@@ -114,7 +117,7 @@ module mnd_slice_rsp
         .pop_valid (miss_pop_valid),
         .pop_ready (miss_pop),
         .pop_data  (miss_head),
-        .count     (),
+        .count     (miss_count),
         .empty     (miss_empty),
         .full      ()
     );
@@ -126,20 +129,34 @@ module mnd_slice_rsp
     // A beat arriving at an empty queue goes straight out. Lines alternate
     // between the two queues, and a line holds the output until its last beat.
     logic       hit_available;
+    logic       miss_line_ready;
     logic       miss_available;
     logic       select_miss;
     logic       out_fire;
     logic       lock_q;
     logic       lock_miss_q;
+    logic       offer_q;
+    logic       offer_miss_q;
     logic       turn_miss_q;
     mnd_rdata_t out_beat;
 
-    assign hit_available  = hit_pop_valid | (hit_empty & hit_arrive);
-    assign miss_available = miss_pop_valid | (miss_empty & miss_arrive);
+    // The router keeps the port with this slice from the first beat of a
+    // line to its last. A missed line therefore starts only once its last
+    // beat is queued or arriving, so that it never waits behind another port
+    // in the MSHR file. Beats of one line reach the queue back to back.
+    assign miss_line_ready = miss_head.last | (miss_count > MISS_COUNT_W'(1)) |
+        (miss_arrive & miss_rdata.beat.last);
 
+    assign hit_available = hit_pop_valid | (hit_empty & hit_arrive);
+    assign miss_available = (miss_pop_valid & miss_line_ready) |
+        (miss_empty & miss_arrive & miss_rdata.beat.last);
+
+    // An offered beat stays offered until it is taken
     always_comb begin
       if (lock_q) begin
         select_miss = lock_miss_q;
+      end else if (offer_q) begin
+        select_miss = offer_miss_q;
       end else begin
         select_miss = miss_available & (~hit_available | turn_miss_q);
       end
@@ -173,6 +190,16 @@ module mnd_slice_rsp
       end
     end
 
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        offer_q      <= 1'b0;
+        offer_miss_q <= 1'b0;
+      end else begin
+        offer_q      <= port_rdata[port].valid & ~port_rdata[port].ready;
+        offer_miss_q <= select_miss;
+      end
+    end
+
     // ========================================================================
     // Read reservations
     // ========================================================================
@@ -197,8 +224,28 @@ module mnd_slice_rsp
       end
     end
 
-    assign read_space[port] = (read_reserved_q + READ_RES_W'(hit_count) +
-                               READ_RES_W'(LINE_RESERVE)) <= READ_RES_W'(HIT_DEPTH);
+    // Space is registered from the next reservation and queue count, so the
+    // scheduler's issue choice starts from a flop. The take of this cycle
+    // arrives late and only selects between two precomputed answers.
+    logic [READ_RES_W-1:0] read_held_next;
+    logic                  read_space_q;
+
+    assign read_held_next = read_reserved_q + READ_RES_W'(hit_count) -
+        (read_give ? READ_RES_W'(LINE_RESERVE) : '0) -
+        (read_used ? READ_RES_W'(LINE_RESERVE) : '0) +
+        READ_RES_W'(hit_push & hit_room) - READ_RES_W'(hit_pop);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        read_space_q <= (LINE_RESERVE <= HIT_DEPTH);
+      end else if (read_take) begin
+        read_space_q <= (read_held_next + READ_RES_W'(2 * LINE_RESERVE)) <= READ_RES_W'(HIT_DEPTH);
+      end else begin
+        read_space_q <= (read_held_next + READ_RES_W'(LINE_RESERVE)) <= READ_RES_W'(HIT_DEPTH);
+      end
+    end
+
+    assign read_space[port] = read_space_q;
 
     // ========================================================================
     // Write acknowledgements
@@ -211,6 +258,7 @@ module mnd_slice_rsp
     mnd_wack_t                    wack_head;
     logic      [WACK_COUNT_W-1:0] wack_count;
     logic                         wack_empty;
+    logic                         wack_room;
     logic      [ WRITE_RES_W-1:0] write_reserved_q;
     logic                         write_take;
     logic                         write_give;
@@ -225,7 +273,7 @@ module mnd_slice_rsp
         .clk       (clk),
         .rst_n     (rst_n),
         .push_valid(wack_push),
-        .push_ready(),
+        .push_ready(wack_room),
         .push_data (wack_in.ack),
         .pop_valid (wack_pop_valid),
         .pop_ready (wack_pop),
@@ -254,8 +302,25 @@ module mnd_slice_rsp
       end
     end
 
-    assign write_space[port] = (write_reserved_q + WRITE_RES_W'(wack_count) + 1'b1) <=
-        WRITE_RES_W'(WACK_DEPTH);
+    // Registered like the read space
+    logic [WRITE_RES_W-1:0] write_held_next;
+    logic                   write_space_q;
+
+    assign write_held_next = write_reserved_q + WRITE_RES_W'(wack_count) -
+        WRITE_RES_W'(write_give) - WRITE_RES_W'(wack_arrive) +
+        WRITE_RES_W'(wack_push & wack_room) - WRITE_RES_W'(wack_pop);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        write_space_q <= (WACK_DEPTH >= 1);
+      end else if (write_take) begin
+        write_space_q <= (write_held_next + WRITE_RES_W'(2)) <= WRITE_RES_W'(WACK_DEPTH);
+      end else begin
+        write_space_q <= (write_held_next + WRITE_RES_W'(1)) <= WRITE_RES_W'(WACK_DEPTH);
+      end
+    end
+
+    assign write_space[port] = write_space_q;
 
   end
 

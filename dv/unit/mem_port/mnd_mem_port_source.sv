@@ -107,6 +107,9 @@ module mnd_mem_port_source
       line_reads.delete();
       line_written.delete();
       outstanding = 0;
+      // Sources would otherwise draw the same numbers in lockstep, and their
+      // reads would never meet on one memory port
+      repeat (SLICE_INDEX) void'($urandom);
     end else begin
       // Read data
       if (mem.r_valid && mem.r_ready) begin

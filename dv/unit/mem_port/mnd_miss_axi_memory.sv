@@ -19,6 +19,7 @@ module mnd_miss_axi_memory
   int unsigned               response_percent = 80;
   int unsigned               min_latency = 5;
   int unsigned               max_latency = 40;
+  bit                        hold_writes = 1'b0;
 
   logic        [ M_ID_W-1:0] awid;
   logic        [ ADDR_W-1:0] awaddr;
@@ -111,6 +112,7 @@ module mnd_miss_axi_memory
       .response_percent(response_percent),
       .min_latency     (min_latency),
       .max_latency     (max_latency),
+      .hold_writes     (hold_writes),
       .awid            (awid),
       .awaddr          (awaddr),
       .awlen           (awlen),

@@ -17,6 +17,7 @@ module mnd_miss_dram
     input int unsigned response_percent,
     input int unsigned min_latency,
     input int unsigned max_latency,
+    input bit          hold_writes,
 
     input  logic [ M_ID_W-1:0] awid,
     input  logic [ ADDR_W-1:0] awaddr,
@@ -217,7 +218,7 @@ module mnd_miss_dram
       end
 
       // Write responses in any order; the write lands when its response is
-      // offered
+      // offered. The testbench may hold every response back for a while.
       if (bvalid && bready) begin
         bvalid <= 1'b0;
       end
@@ -229,7 +230,7 @@ module mnd_miss_dram
             ready_writes.push_back(index);
           end
         end
-        if (ready_writes.size() != 0 && chance(response_percent)) begin
+        if (ready_writes.size() != 0 && !hold_writes && chance(response_percent)) begin
           int pick;
           pick = ready_writes[$urandom_range(ready_writes.size()-1)];
           dram_write(writes[pick].line, writes[pick].data, writes[pick].be);

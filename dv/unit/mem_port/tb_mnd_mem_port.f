@@ -10,7 +10,9 @@ rtl/chk/mnd_chk_valid_ready.sv
 rtl/chk/mnd_chk_fifo.sv
 rtl/chk/mnd_chk_onehot.sv
 rtl/chk/mnd_chk_mem_port.sv
+rtl/chk/mnd_chk_mem_xbar.sv
 rtl/chk/mnd_common_bind.sv
+rtl/chk/mnd_miss_bind.sv
 dv/unit/mem_port/mnd_miss_tb_pkg.sv
 dv/unit/mem_port/mnd_miss_dram.sv
 dv/unit/mem_port/mnd_mem_port_source.sv

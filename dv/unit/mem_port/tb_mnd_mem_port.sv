@@ -156,6 +156,7 @@ module tb_mnd_mem_port;
         .response_percent(memory_response_percent),
         .min_latency     (memory_min_latency),
         .max_latency     (memory_max_latency),
+        .hold_writes     (1'b0),
         .awid            (awid),
         .awaddr          (awaddr),
         .awlen           (awlen),
@@ -272,6 +273,48 @@ module tb_mnd_mem_port;
   end
 
   // ==========================================================================
+  // Response backpressure toward the memories
+  // ==========================================================================
+  // RREADY and BREADY drop only while another memory port delivers to the
+  // same slice, so while every slice takes its beats neither stays low for
+  // more than NUM_MEM_PORTS - 1 cycles in a row.
+  int unsigned                  ready_drops;
+  logic        [NUM_SLICES-1:0] slice_r_ready;
+  logic        [NUM_SLICES-1:0] slice_b_ready;
+
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice_ready
+    assign slice_r_ready[slice] = slice_mem[slice].r_ready;
+    assign slice_b_ready[slice] = slice_mem[slice].b_ready;
+  end
+
+  for (genvar port = 0; port < NUM_MEM_PORTS; port++) begin : g_port_ready
+    int unsigned rready_low_q;
+    int unsigned bready_low_q;
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        rready_low_q <= 0;
+        bready_low_q <= 0;
+      end else begin
+        if (!(&slice_r_ready) || !(&slice_b_ready)) begin
+          rready_low_q <= 0;
+          bready_low_q <= 0;
+        end else begin
+          rready_low_q <= g_port[port].rready ? 0 : rready_low_q + 1;
+          bready_low_q <= g_port[port].bready ? 0 : bready_low_q + 1;
+          if (!g_port[port].rready) ready_drops++;
+          if (!g_port[port].rready && rready_low_q >= NUM_MEM_PORTS - 1) begin
+            check_fail($sformatf("port %0d: RREADY low for %0d cycles", port, rready_low_q + 1));
+          end
+          if (!g_port[port].bready && bready_low_q >= NUM_MEM_PORTS - 1) begin
+            check_fail($sformatf("port %0d: BREADY low for %0d cycles", port, bready_low_q + 1));
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
   // Stimulus
   // ==========================================================================
   task automatic wait_cycles(int unsigned count);
@@ -309,6 +352,7 @@ module tb_mnd_mem_port;
     memory_min_latency = 4;
     memory_max_latency = 4;
     latency_checks = 0;
+    ready_drops = 0;
     wait_cycles(4);
     rst_n <= 1'b1;
     wait_cycles(2);
@@ -352,11 +396,15 @@ module tb_mnd_mem_port;
     foreach (memory_interleave[port]) total_interleaves += memory_interleave[port];
     $display("reads %0d, writes %0d, interleaved read beats %0d, latency checks %0d", total_reads,
              total_writes, total_interleaves, latency_checks);
+    $display("cycles with RREADY low while the slices take data %0d", ready_drops);
     if (total_reads < 5000 || total_writes < 5000) begin
       check_fail("too little traffic completed");
     end
     if (total_interleaves == 0) begin
       check_fail("read beats of different IDs were never interleaved");
+    end
+    if (ready_drops == 0) begin
+      check_fail("two memory ports never returned to one slice in the same cycle");
     end
     if (latency_checks == 0) begin
       check_fail("read address latency never checked");

@@ -200,6 +200,7 @@ module tb_mnd_mshr;
   int unsigned inject_ready_percent;
   int unsigned rdata_ready_percent;
   bit          traffic_on;
+  bit          retire_probe;
 
   // ==========================================================================
   // Reference state
@@ -223,6 +224,15 @@ module tb_mnd_mshr;
     bit          is_fixup;
     bit          replayed;
     mnd_inject_t fixup;
+    // Directed operations: forced choices and the S4 answers they expect,
+    // -1 where any answer is accepted
+    bit          directed;
+    int          force_alloc;
+    int          force_way;
+    int          expect_match;
+    int          expect_merge_ok;
+    int          expect_alloc_ok;
+    int          expect_bypass;
   } op_t;
 
   typedef enum {
@@ -231,47 +241,54 @@ module tb_mnd_mshr;
     HOLDER_BYPASS
   } holder_e;
 
-  line_t             pool               [POOL_LINES];
-  way_t              tags               [  NUM_SETS] [NUM_WAYS];
-  line_data_t        array_data         [  NUM_SETS] [NUM_WAYS];
-  line_data_t        reference          [    line_t];
-  holder_e           holder             [    line_t];
+  line_t                 pool                [POOL_LINES];
+  way_t                  tags                [  NUM_SETS] [NUM_WAYS];
+  line_data_t            array_data          [  NUM_SETS] [NUM_WAYS];
+  line_data_t            reference           [    line_t];
+  holder_e               holder              [    line_t];
 
   // Victim owed per way: line and data the array will hand out
-  bit                victim_owed        [  NUM_SETS] [NUM_WAYS];
-  line_t             victim_line        [  NUM_SETS] [NUM_WAYS];
+  bit                    victim_owed         [  NUM_SETS] [NUM_WAYS];
+  line_t                 victim_line         [  NUM_SETS] [NUM_WAYS];
 
   // Reads waiting for data, by port and tag
-  bit                read_open          [ NUM_PORTS] [1<<ROB_W];
-  line_data_t        read_value         [ NUM_PORTS] [1<<ROB_W];
-  logic        [1:0] read_beats         [ NUM_PORTS] [1<<ROB_W];
-  logic        [1:0] read_seen          [ NUM_PORTS] [1<<ROB_W];
-  bit                read_error         [ NUM_PORTS] [1<<ROB_W];
-  int                port_open_tag      [ NUM_PORTS];
-  int unsigned       reads_open;
+  bit                    read_open           [ NUM_PORTS] [1<<ROB_W];
+  line_data_t            read_value          [ NUM_PORTS] [1<<ROB_W];
+  logic            [1:0] read_beats          [ NUM_PORTS] [1<<ROB_W];
+  logic            [1:0] read_seen           [ NUM_PORTS] [1<<ROB_W];
+  bit                    read_error          [ NUM_PORTS] [1<<ROB_W];
+  int                    port_open_tag       [ NUM_PORTS];
+  int unsigned           reads_open;
 
-  op_t               parked             [         $];
-  op_t               replay             [         $];
-  op_t               fixups             [         $];
-  bit                s4_busy;
-  op_t               s4_op;
+  op_t                   parked              [         $];
+  op_t                   replay              [         $];
+  op_t                   fixups              [         $];
+  op_t                   directed            [         $];
+  int unsigned           answer_id           [    line_t];
+  bit                    line_has_write      [    line_t];
+  longint unsigned       alloc_cycle         [    line_t];
+  line_t                 fresh_lines         [         $];
+  bit                    s4_busy;
+  op_t                   s4_op;
 
   // Counters proving the cases were reached
-  int unsigned       count_alloc;
-  int unsigned       count_nofill;
-  int unsigned       count_bypass_read;
-  int unsigned       count_bypass_write;
-  int unsigned       count_merge_read;
-  int unsigned       count_merge_write;
-  int unsigned       count_park_merge;
-  int unsigned       count_park_alloc;
-  int unsigned       count_wake;
-  int unsigned       count_dirty_victim;
-  int unsigned       count_fill_error;
-  int unsigned       count_lost_write;
-  int unsigned       count_hit;
-  int unsigned       count_beats;
-
+  int unsigned           count_alloc;
+  int unsigned           count_nofill;
+  int unsigned           count_bypass_read;
+  int unsigned           count_bypass_write;
+  int unsigned           count_merge_read;
+  int unsigned           count_merge_write;
+  int unsigned           count_park_merge;
+  int unsigned           count_park_alloc;
+  int unsigned           count_wake;
+  int unsigned           count_dirty_victim;
+  int unsigned           count_fill_error;
+  int unsigned           count_lost_write;
+  int unsigned           count_hit;
+  int unsigned           count_beats;
+  int unsigned           count_answer_checks;
+  int unsigned           count_retire_probes;
+  int unsigned           count_error_writes;
   function automatic line_data_t reference_value(line_t line);
     if (reference.exists(line)) begin
       return reference[line];
@@ -308,6 +325,7 @@ module tb_mnd_mshr;
 
   // While an operation waits for a free MSHR, newer misses wait too
   function automatic bit alloc_waiter(op_t op);
+    if (op.directed) return 1'b0;
     return !op.replayed && (parked.size() != 0 || replay.size() != 0);
   endfunction
 
@@ -382,6 +400,49 @@ module tb_mnd_mshr;
     reads_open++;
   endfunction
 
+  function automatic op_t directed_op(line_t line, bit write);
+    op_t op;
+    op = new_request();
+    op.line = line;
+    op.write = write;
+    op.beats = 2'b11;
+    op.directed = 1'b1;
+    op.force_alloc = -1;
+    op.force_way = -1;
+    op.expect_match = -1;
+    op.expect_merge_ok = -1;
+    op.expect_alloc_ok = -1;
+    op.expect_bypass = -1;
+    return op;
+  endfunction
+
+  // Answers that a directed operation expects in S4, with the S5 command of
+  // the same cycle already counted
+  function automatic void check_answers(op_t op, bit match, int unsigned match_id, bit merge_ok,
+                                        bit alloc_ok, bit match_bypass);
+    string where;
+    where = $sformatf("S4 %s of line %h", op.write ? "write" : "read", op.line);
+    if (op.expect_match >= 0 && match != op.expect_match[0]) begin
+      check_fail($sformatf("%s: s4_match %b, expected %0d", where, match, op.expect_match));
+    end
+    if (op.expect_merge_ok >= 0 && match && merge_ok != op.expect_merge_ok[0]) begin
+      check_fail($sformatf("%s: s4_merge_ok %b, expected %0d", where, merge_ok, op.expect_merge_ok
+                 ));
+    end
+    if (op.expect_alloc_ok >= 0 && alloc_ok != op.expect_alloc_ok[0]) begin
+      check_fail($sformatf("%s: s4_alloc_ok %b, expected %0d", where, alloc_ok, op.expect_alloc_ok
+                 ));
+    end
+    if (op.expect_bypass >= 0 && match && match_bypass != op.expect_bypass[0]) begin
+      check_fail($sformatf(
+                 "%s: s4_match_bypass %b, expected %0d", where, match_bypass, op.expect_bypass));
+    end
+    if (op.expect_match == 1 && match && !answer_id.exists(op.line)) begin
+      answer_id[op.line] = match_id;
+    end
+    count_answer_checks++;
+  endfunction
+
   // Returns 1 when the operation leaves S4, 0 when it parks
   function automatic bit decide(op_t op, bit match, int unsigned match_id, bit merge_ok,
                                 bit alloc_ok);
@@ -404,6 +465,36 @@ module tb_mnd_mshr;
                    fix_set,
                    fix_way
                    ));
+      end  // Bytes merged into a failed fill are written to memory, and the entry
+      // keeps its line until that write's response
+      if (op.fixup.fixup == FIXUP_FILL_ERROR && line_has_write.exists(
+              op.fixup.line
+          ) && line_has_write[op.fixup.line]) begin
+        if (!last_b_cycle.exists(
+                op.fixup.line
+            ) || last_b_cycle[op.fixup.line] < alloc_cycle[op.fixup.line] ||
+                last_b_cycle[op.fixup.line] >= last_inject_cycle[op.fixup.line]) begin
+          check_fail(
+              $sformatf(
+              "line %h: error fix-up before the response of its merged-byte write", op.fixup.line));
+        end
+        count_error_writes++;
+      end
+      line_has_write[op.fixup.line] = 1'b0;
+      if (op.fixup.fixup == FIXUP_FILL_ERROR && victim_owed[fix_set][fix_way]) begin
+        check_fail($sformatf(
+                   "error fix-up of line %h while its victim is still in set %0d way %0d",
+                   op.fixup.line,
+                   fix_set,
+                   fix_way
+                   ));
+      end
+      if (retire_probe) begin
+        op_t probe;
+        probe = directed_op(op.fixup.line, 1'b0);
+        probe.expect_match = 0;
+        directed.push_front(probe);
+        count_retire_probes++;
       end
       tags[fix_set][fix_way].pending = 1'b0;
       if (op.fixup.fixup == FIXUP_FILL_DONE) begin
@@ -443,7 +534,8 @@ module tb_mnd_mshr;
         return 1'b0;
       end
       next_cmd_valid = 1'b1;
-      next_cmd.cmd = MSHR_MERGE;
+      next_cmd.cmd   = MSHR_MERGE;
+      if (op.write) line_has_write[op.line] = 1'b1;
       next_cmd.id = MSHR_W'(match_id);
       if (op.write) begin
         count_merge_write++;
@@ -460,6 +552,7 @@ module tb_mnd_mshr;
       end
       victim   = -1;
       allocate = ($urandom_range(99) < allocate_percent);
+      if (op.directed && op.force_alloc >= 0) allocate = (op.force_alloc != 0);
       if (allocate) begin
         int candidates[$];
         for (int index = 0; index < NUM_WAYS; index++) begin
@@ -472,6 +565,13 @@ module tb_mnd_mshr;
         end
         if (candidates.size() != 0) begin
           victim = candidates[$urandom_range(candidates.size()-1)];
+        end
+        if (op.directed && op.force_way >= 0) begin
+          if (tags[set][op.force_way].pending) begin
+            check_fail($sformatf(
+                       "directed miss of line %h: way %0d is pending", op.line, op.force_way));
+          end
+          victim = op.force_way;
         end
       end
       next_cmd_valid = 1'b1;
@@ -488,6 +588,8 @@ module tb_mnd_mshr;
         tags[set][victim] = '{valid: 1'b1, dirty: 1'b0, pending: 1'b1, line: op.line};
         holder[op.line]   = (op.write && op.full) ? HOLDER_NOFILL : HOLDER_FILL;
         count_alloc++;
+        line_has_write[op.line] = op.write;
+        alloc_cycle[op.line] = now;
         if (op.write && op.full) count_nofill++;
         if (!op.write) open_read(op, read_error_line(op.line));
       end else begin
@@ -532,9 +634,18 @@ module tb_mnd_mshr;
       next_cmd_valid = 1'b0;
       next_cmd = '0;
       if (s4_busy) begin
+        if (s4_op.directed) begin
+          check_answers(s4_op, mshr.s4_match, int'(mshr.s4_match_id), mshr.s4_merge_ok,
+                        mshr.s4_alloc_ok, mshr.s4_match_bypass);
+        end
         left = decide(s4_op, mshr.s4_match, int'(mshr.s4_match_id), mshr.s4_merge_ok,
                       mshr.s4_alloc_ok);
         if (!left) begin
+          // The expected answers hold for the first pass through S4 only
+          s4_op.expect_match    = -1;
+          s4_op.expect_merge_ok = -1;
+          s4_op.expect_alloc_ok = -1;
+          s4_op.expect_bypass   = -1;
           parked.push_back(s4_op);
         end
       end
@@ -555,6 +666,12 @@ module tb_mnd_mshr;
       s4_busy = 1'b0;
       if (fixups.size() != 0) begin
         s4_op   = fixups.pop_front();
+        s4_busy = 1'b1;
+      end else if (directed.size() != 0) begin
+        op = directed.pop_front();
+        op.full = op.write && (op.be == '1);
+        if (!op.write) op.tag = free_tag(op.port);
+        s4_op   = op;
         s4_busy = 1'b1;
       end else if (replay.size() != 0) begin
         s4_op   = replay.pop_front();
@@ -772,6 +889,377 @@ module tb_mnd_mshr;
   end
 
   // ==========================================================================
+  // Memory and fix-up events of the directed cases
+  // ==========================================================================
+  // First event of each kind per line since the log was cleared, in cycles
+  longint unsigned ar_cycle         [   line_t];
+  int unsigned     ar_id            [   line_t];
+  longint unsigned aw_cycle         [   line_t];
+  int unsigned     aw_id            [   line_t];
+  longint unsigned b_cycle          [   line_t];
+  longint unsigned fixup_cycle      [   line_t];
+  mnd_fixup_e      fixup_kind       [   line_t];
+  line_t           write_line_of    [1<<MSHR_W];
+  longint unsigned fill_first_cycle;
+  longint unsigned last_b_cycle     [   line_t];
+  longint unsigned last_inject_cycle[   line_t];
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (slice_mem[0].ar_valid && slice_mem[0].ar_ready && !ar_cycle.exists(
+              slice_mem[0].ar.line
+          )) begin
+        ar_cycle[slice_mem[0].ar.line] = now;
+        ar_id[slice_mem[0].ar.line]    = slice_mem[0].ar.id;
+      end
+      if (slice_mem[0].aw_valid && slice_mem[0].aw_ready) begin
+        write_line_of[slice_mem[0].aw.id] = slice_mem[0].aw.line;
+        if (!aw_cycle.exists(slice_mem[0].aw.line)) begin
+          aw_cycle[slice_mem[0].aw.line] = now;
+          aw_id[slice_mem[0].aw.line]    = slice_mem[0].aw.id;
+        end
+      end
+      if (slice_mem[0].b_valid && slice_mem[0].b_ready) begin
+        last_b_cycle[write_line_of[slice_mem[0].b.id]] = now;
+        if (!b_cycle.exists(write_line_of[slice_mem[0].b.id])) begin
+          b_cycle[write_line_of[slice_mem[0].b.id]] = now;
+        end
+      end
+      if (inject.valid && inject.ready) begin
+        last_inject_cycle[inject.op.line] = now;
+        if (!fixup_cycle.exists(inject.op.line)) begin
+          fixup_cycle[inject.op.line] = now;
+          fixup_kind[inject.op.line]  = inject.op.fixup;
+        end
+      end
+      if (mem_r_valid && !mem_r.last) begin
+        fill_first_cycle = now;
+      end
+    end
+  end
+
+  function automatic void clear_log();
+    ar_cycle.delete();
+    ar_id.delete();
+    aw_cycle.delete();
+    aw_id.delete();
+    b_cycle.delete();
+    fixup_cycle.delete();
+    fixup_kind.delete();
+    answer_id.delete();
+  endfunction
+
+  // Lines of the directed cases lie outside the random pool
+  int unsigned fresh_count = 0;
+
+  function automatic line_t fresh_line(int unsigned set, logic [3:0] nibble);
+    line_t line;
+    fresh_count++;
+    line = {22'(32'h2A000 + fresh_count), nibble, 4'h0, 2'b00, 2'(set)};
+    fresh_lines.push_back(line);
+    return line;
+  endfunction
+
+  function automatic line_be_t partial_be();
+    return {32'($urandom), 32'($urandom)} & ~64'(1) | 64'(1 << $urandom_range(7));
+  endfunction
+
+  // ==========================================================================
+  // Directed cases
+  // ==========================================================================
+  // S4 answers in the cycle in which S5 presents a command for the same line
+  // or takes the last free entry. Memory holds every response back, so the
+  // entries stay as the sequence leaves them until it is released.
+  task automatic same_cycle_case();
+    line_t line[10];
+    op_t   op;
+    for (int index = 0; index < 10; index++) line[index] = fresh_line(index % NUM_SETS, 4'h3);
+    clear_log();
+    u_memory.response_percent = 0;
+
+    // 0: read miss, then a read of the line while S5 allocates it
+    op = directed_op(line[0], 1'b0);
+    op.force_alloc = 1;
+    op.expect_match = 0;
+    op.expect_alloc_ok = 1;
+    directed.push_back(op);
+    op = directed_op(line[0], 1'b0);
+    op.expect_match = 1;
+    op.expect_merge_ok = 1;
+    op.expect_bypass = 0;
+    directed.push_back(op);
+
+    // 1: write miss, write merge, read merge, then a write refused after
+    // the read that followed a merged write
+    op = directed_op(line[1], 1'b1);
+    op.be = partial_be();
+    op.force_alloc = 1;
+    op.expect_match = 0;
+    directed.push_back(op);
+    op = directed_op(line[1], 1'b1);
+    op.be = partial_be();
+    op.expect_match = 1;
+    op.expect_merge_ok = 1;
+    directed.push_back(op);
+    op = directed_op(line[1], 1'b0);
+    op.expect_match = 1;
+    op.expect_merge_ok = 1;
+    directed.push_back(op);
+    op = directed_op(line[1], 1'b1);
+    op.be = partial_be();
+    op.expect_match = 1;
+    op.expect_merge_ok = 0;
+    directed.push_back(op);
+
+    // 2: bypass write takes nothing
+    op = directed_op(line[2], 1'b1);
+    op.be = partial_be();
+    op.force_alloc = 0;
+    op.expect_match = 0;
+    directed.push_back(op);
+    op = directed_op(line[2], 1'b0);
+    op.expect_match = 1;
+    op.expect_merge_ok = 0;
+    op.expect_bypass = 1;
+    directed.push_back(op);
+
+    // 3: bypass read takes reads only
+    op = directed_op(line[3], 1'b0);
+    op.force_alloc = 0;
+    op.expect_match = 0;
+    directed.push_back(op);
+    op = directed_op(line[3], 1'b0);
+    op.expect_match = 1;
+    op.expect_merge_ok = 1;
+    op.expect_bypass = 1;
+    directed.push_back(op);
+    op = directed_op(line[3], 1'b1);
+    op.be = partial_be();
+    op.expect_match = 1;
+    op.expect_merge_ok = 0;
+    op.expect_bypass = 1;
+    directed.push_back(op);
+
+    // 4: four reads fill the target list, the fifth is refused while the
+    // fourth is in S5
+    op = directed_op(line[4], 1'b0);
+    op.force_alloc = 1;
+    directed.push_back(op);
+    for (int index = 0; index < 4; index++) begin
+      op = directed_op(line[4], 1'b0);
+      op.expect_match = 1;
+      op.expect_merge_ok = (index < 3);
+      directed.push_back(op);
+    end
+
+    // 5: three more allocations take every entry; the last is in S5 when the
+    // next miss asks
+    for (int index = 5; index < 8; index++) begin
+      op = directed_op(line[index], 1'b0);
+      op.force_alloc = 1;
+      op.expect_match = 0;
+      op.expect_alloc_ok = 1;
+      directed.push_back(op);
+    end
+    for (int index = 8; index < 10; index++) begin
+      op = directed_op(line[index], 1'b0);
+      op.expect_match = 0;
+      op.expect_alloc_ok = 0;
+      directed.push_back(op);
+    end
+
+    wait (directed.size() == 0);
+    wait_cycles(40);
+    if ((&dut_mshr.free) || ar_cycle.size() == 0) begin
+      check_fail("same-cycle case: entries not held while memory waits");
+    end
+    u_memory.response_percent = 100;
+    wait_quiet();
+
+    // The entry named in S4 is the one whose memory ID carries the line
+    foreach (answer_id[line_key]) begin
+      if (ar_id.exists(
+              line_key
+          ) ? (ar_id[line_key] != answer_id[line_key]) : aw_id.exists(
+              line_key
+          ) ? (aw_id[line_key] != answer_id[line_key]) : 1'b1) begin
+        check_fail(
+            $sformatf(
+            "line %h: S4 named MSHR %0d, memory saw another ID", line_key, answer_id[line_key]));
+      end
+    end
+    if (answer_id.size() < 4) begin
+      check_fail("same-cycle case: too few matches recorded");
+    end
+  endtask
+
+  // A read or write meets its MSHR in each cycle around the one in which the  // entry closes, shortly after its fill beats. Each operation either merges and
+  // is served from the fill, or waits and is served after the retire. Lines
+  // of kinds 2 and 3 fail their fill, so a late merged write must still reach
+  // memory, and the entry must keep its line until that write's response.
+  // Kind 2 also merges a write early, so bytes are already waiting.
+  task automatic close_case();
+    int unsigned merges_before;
+    int unsigned others_before;
+    merges_before = count_merge_read + count_merge_write;
+    others_before = count_park_merge + count_hit;
+    u_memory.min_latency = 20;
+    u_memory.max_latency = 20;
+    miss_ready_percent = 100;
+    array_delay_max = 0;
+    read_errors_on = 1'b1;
+    retire_probe = 1'b1;
+    for (int offset = 0; offset < 10; offset++) begin
+      for (int kind = 0; kind < 4; kind++) begin
+        line_t line;
+        op_t   op;
+        clear_log();
+        line = fresh_line(offset % NUM_SETS, (kind >= 2) ? 4'hA : 4'h3);
+        op = directed_op(line, 1'b0);
+        op.force_alloc = 1;
+        directed.push_back(op);
+        if (kind == 2) begin
+          op = directed_op(line, 1'b1);
+          op.be = partial_be();
+          directed.push_back(op);
+        end
+        fill_first_cycle = 0;
+        wait (fill_first_cycle != 0);
+        wait_cycles(offset);
+        op = directed_op(line, kind != 0);
+        op.be = partial_be();
+        directed.push_back(op);
+        wait_quiet();
+      end
+    end
+    retire_probe   = 1'b0;
+    read_errors_on = 1'b0;
+    if (count_merge_read + count_merge_write == merges_before ||
+        count_park_merge + count_hit == others_before) begin
+      check_fail("close case: the sweep did not straddle the closing cycle");
+    end
+  endtask
+
+  // A fill fails while the dirty victim of its way is still in the array.
+  // The error fix-up waits for the victim, the merged bytes go to memory
+  // after the victim's write-back, and the entry keeps its line until the
+  // response of that write. Without a merged write only the victim is
+  // waited for.
+  task automatic fill_error_victim_case(bit merge);
+    line_t victim;
+    line_t line;
+    op_t   op;
+    victim = fresh_line(1, 4'h3);
+    line   = fresh_line(1, 4'hA);
+    clear_log();
+
+    op = directed_op(victim, 1'b1);
+    op.be = '1;
+    op.full = 1'b1;
+    op.force_alloc = 1;
+    op.force_way = 0;
+    directed.push_back(op);
+    wait_quiet();
+
+    miss_ready_percent = 0;
+    read_errors_on = 1'b1;
+    op = directed_op(line, 1'b0);
+    op.force_alloc = 1;
+    op.force_way = 0;
+    directed.push_back(op);
+    if (merge) begin
+      op = directed_op(line, 1'b1);
+      op.be = partial_be();
+      directed.push_back(op);
+    end
+    wait (ar_cycle.exists(line));
+    wait_cycles(80);
+    op = directed_op(line, 1'b0);
+    op.expect_match = 1;
+    op.expect_merge_ok = 0;
+    directed.push_back(op);
+    wait_cycles(200);
+    if (fixup_cycle.exists(line)) begin
+      check_fail("error fix-up injected while the victim was still in the array");
+    end
+    miss_ready_percent = 100;
+    wait_quiet();
+    read_errors_on = 1'b0;
+
+    directed.push_back(directed_op(line, 1'b0));
+    directed.push_back(directed_op(victim, 1'b0));
+    wait_quiet();
+
+    if (!b_cycle.exists(
+            victim
+        ) || !fixup_cycle.exists(
+            line
+        ) || (merge && (!aw_cycle.exists(
+            line
+        ) || !b_cycle.exists(
+            line
+        )))) begin
+      check_fail("fill error case: a step never happened");
+    end else if (merge) begin
+      if (aw_cycle[line] <= b_cycle[victim]) begin
+        check_fail("merged bytes written before the victim's write-back response");
+      end
+      if (fixup_kind[line] != FIXUP_FILL_ERROR) begin
+        check_fail("fill error case: the first fix-up of the line is not an error fix-up");
+      end
+    end
+  endtask
+
+  // A dirty victim's write-back is held at memory while a miss to the
+  // victim's line allocates. The miss is not held in S4, and its fill read
+  // leaves only after the write-back's response.
+  task automatic writeback_pending_case();
+    line_t victim;
+    line_t line;
+    op_t   op;
+    victim = fresh_line(2, 4'h3);
+    line   = fresh_line(2, 4'h3);
+    clear_log();
+
+    op = directed_op(victim, 1'b1);
+    op.be = '1;
+    op.full = 1'b1;
+    op.force_alloc = 1;
+    op.force_way = 0;
+    directed.push_back(op);
+    wait_quiet();
+
+    u_memory.hold_writes = 1'b1;
+    op = directed_op(line, 1'b1);
+    op.be = partial_be();
+    op.force_alloc = 1;
+    op.force_way = 0;
+    directed.push_back(op);
+    wait (aw_cycle.exists(victim));
+    op = directed_op(victim, 1'b0);
+    op.force_alloc = 1;
+    op.force_way = 1;
+    op.expect_match = 0;
+    op.expect_alloc_ok = 1;
+    directed.push_back(op);
+    wait_cycles(300);
+    if (!tags[2][1].pending || tags[2][1].line != victim) begin
+      check_fail("miss to a line in the victim buffer did not allocate");
+    end
+    if (ar_cycle.exists(victim)) begin
+      check_fail("fill read of a line passed its unacknowledged write-back");
+    end
+    u_memory.hold_writes = 1'b0;
+    wait_quiet();
+    if (!ar_cycle.exists(
+            victim
+        ) || !b_cycle.exists(
+            victim
+        ) || ar_cycle[victim] <= b_cycle[victim]) begin
+      check_fail("fill read of the written-back line not after its response");
+    end
+  endtask
+
+  // ==========================================================================
   // Phases
   // ==========================================================================
   task automatic wait_cycles(int unsigned count);
@@ -790,20 +1278,27 @@ module tb_mnd_mshr;
     end while (!quiet());
   endtask
 
-  task automatic final_check();
-    foreach (pool[index]) begin
-      line_t line;
-      int    way;
-      line = pool[index];
-      way  = find_way(line);
-      if (way >= 0 && tags[set_of(line)][way].dirty) begin
-        if (array_data[set_of(line)][way] != reference_value(line)) begin
-          check_fail($sformatf("dirty line %h in the array differs from the reference", line));
-        end
-      end else if (dram_read(line) != reference_value(line)) begin
-        check_fail($sformatf("memory holds a wrong value of line %h", line));
+  task automatic wait_quiet();
+    do begin
+      wait_cycles(4);
+    end while (!quiet() || directed.size() != 0);
+  endtask
+
+  function automatic void check_line(line_t line);
+    int way;
+    way = find_way(line);
+    if (way >= 0 && tags[set_of(line)][way].dirty) begin
+      if (array_data[set_of(line)][way] != reference_value(line)) begin
+        check_fail($sformatf("dirty line %h in the array differs from the reference", line));
       end
+    end else if (dram_read(line) != reference_value(line)) begin
+      check_fail($sformatf("memory holds a wrong value of line %h", line));
     end
+  endfunction
+
+  task automatic final_check();
+    foreach (pool[index]) check_line(pool[index]);
+    foreach (fresh_lines[index]) check_line(fresh_lines[index]);
   endtask
 
   initial begin
@@ -817,6 +1312,10 @@ module tb_mnd_mshr;
     array_delay_max = 4;
     inject_ready_percent = 70;
     rdata_ready_percent = 80;
+    retire_probe = 1'b0;
+    count_answer_checks = 0;
+    count_retire_probes = 0;
+    count_error_writes = 0;
     reads_open = 0;
     for (int port = 0; port < NUM_PORTS; port++) begin
       port_open_tag[port] = 0;
@@ -836,6 +1335,9 @@ module tb_mnd_mshr;
     wait_cycles(4);
     rst_n <= 1'b1;
     wait_cycles(2);
+
+    // S4 answers against the S5 command of the same cycle
+    same_cycle_case();
 
     // Mixed traffic on all lines
     traffic_on = 1'b1;
@@ -877,6 +1379,16 @@ module tb_mnd_mshr;
     drain();
     final_check();
 
+    // Closing, fill error with a victim in the array, fill behind a write-back
+    u_memory.min_latency = 5;
+    u_memory.max_latency = 60;
+    close_case();
+    fill_error_victim_case(1'b1);
+    fill_error_victim_case(1'b0);
+    writeback_pending_case();
+    final_check();
+    $display("directed answers checked %0d, retire probes %0d, failed fills with writes %0d",
+             count_answer_checks, count_retire_probes, count_error_writes);
     $display("alloc %0d nofill %0d bypass r/w %0d/%0d merge r/w %0d/%0d hits %0d", count_alloc,
              count_nofill, count_bypass_read, count_bypass_write, count_merge_read,
              count_merge_write, count_hit);
@@ -885,8 +1397,8 @@ module tb_mnd_mshr;
              count_lost_write);
     if (count_nofill == 0 || count_bypass_read == 0 || count_bypass_write == 0 ||
         count_merge_read == 0 || count_merge_write == 0 || count_park_merge == 0 ||
-        count_park_alloc == 0 || count_wake == 0 || count_dirty_victim == 0 ||
-        count_fill_error == 0 || count_lost_write == 0) begin
+        count_park_alloc == 0 || count_wake == 0 || count_dirty_victim == 0 ||        count_fill_error == 0 || count_lost_write == 0 || count_answer_checks == 0 ||
+        count_retire_probes == 0 || count_error_writes == 0) begin
       check_fail("a case was never reached");
     end
     if (errors != 0) begin
