@@ -2,3 +2,14 @@ rtl/chk/mnd_chk_valid_ready.sv
 rtl/chk/mnd_chk_fifo.sv
 rtl/chk/mnd_chk_onehot.sv
 rtl/chk/mnd_common_bind.sv
+rtl/chk/mnd_chk_sched.sv
+rtl/chk/mnd_chk_lookup.sv
+rtl/chk/mnd_chk_data_array.sv
+rtl/chk/mnd_slice_core_bind.sv
+rtl/chk/mnd_chk_mshr.sv
+rtl/chk/mnd_chk_mem_port.sv
+rtl/chk/mnd_chk_mem_xbar.sv
+rtl/chk/mnd_miss_bind.sv
+rtl/chk/mnd_chk_port_adapter.sv
+rtl/chk/mnd_chk_router.sv
+rtl/chk/mnd_front_bind.sv
