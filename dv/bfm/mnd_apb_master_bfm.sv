@@ -1,0 +1,105 @@
+// ============================================================================
+// mnd_apb_master_bfm.sv : APB4 requester model with protection attributes
+// ============================================================================
+
+module mnd_apb_master_bfm
+  import mnd_pkg::*;
+  import mnd_tb_pkg::*;
+(
+    input  logic                  clk,
+    input  logic                  rst_n,
+    output logic [APB_ADDR_W-1:0] paddr,
+    output logic                  psel,
+    output logic                  penable,
+    output logic                  pwrite,
+    output logic [APB_DATA_W-1:0] pwdata,
+    output logic [           3:0] pstrb,
+    output logic [           2:0] pprot,
+    input  logic [APB_DATA_W-1:0] prdata,
+    input  logic                  pready,
+    input  logic                  pslverr
+);
+
+  localparam logic [2:0] PROT_SECURE = 3'b000;
+  localparam logic [2:0] PROT_NON_SECURE = 3'b010;
+  localparam int unsigned READY_LIMIT = 64;
+
+  longint transfers = 0;
+
+  initial begin
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = '0;
+    pwdata  = '0;
+    pstrb   = '0;
+    pprot   = PROT_SECURE;
+  end
+
+  // One transfer: setup phase, then access phase until PREADY
+  task automatic transfer(input logic write, input logic [APB_ADDR_W-1:0] address,
+                          input logic [APB_DATA_W-1:0] data, input logic [3:0] strobes,
+                          input logic [2:0] protection, output logic [APB_DATA_W-1:0] read_data,
+                          output logic error);
+    int unsigned waited = 0;
+    @(posedge clk);
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= write;
+    paddr   <= address;
+    pwdata  <= write ? data : '0;
+    pstrb   <= write ? strobes : 4'b0000;
+    pprot   <= protection;
+    @(posedge clk);
+    penable <= 1'b1;
+    do begin
+      @(posedge clk);
+      waited++;
+      if (waited > READY_LIMIT) begin
+        tb_error($sformatf("APB: no PREADY within %0d cycles at %04h", READY_LIMIT, address));
+        break;
+      end
+    end while (!pready);
+    // Every transfer completes with zero wait states
+    if (waited > 1) begin
+      tb_error($sformatf("APB: %0d wait states at %04h", waited - 1, address));
+    end
+    read_data = prdata;
+    error     = pslverr;
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    transfers++;
+  endtask
+
+  task automatic write(input logic [APB_ADDR_W-1:0] address, input logic [APB_DATA_W-1:0] data,
+                       input bit secure, output logic error);
+    logic [APB_DATA_W-1:0] unused;
+    transfer(1'b1, address, data, 4'hF, secure ? PROT_SECURE : PROT_NON_SECURE, unused, error);
+  endtask
+
+  task automatic write_strobes(input logic [APB_ADDR_W-1:0] address,
+                               input logic [APB_DATA_W-1:0] data, input logic [3:0] strobes,
+                               input bit secure, output logic error);
+    logic [APB_DATA_W-1:0] unused;
+    transfer(1'b1, address, data, strobes, secure ? PROT_SECURE : PROT_NON_SECURE, unused, error);
+  endtask
+
+  task automatic read(input logic [APB_ADDR_W-1:0] address, input bit secure,
+                      output logic [APB_DATA_W-1:0] data, output logic error);
+    transfer(1'b0, address, '0, 4'h0, secure ? PROT_SECURE : PROT_NON_SECURE, data, error);
+  endtask
+
+  // Secure accesses that must succeed
+  task automatic write_ok(input logic [APB_ADDR_W-1:0] address, input logic [APB_DATA_W-1:0] data);
+    logic error;
+    write(address, data, 1'b1, error);
+    if (error) tb_error($sformatf("APB: secure write of %08h to %04h got PSLVERR", data, address));
+  endtask
+
+  task automatic read_ok(input logic [APB_ADDR_W-1:0] address, output logic [APB_DATA_W-1:0] data);
+    logic error;
+    read(address, 1'b1, data, error);
+    if (error) tb_error($sformatf("APB: secure read of %04h got PSLVERR", address));
+  endtask
+
+endmodule

@@ -1,0 +1,12 @@
+-f rtl/mnd_llc.f
+-f rtl/mnd_chk.f
+-y dv/models
++libext+.sv
++incdir+dv/top
+dv/bfm/mnd_tb_pkg.sv
+dv/model/mnd_ref_model_pkg.sv
+dv/bfm/mnd_axi_master_bfm.sv
+dv/bfm/mnd_axi_mem_model.sv
+dv/bfm/mnd_apb_master_bfm.sv
+dv/top/tb_top.sv
+dv/top/mnd_regs_dpi.c

@@ -1,0 +1,649 @@
+// ============================================================================
+// tb_top.sv : top-level testbench of the cache with reference model
+// ============================================================================
+
+module tb_top
+  import mnd_pkg::*;
+  import mnd_tb_pkg::*;
+  import mnd_ref_model_pkg::*;
+#(
+    parameter int NUM_PORTS     = DEF_PORTS,
+    parameter int NUM_SLICES    = DEF_SLICES,
+    parameter int NUM_MEM_PORTS = DEF_MEM_PORTS,
+    parameter int NUM_SETS      = DEF_SETS,
+    parameter int NUM_WAYS      = DEF_WAYS,
+    parameter int NUM_MSHRS     = DEF_MSHRS
+);
+
+  timeunit 1ns; timeprecision 1ps;
+
+  // ==========================================================================
+  // Clock, reset and cycle count
+  // ==========================================================================
+
+  localparam realtime HALF_PERIOD = 1.302ns;
+
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
+  longint cycle = 0;
+
+  always #(HALF_PERIOD) clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ==========================================================================
+  // Top-level signals
+  // ==========================================================================
+
+  logic [    NUM_PORTS-1:0][ S_ID_W-1:0] s_awid;
+  logic [    NUM_PORTS-1:0][ ADDR_W-1:0] s_awaddr;
+  logic [    NUM_PORTS-1:0][  LEN_W-1:0] s_awlen;
+  logic [    NUM_PORTS-1:0][ SIZE_W-1:0] s_awsize;
+  logic [    NUM_PORTS-1:0][BURST_W-1:0] s_awburst;
+  logic [    NUM_PORTS-1:0]              s_awlock;
+  logic [    NUM_PORTS-1:0][        3:0] s_awcache;
+  logic [    NUM_PORTS-1:0][        2:0] s_awprot;
+  logic [    NUM_PORTS-1:0][  QOS_W-1:0] s_awqos;
+  logic [    NUM_PORTS-1:0][ USER_W-1:0] s_awuser;
+  logic [    NUM_PORTS-1:0]              s_awvalid;
+  logic [    NUM_PORTS-1:0]              s_awready;
+  logic [    NUM_PORTS-1:0][ DATA_W-1:0] s_wdata;
+  logic [    NUM_PORTS-1:0][ STRB_W-1:0] s_wstrb;
+  logic [    NUM_PORTS-1:0]              s_wlast;
+  logic [    NUM_PORTS-1:0]              s_wvalid;
+  logic [    NUM_PORTS-1:0]              s_wready;
+  logic [    NUM_PORTS-1:0][ S_ID_W-1:0] s_bid;
+  logic [    NUM_PORTS-1:0][        1:0] s_bresp;
+  logic [    NUM_PORTS-1:0]              s_bvalid;
+  logic [    NUM_PORTS-1:0]              s_bready;
+  logic [    NUM_PORTS-1:0][ S_ID_W-1:0] s_arid;
+  logic [    NUM_PORTS-1:0][ ADDR_W-1:0] s_araddr;
+  logic [    NUM_PORTS-1:0][  LEN_W-1:0] s_arlen;
+  logic [    NUM_PORTS-1:0][ SIZE_W-1:0] s_arsize;
+  logic [    NUM_PORTS-1:0][BURST_W-1:0] s_arburst;
+  logic [    NUM_PORTS-1:0]              s_arlock;
+  logic [    NUM_PORTS-1:0][        3:0] s_arcache;
+  logic [    NUM_PORTS-1:0][        2:0] s_arprot;
+  logic [    NUM_PORTS-1:0][  QOS_W-1:0] s_arqos;
+  logic [    NUM_PORTS-1:0][ USER_W-1:0] s_aruser;
+  logic [    NUM_PORTS-1:0]              s_arvalid;
+  logic [    NUM_PORTS-1:0]              s_arready;
+  logic [    NUM_PORTS-1:0][ S_ID_W-1:0] s_rid;
+  logic [    NUM_PORTS-1:0][ DATA_W-1:0] s_rdata;
+  logic [    NUM_PORTS-1:0][        1:0] s_rresp;
+  logic [    NUM_PORTS-1:0]              s_rlast;
+  logic [    NUM_PORTS-1:0]              s_rvalid;
+  logic [    NUM_PORTS-1:0]              s_rready;
+
+  logic [NUM_MEM_PORTS-1:0][ M_ID_W-1:0] m_awid;
+  logic [NUM_MEM_PORTS-1:0][ ADDR_W-1:0] m_awaddr;
+  logic [NUM_MEM_PORTS-1:0][  LEN_W-1:0] m_awlen;
+  logic [NUM_MEM_PORTS-1:0][ SIZE_W-1:0] m_awsize;
+  logic [NUM_MEM_PORTS-1:0][BURST_W-1:0] m_awburst;
+  logic [NUM_MEM_PORTS-1:0]              m_awlock;
+  logic [NUM_MEM_PORTS-1:0][        3:0] m_awcache;
+  logic [NUM_MEM_PORTS-1:0][        2:0] m_awprot;
+  logic [NUM_MEM_PORTS-1:0][  QOS_W-1:0] m_awqos;
+  logic [NUM_MEM_PORTS-1:0]              m_awvalid;
+  logic [NUM_MEM_PORTS-1:0]              m_awready;
+  logic [NUM_MEM_PORTS-1:0][ DATA_W-1:0] m_wdata;
+  logic [NUM_MEM_PORTS-1:0][ STRB_W-1:0] m_wstrb;
+  logic [NUM_MEM_PORTS-1:0]              m_wlast;
+  logic [NUM_MEM_PORTS-1:0]              m_wvalid;
+  logic [NUM_MEM_PORTS-1:0]              m_wready;
+  logic [NUM_MEM_PORTS-1:0][ M_ID_W-1:0] m_bid;
+  logic [NUM_MEM_PORTS-1:0][        1:0] m_bresp;
+  logic [NUM_MEM_PORTS-1:0]              m_bvalid;
+  logic [NUM_MEM_PORTS-1:0]              m_bready;
+  logic [NUM_MEM_PORTS-1:0][ M_ID_W-1:0] m_arid;
+  logic [NUM_MEM_PORTS-1:0][ ADDR_W-1:0] m_araddr;
+  logic [NUM_MEM_PORTS-1:0][  LEN_W-1:0] m_arlen;
+  logic [NUM_MEM_PORTS-1:0][ SIZE_W-1:0] m_arsize;
+  logic [NUM_MEM_PORTS-1:0][BURST_W-1:0] m_arburst;
+  logic [NUM_MEM_PORTS-1:0]              m_arlock;
+  logic [NUM_MEM_PORTS-1:0][        3:0] m_arcache;
+  logic [NUM_MEM_PORTS-1:0][        2:0] m_arprot;
+  logic [NUM_MEM_PORTS-1:0][  QOS_W-1:0] m_arqos;
+  logic [NUM_MEM_PORTS-1:0]              m_arvalid;
+  logic [NUM_MEM_PORTS-1:0]              m_arready;
+  logic [NUM_MEM_PORTS-1:0][ M_ID_W-1:0] m_rid;
+  logic [NUM_MEM_PORTS-1:0][ DATA_W-1:0] m_rdata;
+  logic [NUM_MEM_PORTS-1:0][        1:0] m_rresp;
+  logic [NUM_MEM_PORTS-1:0]              m_rlast;
+  logic [NUM_MEM_PORTS-1:0]              m_rvalid;
+  logic [NUM_MEM_PORTS-1:0]              m_rready;
+
+  logic [   APB_ADDR_W-1:0]              paddr;
+  logic                                  psel;
+  logic                                  penable;
+  logic                                  pwrite;
+  logic [   APB_DATA_W-1:0]              pwdata;
+  logic [              3:0]              pstrb;
+  logic [              2:0]              pprot;
+  logic [   APB_DATA_W-1:0]              prdata;
+  logic                                  pready;
+  logic                                  pslverr;
+  logic                                  irq;
+
+  // ==========================================================================
+  // Design under test
+  // ==========================================================================
+
+  mnd_llc #(
+      .NUM_PORTS    (NUM_PORTS),
+      .NUM_SLICES   (NUM_SLICES),
+      .NUM_MEM_PORTS(NUM_MEM_PORTS),
+      .NUM_SETS     (NUM_SETS),
+      .NUM_WAYS     (NUM_WAYS),
+      .NUM_MSHRS    (NUM_MSHRS)
+  ) dut (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .s_awid   (s_awid),
+      .s_awaddr (s_awaddr),
+      .s_awlen  (s_awlen),
+      .s_awsize (s_awsize),
+      .s_awburst(s_awburst),
+      .s_awlock (s_awlock),
+      .s_awcache(s_awcache),
+      .s_awprot (s_awprot),
+      .s_awqos  (s_awqos),
+      .s_awuser (s_awuser),
+      .s_awvalid(s_awvalid),
+      .s_awready(s_awready),
+      .s_wdata  (s_wdata),
+      .s_wstrb  (s_wstrb),
+      .s_wlast  (s_wlast),
+      .s_wvalid (s_wvalid),
+      .s_wready (s_wready),
+      .s_bid    (s_bid),
+      .s_bresp  (s_bresp),
+      .s_bvalid (s_bvalid),
+      .s_bready (s_bready),
+      .s_arid   (s_arid),
+      .s_araddr (s_araddr),
+      .s_arlen  (s_arlen),
+      .s_arsize (s_arsize),
+      .s_arburst(s_arburst),
+      .s_arlock (s_arlock),
+      .s_arcache(s_arcache),
+      .s_arprot (s_arprot),
+      .s_arqos  (s_arqos),
+      .s_aruser (s_aruser),
+      .s_arvalid(s_arvalid),
+      .s_arready(s_arready),
+      .s_rid    (s_rid),
+      .s_rdata  (s_rdata),
+      .s_rresp  (s_rresp),
+      .s_rlast  (s_rlast),
+      .s_rvalid (s_rvalid),
+      .s_rready (s_rready),
+      .m_awid   (m_awid),
+      .m_awaddr (m_awaddr),
+      .m_awlen  (m_awlen),
+      .m_awsize (m_awsize),
+      .m_awburst(m_awburst),
+      .m_awlock (m_awlock),
+      .m_awcache(m_awcache),
+      .m_awprot (m_awprot),
+      .m_awqos  (m_awqos),
+      .m_awvalid(m_awvalid),
+      .m_awready(m_awready),
+      .m_wdata  (m_wdata),
+      .m_wstrb  (m_wstrb),
+      .m_wlast  (m_wlast),
+      .m_wvalid (m_wvalid),
+      .m_wready (m_wready),
+      .m_bid    (m_bid),
+      .m_bresp  (m_bresp),
+      .m_bvalid (m_bvalid),
+      .m_bready (m_bready),
+      .m_arid   (m_arid),
+      .m_araddr (m_araddr),
+      .m_arlen  (m_arlen),
+      .m_arsize (m_arsize),
+      .m_arburst(m_arburst),
+      .m_arlock (m_arlock),
+      .m_arcache(m_arcache),
+      .m_arprot (m_arprot),
+      .m_arqos  (m_arqos),
+      .m_arvalid(m_arvalid),
+      .m_arready(m_arready),
+      .m_rid    (m_rid),
+      .m_rdata  (m_rdata),
+      .m_rresp  (m_rresp),
+      .m_rlast  (m_rlast),
+      .m_rvalid (m_rvalid),
+      .m_rready (m_rready),
+      .paddr    (paddr),
+      .psel     (psel),
+      .penable  (penable),
+      .pwrite   (pwrite),
+      .pwdata   (pwdata),
+      .pstrb    (pstrb),
+      .pprot    (pprot),
+      .prdata   (prdata),
+      .pready   (pready),
+      .pslverr  (pslverr),
+      .irq      (irq)
+  );
+
+  // ==========================================================================
+  // Requester and memory models
+  // ==========================================================================
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : port_gen
+    mnd_axi_master_bfm #(
+        .PORT_INDEX(p)
+    ) u_master (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .awid   (s_awid[p]),
+        .awaddr (s_awaddr[p]),
+        .awlen  (s_awlen[p]),
+        .awsize (s_awsize[p]),
+        .awburst(s_awburst[p]),
+        .awlock (s_awlock[p]),
+        .awcache(s_awcache[p]),
+        .awprot (s_awprot[p]),
+        .awqos  (s_awqos[p]),
+        .awuser (s_awuser[p]),
+        .awvalid(s_awvalid[p]),
+        .awready(s_awready[p]),
+        .wdata  (s_wdata[p]),
+        .wstrb  (s_wstrb[p]),
+        .wlast  (s_wlast[p]),
+        .wvalid (s_wvalid[p]),
+        .wready (s_wready[p]),
+        .bid    (s_bid[p]),
+        .bresp  (s_bresp[p]),
+        .bvalid (s_bvalid[p]),
+        .bready (s_bready[p]),
+        .arid   (s_arid[p]),
+        .araddr (s_araddr[p]),
+        .arlen  (s_arlen[p]),
+        .arsize (s_arsize[p]),
+        .arburst(s_arburst[p]),
+        .arlock (s_arlock[p]),
+        .arcache(s_arcache[p]),
+        .arprot (s_arprot[p]),
+        .arqos  (s_arqos[p]),
+        .aruser (s_aruser[p]),
+        .arvalid(s_arvalid[p]),
+        .arready(s_arready[p]),
+        .rid    (s_rid[p]),
+        .rdata  (s_rdata[p]),
+        .rresp  (s_rresp[p]),
+        .rlast  (s_rlast[p]),
+        .rvalid (s_rvalid[p]),
+        .rready (s_rready[p])
+    );
+  end
+
+  for (genvar m = 0; m < NUM_MEM_PORTS; m++) begin : memory_gen
+    mnd_axi_mem_model #(
+        .PORT_INDEX   (m),
+        .NUM_MEM_PORTS(NUM_MEM_PORTS),
+        .ID_W         (M_ID_W),
+        .STRICT       (1'b1)
+    ) u_memory (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .awid   (m_awid[m]),
+        .awaddr (m_awaddr[m]),
+        .awlen  (m_awlen[m]),
+        .awsize (m_awsize[m]),
+        .awburst(m_awburst[m]),
+        .awlock (m_awlock[m]),
+        .awcache(m_awcache[m]),
+        .awprot (m_awprot[m]),
+        .awqos  (m_awqos[m]),
+        .awvalid(m_awvalid[m]),
+        .awready(m_awready[m]),
+        .wdata  (m_wdata[m]),
+        .wstrb  (m_wstrb[m]),
+        .wlast  (m_wlast[m]),
+        .wvalid (m_wvalid[m]),
+        .wready (m_wready[m]),
+        .bid    (m_bid[m]),
+        .bresp  (m_bresp[m]),
+        .bvalid (m_bvalid[m]),
+        .bready (m_bready[m]),
+        .arid   (m_arid[m]),
+        .araddr (m_araddr[m]),
+        .arlen  (m_arlen[m]),
+        .arsize (m_arsize[m]),
+        .arburst(m_arburst[m]),
+        .arlock (m_arlock[m]),
+        .arcache(m_arcache[m]),
+        .arprot (m_arprot[m]),
+        .arqos  (m_arqos[m]),
+        .arvalid(m_arvalid[m]),
+        .arready(m_arready[m]),
+        .rid    (m_rid[m]),
+        .rdata  (m_rdata[m]),
+        .rresp  (m_rresp[m]),
+        .rlast  (m_rlast[m]),
+        .rvalid (m_rvalid[m]),
+        .rready (m_rready[m])
+    );
+  end
+
+  mnd_apb_master_bfm u_apb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .paddr  (paddr),
+      .psel   (psel),
+      .penable(penable),
+      .pwrite (pwrite),
+      .pwdata (pwdata),
+      .pstrb  (pstrb),
+      .pprot  (pprot),
+      .prdata (prdata),
+      .pready (pready),
+      .pslverr(pslverr)
+  );
+
+  // ==========================================================================
+  // Serialization taps
+  // ==========================================================================
+
+  logic     ser_valid[NUM_SLICES];
+  mnd_ser_t ser_rec  [NUM_SLICES];
+
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : ser_gen
+    assign ser_valid[s] = dut.slice_gen[s].u_slice.ser.valid;
+    assign ser_rec[s]   = dut.slice_gen[s].u_slice.ser.rec;
+  end
+
+  // ==========================================================================
+  // Reference model and monitors
+  // ==========================================================================
+
+  mnd_ref_model model;
+  int unsigned  latency_max_configured;
+  longint       last_activity;
+  bit           monitors_on;
+
+  initial begin
+    model = new(NUM_PORTS, NUM_SLICES, NUM_MEM_PORTS, NUM_SETS);
+    monitors_on = 1'b1;
+    last_activity = 0;
+  end
+
+  // Serialization first, then the AXI channels in address, data, response
+  // order, so a W beat sampled with its own AW finds it.
+  always @(posedge clk) begin
+    if (rst_n && monitors_on) begin
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        if (ser_valid[s] === 1'b1) begin
+          model.ser(s, ser_rec[s], cycle);
+          last_activity = cycle;
+        end
+      end
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (s_arvalid[p] && s_arready[p] === 1'b1) begin
+          model.ar_accept(p, s_arid[p], s_araddr[p], int'(s_arlen[p]), int'(s_arsize[p]),
+                          int'(s_arburst[p]), s_aruser[p], s_arqos[p], cycle);
+        end
+        if (s_awvalid[p] && s_awready[p] === 1'b1) begin
+          model.aw_accept(p, s_awid[p], s_awaddr[p], int'(s_awlen[p]), int'(s_awsize[p]),
+                          int'(s_awburst[p]), s_awuser[p], s_awqos[p], cycle);
+        end
+        if (s_wvalid[p] && s_wready[p] === 1'b1) begin
+          model.w_beat(p, s_wdata[p], s_wstrb[p], s_wlast[p], cycle);
+        end
+        if (s_rvalid[p] === 1'b1 && s_rready[p]) begin
+          model.r_beat(p, s_rid[p], s_rdata[p], mnd_resp_e'(s_rresp[p]), s_rlast[p], cycle);
+          last_activity = cycle;
+        end
+        if (s_bvalid[p] === 1'b1 && s_bready[p]) begin
+          model.b_resp(p, s_bid[p], mnd_resp_e'(s_bresp[p]), cycle);
+          last_activity = cycle;
+        end
+        if (s_rvalid[p] === 1'b1 && !s_rready[p]) model.backpressure[p]++;
+        if (s_bvalid[p] === 1'b1 && !s_bready[p]) model.backpressure[p]++;
+      end
+      if (cycle % 64 == 0) model.check_progress(cycle);
+      if (model.open_count() == 0) last_activity = cycle;
+    end
+  end
+
+  // A hang shows as no serialization record and no response for a whole
+  // request bound while transactions are open
+  always @(posedge clk) begin
+    if (rst_n && monitors_on && cycle - last_activity > model.bound + model.extra_bound) begin
+      tb_error($sformatf(
+               "no progress for %0d cycles with %0d transactions open",
+               cycle - last_activity,
+               model.open_count()
+               ));
+      model.report_open(16);
+      for (int m = 0; m < NUM_MEM_PORTS; m++) begin
+        $display("  memory port %0d: %0d reads and %0d writes outstanding, stall=%0b", m,
+                 get_memory(m).outstanding_reads, get_memory(m).outstanding_writes, get_memory(m
+                 ).stall);
+      end
+      $display("TEST FAILED: hang");
+      $finish;
+    end
+  end
+
+  // ==========================================================================
+  // Reset behaviour at the ports
+  // ==========================================================================
+
+  // Port rules are checked every cycle, so each rule prints its first
+  // violation and counts the rest, which finish_test reports
+  string       rule_names [$];
+  int unsigned rule_counts[string];
+
+  function automatic void rule_error(string rule, string text);
+    if (!rule_counts.exists(rule)) begin
+      rule_counts[rule] = 0;
+      rule_names.push_back(rule);
+      tb_error(text);
+    end else begin
+      error_count++;
+    end
+    rule_counts[rule]++;
+  endfunction
+
+  // While rst_n is low no port is ready.  From the first edge that samples it
+  // low, no response, memory request, memory RREADY or BREADY, or irq is high.
+  // Out of reset the memory ports keep RREADY and BREADY high.
+  int unsigned low_edges = 0;
+  int unsigned high_edges = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      low_edges  <= low_edges + 1;
+      high_edges <= 0;
+    end else begin
+      low_edges  <= 0;
+      high_edges <= high_edges + 1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n && cycle > 1) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (s_arready[p] !== 1'b0 || s_awready[p] !== 1'b0 || s_wready[p] !== 1'b0) begin
+          rule_error("ready in reset", $sformatf(
+                     "port %0d: ARREADY=%b AWREADY=%b WREADY=%b in reset at cycle %0d",
+                     p,
+                     s_arready[p],
+                     s_awready[p],
+                     s_wready[p],
+                     cycle
+                     ));
+        end
+      end
+      if (pready !== 1'b0)
+        rule_error("PREADY in reset", $sformatf("PREADY=%b in reset at cycle %0d", pready, cycle));
+    end
+    if (!rst_n && low_edges != 0) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (s_rvalid[p] !== 1'b0 || s_bvalid[p] !== 1'b0) begin
+          rule_error("valid in reset", $sformatf(
+                     "port %0d: RVALID=%b BVALID=%b in reset at cycle %0d",
+                     p,
+                     s_rvalid[p],
+                     s_bvalid[p],
+                     cycle
+                     ));
+        end
+      end
+      for (int m = 0; m < NUM_MEM_PORTS; m++) begin
+        if (m_arvalid[m] !== 1'b0 || m_awvalid[m] !== 1'b0 || m_wvalid[m] !== 1'b0 ||
+            m_rready[m] !== 1'b0 || m_bready[m] !== 1'b0) begin
+          rule_error("memory port in reset", $sformatf(
+                     "memory port %0d: ARVALID=%b AWVALID=%b WVALID=%b RREADY=%b BREADY=%b in reset at cycle %0d",
+                     m,
+                     m_arvalid[m],
+                     m_awvalid[m],
+                     m_wvalid[m],
+                     m_rready[m],
+                     m_bready[m],
+                     cycle
+                     ));
+        end
+      end
+      if (irq !== 1'b0)
+        rule_error("irq in reset", $sformatf("irq=%b in reset at cycle %0d", irq, cycle));
+    end
+    // Out of reset every handshake output is known, because a requester or
+    // memory would see an X as either value
+    if (rst_n && high_edges != 0) begin
+      if ($isunknown({s_arready, s_awready, s_wready, s_rvalid, s_bvalid})) begin
+        rule_error("unknown requester handshake", $sformatf(
+                   "requester ports: unknown ARREADY=%b AWREADY=%b WREADY=%b RVALID=%b BVALID=%b at cycle %0d",
+                   s_arready,
+                   s_awready,
+                   s_wready,
+                   s_rvalid,
+                   s_bvalid,
+                   cycle
+                   ));
+      end
+      if ($isunknown({m_arvalid, m_awvalid, m_wvalid}) || $isunknown({pready, irq})) begin
+        rule_error("unknown memory handshake", $sformatf(
+                   "unknown memory ARVALID=%b AWVALID=%b WVALID=%b, PREADY=%b or irq=%b at cycle %0d",
+                   m_arvalid,
+                   m_awvalid,
+                   m_wvalid,
+                   pready,
+                   irq,
+                   cycle
+                   ));
+      end
+    end
+    if (rst_n && high_edges != 0) begin
+      for (int m = 0; m < NUM_MEM_PORTS; m++) begin
+        if (m_rready[m] !== 1'b1 || m_bready[m] !== 1'b1) begin
+          rule_error("memory RREADY or BREADY low", $sformatf(
+                     "memory port %0d: RREADY=%b BREADY=%b out of reset at cycle %0d",
+                     m,
+                     m_rready[m],
+                     m_bready[m],
+                     cycle
+                     ));
+        end
+      end
+    end
+  end
+
+  // First request accepted after each reset, for the initialization checks
+  longint reset_release_cycle = -1;
+  longint first_accept_cycle = -1;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      first_accept_cycle  <= -1;
+      reset_release_cycle <= cycle + 1;
+    end else if (first_accept_cycle < 0 && ((s_arvalid & s_arready) != '0 ||
+                                            (s_awvalid & s_awready) != '0)) begin
+      first_accept_cycle <= cycle;
+    end
+  end
+
+  // ==========================================================================
+  // Register header values
+  // ==========================================================================
+
+  import "DPI-C" function int unsigned mnd_reg_value(
+    input string name,
+    output int known
+  );
+  import "DPI-C" function int unsigned mnd_part_reg(
+    input int partition,
+    input int offset
+  );
+  import "DPI-C" function int unsigned mnd_qos_map_index(
+    input int partition_id,
+    input int qos
+  );
+  import "DPI-C" function int unsigned mnd_qos_map_reg(
+    input int port,
+    input int index
+  );
+  import "DPI-C" function int unsigned mnd_qos_map_shift(input int index);
+  import "DPI-C" function int unsigned mnd_region_reg(
+    input int region,
+    input int offset
+  );
+  import "DPI-C" function int unsigned mnd_cnt_reg(
+    input int partition,
+    input int counter
+  );
+  import "DPI-C" function int unsigned mnd_poison_reg(
+    input int slice,
+    input int entry,
+    input int offset
+  );
+
+  function automatic int unsigned regs(string name);
+    int known;
+    int unsigned value = mnd_reg_value(name, known);
+    if (known == 0) $fatal(1, "register header has no %s", name);
+    return value;
+  endfunction
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+
+  `include "tests/mnd_test_common.svh"
+  `include "tests/mnd_test_random.svh"
+  `include "tests/mnd_test_directed.svh"
+  `include "tests/mnd_test_errors.svh"
+  `include "tests/mnd_test_reset.svh"
+  `include "tests/mnd_test_apb.svh"
+  `include "tests/mnd_test_latency.svh"
+
+  initial begin
+    string test_name;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
+    configure_from_plusargs();
+    apply_reset(16);
+    $display("test %s: %0d ports, %0d slices, %0d memory ports, %0d sets, seed-driven stimulus",
+             test_name, NUM_PORTS, NUM_SLICES, NUM_MEM_PORTS, NUM_SETS);
+    case (test_name)
+      "random":        test_random();
+      "byte_merge":    test_byte_merge();
+      "partial_store": test_partial_store();
+      "same_set":      test_same_set();
+      "mshr_full":     test_mshr_full();
+      "wb_order":      test_wb_order();
+      "fill_error":    test_fill_error();
+      "reset_traffic": test_reset_traffic();
+      "reset_first":   test_reset_first();
+      "apb_regs":      test_apb_regs();
+      "apb_secure":    test_apb_secure();
+      "lat_unloaded":  test_lat_unloaded();
+      "lat_loaded":    test_lat_loaded();
+      default:         $fatal(1, "unknown test %s", test_name);
+    endcase
+    finish_test(test_name);
+  end
+
+endmodule
