@@ -229,7 +229,7 @@ module mnd_regfile
       read_mapped  = 1'b0;
       write_mapped = 1'b0;
     end else if (paddr < PART_BASE) begin
-      unique case (paddr)
+      case (paddr)
         ADDR_ID: begin
           read_value         = ID_VALUE;
           write_allowed_kind = 1'b0;
@@ -315,7 +315,7 @@ module mnd_regfile
       offset           = 8'(paddr - PART_BASE);
       part             = offset[7:5];
       read_secure_only = 1'b1;
-      unique case (offset[4:0])
+      case (offset[4:0])
         5'h00: read_value[MAX_WAYS-1:0] = shadow_q[part].way_mask;
         5'h04: read_value = policy_word(shadow_q[part]);
         5'h08: read_value = epoch_timer_q[part];
@@ -354,7 +354,7 @@ module mnd_regfile
       // Region table
       offset = 8'(paddr - REGION_BASE);
       index  = offset[7:4];
-      unique case (offset[3:0])
+      case (offset[3:0])
         4'h0: read_value[PAGE_W-1:0] = region_shadow_q[index].base;
         4'h4: read_value[PAGE_W-1:0] = region_shadow_q[index].limit;
         4'h8: begin
@@ -473,6 +473,7 @@ module mnd_regfile
 
   // Drain tracking. The ports' busy flags follow cfg.gen, so they are not
   // trusted in the cycle right after a flip.
+  logic gen_change;
   logic drain_busy_q;
   logic gen_recent_q;
   logic drained;
@@ -490,7 +491,6 @@ module mnd_regfile
   end
 
   // Global control
-  logic                 gen_change;
   logic                 ctrl_write;
   logic                 epoch_advance_write;
   logic [NUM_PARTS-1:0] epoch_advance;
@@ -583,7 +583,7 @@ module mnd_regfile
       if (write_strobe && paddr >= PART_BASE && paddr < QOS_BASE) begin
         for (int unsigned part = 0; part < NUM_PARTS; part++) begin
           if (int'(paddr[7:5]) == part) begin
-            unique case (paddr[4:0])
+            case (paddr[4:0])
               5'h00:
               shadow_q[part].way_mask <= MAX_WAYS'(merge_word(
                   32'(shadow_q[part].way_mask), write_data, strobe_mask
@@ -638,7 +638,7 @@ module mnd_regfile
       if (write_strobe && paddr >= REGION_BASE && paddr < COUNTER_BASE) begin
         for (int unsigned region = 0; region < NUM_REGIONS; region++) begin
           if (int'(paddr[7:4]) == region) begin
-            unique case (paddr[3:0])
+            case (paddr[3:0])
               4'h0:
               region_shadow_q[region].base <= PAGE_W'(merge_word(
                   32'(region_shadow_q[region].base), write_data, strobe_mask
@@ -659,7 +659,7 @@ module mnd_regfile
         end
       end
 
-      unique case (remap_state_q)
+      case (remap_state_q)
         REMAP_IDLE: begin
           if (remap_start) begin
             remap_region_q <= write_data[REGION_W-1:0];
@@ -711,7 +711,7 @@ module mnd_regfile
       maint_set_q   <= '0;
       maint_slice_q <= '0;
     end else if (write_strobe) begin
-      unique case (paddr)
+      case (paddr)
         ADDR_MAINT_CTRL: begin
           if (pstrb[0]) begin
             maint_op_q   <= write_data[1:0];
@@ -902,7 +902,7 @@ module mnd_regfile
     end
     for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
       if (err_evt_q[slice].valid) begin
-        unique case (err_evt_q[slice].kind)
+        case (err_evt_q[slice].kind)
           ERR_DATA_UNCORR_DIRTY, ERR_TAG_UNCORR, ERR_POISON_ENTER: irq_set[IRQ_ERR_UNCORR] = 1'b1;
           ERR_WB_RESP, ERR_MERGE_LOST: irq_set[IRQ_LOST_DATA] = 1'b1;
           ERR_POISON_FULL: irq_set[IRQ_POISON_FULL] = 1'b1;
