@@ -187,7 +187,9 @@ module mnd_axi_master_bfm
           w_current = w_queue.pop_front();
           w_beat    = 0;
         end
-        if (w_current != null && $urandom_range(99) >= state.w_gap_percent) begin
+        // A held W channel presents no new beat, and a beat already valid
+        // stays valid until its handshake
+        if (w_current != null && !state.w_hold && $urandom_range(99) >= state.w_gap_percent) begin
           wdata  <= w_current.wdata[w_beat];
           wstrb  <= w_current.wstrb[w_beat];
           wlast  <= (w_beat == w_current.beats() - 1);

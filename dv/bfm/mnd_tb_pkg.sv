@@ -245,6 +245,7 @@ package mnd_tb_pkg;
     int unsigned w_gap_percent            = 0;
     int unsigned ar_gap_max               = 0;
     int unsigned aw_gap_max               = 0;
+    bit          w_hold                   = 1'b0;
     bit          keep_done                = 1'b0;
 
     // Counters

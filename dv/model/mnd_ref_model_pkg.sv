@@ -188,6 +188,7 @@ package mnd_ref_model_pkg;
     read_summary_t reads_done              [                $];
     int unsigned   read_outcomes           [mnd_ser_outcome_e];
     int unsigned   write_outcomes          [mnd_ser_outcome_e];
+    int unsigned   slice_outcomes[int];
     int unsigned   other_records;
     int unsigned   beats_checked;
     int unsigned   reads_completed;
@@ -456,6 +457,7 @@ package mnd_ref_model_pkg;
       visit.slice      = slice;
       visit.outcome    = mnd_ser_outcome_e'(rec.outcome);
       visit.ser_cycle  = cycle;
+      count_slice_outcome(slice, visit.outcome);
 
       if (rec.op == OP_WRITE) begin
         if (txn.w_beats <= visit.last_beat) begin
@@ -756,6 +758,25 @@ package mnd_ref_model_pkg;
     function int unsigned outcome_count(bit write, mnd_ser_outcome_e outcome);
       if (write) return write_outcomes.exists(outcome) ? write_outcomes[outcome] : 0;
       return read_outcomes.exists(outcome) ? read_outcomes[outcome] : 0;
+    endfunction
+
+    function void count_slice_outcome(int slice, mnd_ser_outcome_e outcome);
+      int key = slice * 8 + int'(outcome);
+      slice_outcomes[key] = slice_outcomes.exists(key) ? slice_outcomes[key] + 1 : 1;
+    endfunction
+
+    // Serialized read and write line requests of one slice with one outcome
+    function int unsigned slice_outcome_count(int slice, mnd_ser_outcome_e outcome);
+      int key = slice * 8 + int'(outcome);
+      return slice_outcomes.exists(key) ? slice_outcomes[key] : 0;
+    endfunction
+
+    function int unsigned slice_request_count(int slice);
+      int unsigned total = 0;
+      for (int outcome = 0; outcome < 8; outcome++) begin
+        total += slice_outcome_count(slice, mnd_ser_outcome_e'(outcome));
+      end
+      return total;
     endfunction
 
     function void report();

@@ -450,9 +450,15 @@ module tb_top
 
   // While rst_n is low no port is ready.  From the first edge that samples it
   // low, no response, memory request, memory RREADY or BREADY, or irq is high.
-  // Out of reset the memory ports keep RREADY and BREADY high.
+  // Out of reset a memory port may lower RREADY or BREADY while another
+  // memory port delivers to the same slice.  Which slice a held beat is for
+  // is not visible at the ports, so only the bound of NUM_MEM_PORTS - 1
+  // cycles in a row is checked.
   int unsigned low_edges = 0;
   int unsigned high_edges = 0;
+  int unsigned rready_low_run[NUM_MEM_PORTS];
+  int unsigned bready_low_run[NUM_MEM_PORTS];
+  int unsigned ready_low_longest = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -539,15 +545,27 @@ module tb_top
     end
     if (rst_n && high_edges != 0) begin
       for (int m = 0; m < NUM_MEM_PORTS; m++) begin
-        if (m_rready[m] !== 1'b1 || m_bready[m] !== 1'b1) begin
-          rule_error("memory RREADY or BREADY low", $sformatf(
-                     "memory port %0d: RREADY=%b BREADY=%b out of reset at cycle %0d",
+        if (m_rready[m] !== 1'b1) rready_low_run[m]++;
+        else rready_low_run[m] = 0;
+        if (m_bready[m] !== 1'b1) bready_low_run[m]++;
+        else bready_low_run[m] = 0;
+        if (rready_low_run[m] > ready_low_longest) ready_low_longest = rready_low_run[m];
+        if (bready_low_run[m] > ready_low_longest) ready_low_longest = bready_low_run[m];
+        if (rready_low_run[m] > NUM_MEM_PORTS - 1 || bready_low_run[m] > NUM_MEM_PORTS - 1) begin
+          rule_error("memory RREADY or BREADY low too long", $sformatf(
+                     "memory port %0d: RREADY low for %0d and BREADY low for %0d cycles in a row at cycle %0d, at most %0d allowed",
                      m,
-                     m_rready[m],
-                     m_bready[m],
-                     cycle
+                     rready_low_run[m],
+                     bready_low_run[m],
+                     cycle,
+                     NUM_MEM_PORTS - 1
                      ));
         end
+      end
+    end else begin
+      for (int m = 0; m < NUM_MEM_PORTS; m++) begin
+        rready_low_run[m] = 0;
+        bready_low_run[m] = 0;
       end
     end
   end
@@ -619,6 +637,8 @@ module tb_top
   `include "tests/mnd_test_reset.svh"
   `include "tests/mnd_test_apb.svh"
   `include "tests/mnd_test_latency.svh"
+  `include "tests/mnd_test_classes.svh"
+  `include "tests/mnd_test_remap.svh"
 
   initial begin
     string test_name;
@@ -641,6 +661,9 @@ module tb_top
       "apb_secure":    test_apb_secure();
       "lat_unloaded":  test_lat_unloaded();
       "lat_loaded":    test_lat_loaded();
+      "class_queues":  test_class_queues();
+      "sched_wait":    test_sched_wait();
+      "remap_hold":    test_remap_hold();
       default:         $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test(test_name);

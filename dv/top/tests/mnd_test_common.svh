@@ -379,6 +379,7 @@ task automatic finish_test(string name);
                "port %0d: %0d transactions dropped outside a reset test", p, master.aborted));
     end
   end
+  $display("memory RREADY or BREADY low for at most %0d cycles in a row", ready_low_longest);
   foreach (rule_names[i]) begin
     $display("port rule '%s' broken in %0d cycles", rule_names[i], rule_counts[rule_names[i]]);
   end
