@@ -485,8 +485,11 @@ arbitrates round robin per memory port, separately on AR and AW, and prefixes
 the slice index to the MSHR index to form the 8-bit AXI ID. R and B are routed
 back by the slice bits of the ID. The memory port turns a line-level AR into a
 two-beat INCR read and a line-level AW into a two-beat INCR write with WSTRB
-from the byte enables, and it holds RREADY and BREADY high. Because each
-fill has a reserved line buffer, R is always accepted.
+from the byte enables. R and B each pass through one register per memory
+port. Each slice takes one R beat and one B per cycle, chosen round robin
+among the memory ports, so a register that waits for its slice lowers RREADY
+or BREADY for at most NUM_MEM_PORTS - 1 cycles. Because each fill has a
+reserved line buffer, the slice itself never refuses R.
 
 7 Configuration and maintenance
 ===============================

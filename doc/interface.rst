@@ -400,11 +400,14 @@ The AXI ID of a memory operation is {slice index, MSHR index}, with the
 slice in bits [7:5] and the MSHR in bits [4:0]. Bits that a build does not use
 are zero. At any time each ID has at most one read and at most one write
 outstanding on each memory port. The memory may return R and B in any order
-across IDs and may interleave the R beats of different IDs. RREADY and BREADY
-are high out of reset, except that a memory port lowers one of them for a
-cycle when another memory port delivers a beat or response to the same slice
-in that cycle. Every fill has its line buffer reserved, so RREADY is never
-held low for longer than NUM_MEM_PORTS - 1 consecutive cycles. AR, AW and W follow the memory's
+across IDs and may interleave the R beats of different IDs. Each memory port
+has one register for R and one for B. RREADY (BREADY) is high out of reset
+while that register is empty or is emptied in the cycle, and it is low only
+while the register holds a beat (response) that waits because other memory
+ports deliver to the same slice. Every fill has its line buffer reserved and
+the slices take the memory ports in turn, so RREADY and BREADY are never low
+for more than NUM_MEM_PORTS - 1 consecutive cycles, and never low with one
+memory port. AR, AW and W follow the memory's
 backpressure, and write data never waits behind read traffic.
 
 4.3 Per-line order
