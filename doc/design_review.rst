@@ -38,14 +38,14 @@ and the test or run that covers it.
      - Every hit, read or write, holds an in-flight entry until its array
        operation completes. Requests to the line replay against it, and its
        way is never a victim.
-     - not yet written
+     - top_byte_merge, core_lookup
    * - 2
      - An 8-byte store hit writes a whole 288-bit row, because the macros have
        no write mask, and overwrites the other three words of the beat.
      - Data corruption
      - A store that does not cover a whole beat is a read-modify-write of that
        beat.
-     - not yet written
+     - top_partial_store, core_darray
    * - 3
      - The operation whose row read falls in the cycle of an S5 row write does
        not see that write. It later writes the whole row back, restoring an
@@ -53,7 +53,7 @@ and the test or run that covers it.
      - Protection broken
      - S5 row writes are forwarded to all younger operations of the set in S1
        to S4, including the one that reads in the write cycle.
-     - not yet written
+     - core_lookup (forwarding at every distance), top_same_set
    * - 4
      - With every MSHR busy, a replayed miss loses each freed MSHR to a newer
        miss that reaches S4 first, and starves. Aged requests that cannot
@@ -61,7 +61,7 @@ and the test or run that covers it.
      - Progress bound and critical latency broken
      - Requests that wait for a resource park and are woken oldest first.
        Aged priority goes only to requests that can proceed.
-     - not yet written
+     - top_mshr_full, core_lookup
    * - 5
      - An NPU read merged into a partial stash's fill, or a stash merged into
        an NPU fill, never decrements the reader count, so the line holds a
@@ -70,14 +70,14 @@ and the test or run that covers it.
      - Each read of another partition serialized after the stash decrements
        the count, merged reads when the fill completes. A stash merged into
        another partition's fill is left unprotected.
-     - not yet written
+     - not yet written (stash engine not built)
    * - 6
      - A dirty line with an uncorrectable error is evicted. The bad data is
        written to memory, and a later refetch returns it with OKAY.
      - Silent data corruption
      - Each slice keeps a poison table of uncorrectable dirty lines that left
        the array. Their reads return SLVERR until a full-line write.
-     - not yet written
+     - mshr_poison (table lookup only); error handling not built
    * - 7
      - A 4-byte store hits a clean line whose word has a double-bit error.
        Poisoning the word and marking the line dirty destroys data that
@@ -85,7 +85,7 @@ and the test or run that covers it.
      - Data corruption
      - On a clean line the store becomes an allocating miss that merges with
        a refetch. Only dirty lines are poisoned.
-     - not yet written
+     - not yet written (error handling not built)
    * - 8
      - A read hit finds a clean-line double-bit error two cycles after S5,
        while a full-line write to the line has already passed S4.
@@ -94,7 +94,7 @@ and the test or run that covers it.
      - Data corruption or order broken
      - The in-flight entry keeps the line busy, and a fix-up operation turns
        the read into a refetch in its original place.
-     - not yet written
+     - not yet written (error handling not built)
    * - 9
      - The victim rule let a partition evict lines of a partition whose mask
        no longer held the way. After partitioning is turned on or a mask
@@ -103,14 +103,14 @@ and the test or run that covers it.
      - A victim must be invalid or owned by the requester. A reclaim walk
        clean-invalidates lines outside their owner's mask once requests
        admitted under the old settings have drained.
-     - not yet written
+     - core_lookup (victim rule), regfile_full (reclaim start); reclaim walk not built
    * - 10
      - Non-secure APB reads of another partition's counters and of the error
        log return live values.
      - Isolation breach
      - Reads of counters, error log, poison table and partition tables are
        secure only (PSLVERR, zero data).
-     - not yet written
+     - top_apb_secure, regfile_full
    * - 11
      - Tag writes into single-port per-way RAMs take lookup slots, so
        allocations and dirty updates cost two slots, and a slice with a
@@ -118,7 +118,7 @@ and the test or run that covers it.
      - Throughput
      - Tag and state are one-read one-write row arrays, written only in S5,
        so no write takes a lookup slot.
-     - not yet written
+     - not yet written (stash engine not built)
    * - 12
      - The MSHR count covered read misses only. Write misses with dirty
        victims also hold an MSHR until the write-back's B, so a full read and
@@ -126,7 +126,7 @@ and the test or run that covers it.
      - Throughput limit
      - No change to the count, which the requirements set. Misses park while
        hits keep their slots, and the limit is measured and documented.
-     - not yet written
+     - top_mshr_full (critical hits with all MSHRs busy); sustained miss rate not yet measured
    * - 13
      - Promotion at exactly 64 cycles leaves no margin when several requests
        and injected operations age in the same cycle, so one of them waits
@@ -134,7 +134,7 @@ and the test or run that covers it.
      - Bulk wait bound missed
      - The aging threshold sits below 64 by a margin that covers all other
        operations that can age in the same window.
-     - not yet written
+     - core_sched, top_sched_wait
    * - 14
      - Region match, priority, hash, credit check, arbitration and crossbar
        fan-out in one router cycle take about 2.55 ns of the 2.604 ns clock.
@@ -142,21 +142,21 @@ and the test or run that covers it.
      - Region decode and hash run in the router's per-port input stage during
        the port adapter's second cycle. The crossbar only arbitrates and
        moves.
-     - not yet written
+     - make synth
    * - 15
      - At 64 sets each per-way tag RAM is under 4,096 bits, so the layout
        build puts about 80,000 cells of tag flops in each slice.
      - Area and flow
      - Tag and state row arrays exceed 4,096 bits at both sizes and map to
        macros.
-     - not yet written
+     - not yet run (make pnr not built)
    * - 16
      - A critical hit issued behind a miss with the same ID waits for that
        miss, so the 48-cycle maximum cannot hold for it.
      - Minor, target definition
      - Hit latency is measured per transaction, and the latency tests give
        each outstanding critical read its own ID.
-     - not yet written
+     - top_lat_loaded
    * - 17
      - Each slice pair had its own memory port, so remapping a region moved
        its addresses to another LPDDR controller, and reads then returned
@@ -164,7 +164,7 @@ and the test or run that covers it.
      - Data corruption
      - The memory port is a fixed function of the address, and a memory
        crossbar connects each slice to all memory ports.
-     - not yet written
+     - top_random_full (a memory per port), mem_port
    * - 18
      - The remap sequence cleaned only the old range of the region. Lines
        newly covered by the region stayed dirty in their old slice while
@@ -172,7 +172,7 @@ and the test or run that covers it.
      - Data corruption
      - The remap clean-invalidates both the old and the new range in every
        slice.
-     - not yet written
+     - not yet written (maintenance engine not built)
    * - 19
      - A no-allocate write could reach memory behind an older write-back of
        the same line with another ID, and the memory may commit writes of
@@ -180,14 +180,14 @@ and the test or run that covers it.
      - Data corruption
      - A memory operation of a line waits for the B of all earlier memory
        writes of that line.
-     - not yet written
+     - top_wb_order, slice
    * - 20
      - A fill error discarded the bytes of merged writes that had already
        been acknowledged.
      - Data loss
      - The merged bytes are written to memory with their byte enables, and a
        failure of that write is reported as lost data.
-     - not yet written
+     - top_fill_error, mshr
    * - 21
      - The remap hold stopped new requests at the router input stage, of
        which each port had one. A held request there blocked a write admitted
@@ -195,11 +195,11 @@ and the test or run that covers it.
      - Deadlock
      - The hold is applied at AXI acceptance of AR and AW, so each request
        admitted earlier drains.
-     - not yet written
+     - top_remap_hold
    * - 22
      - A bulk request waiting for a credit in the port's shared router input
        stage blocked critical hits from the same port.
      - Critical latency missed
      - Each latency class has its own queue from burst splitting through the
        router.
-     - not yet written
+     - top_class_queues
