@@ -385,7 +385,8 @@ module mnd_data_array
   // In-flight release
   // ==========================================================================
   // A read is done once its data is captured and a write once its last bank
-  // write is issued. Releases leave one per cycle, lowest entry first.
+  // write is issued. Releases leave one per cycle in round robin, because a
+  // fixed priority starved an entry behind a stream of hits.
   logic [INFLIGHT_ENTRIES-1:0] done_pending_q;
   logic [INFLIGHT_ENTRIES-1:0] done_set;
   logic [INFLIGHT_ENTRIES-1:0] done_onehot;
@@ -405,13 +406,16 @@ module mnd_data_array
     end
   end
 
-  mnd_prio_enc #(
+  mnd_rr_arb #(
       .N(INFLIGHT_ENTRIES)
   ) u_done (
-      .bits  (done_pending_q),
-      .onehot(done_onehot),
-      .index (done_index),
-      .valid (done_any)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (done_pending_q),
+      .advance    (done_any),
+      .grant      (done_onehot),
+      .grant_index(done_index),
+      .any        (done_any)
   );
 
   always_ff @(posedge clk) begin
