@@ -477,28 +477,58 @@ module mnd_data_array
   // Error events
   // ==========================================================================
   // One event per cycle; an uncorrectable error is reported ahead of a
-  // corrected one.
-  logic     [PAIRS-1:0] pair_corrected;
-  logic     [PAIRS-1:0] pair_uncorrectable;
-  logic                 error_pair;
-  mnd_err_e             error_kind;
+  // corrected one. The flags and the operation's fields are registered
+  // before the pick, so the event leaves a cycle after the data: the decode
+  // already fills the return cycle, and nothing waits for the event.
+  typedef struct packed {
+    logic [PART_W-1:0]      part;
+    logic [LINE_ADDR_W-1:0] line;
+    logic [SET_W-1:0]       set;
+    logic [WAY_W-1:0]       way;
+    logic                   dirty;
+  } error_site_t;
 
-  for (genvar p = 0; p < PAIRS; p++) begin : g_error
-    assign pair_corrected[p]     = |beat_corrected[p];
-    assign pair_uncorrectable[p] = |beat_uncorrectable[p];
+  logic        [PAIRS-1:0] pair_corrected_q;
+  logic        [PAIRS-1:0] pair_uncorrectable_q;
+  error_site_t             error_site_q         [PAIRS];
+  logic                    error_pair;
+  mnd_err_e                error_kind;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pair_corrected_q     <= '0;
+      pair_uncorrectable_q <= '0;
+    end else begin
+      for (int p = 0; p < PAIRS; p++) begin
+        pair_corrected_q[p]     <= |beat_corrected[p];
+        pair_uncorrectable_q[p] <= |beat_uncorrectable[p];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < PAIRS; p++) begin
+      error_site_q[p] <= error_site_t'{
+          part: ret_q[p].part,
+          line: ret_q[p].line,
+          set: ret_q[p].set,
+          way: ret_q[p].way,
+          dirty: ret_q[p].dirty
+      };
+    end
   end
 
   always_comb begin
     error_pair = 1'b0;
-    if (pair_uncorrectable[1] && !pair_uncorrectable[0]) begin
+    if (pair_uncorrectable_q[1] && !pair_uncorrectable_q[0]) begin
       error_pair = 1'b1;
-    end else if (!(|pair_uncorrectable) && pair_corrected[1] && !pair_corrected[0]) begin
+    end else if (!(|pair_uncorrectable_q) && pair_corrected_q[1] && !pair_corrected_q[0]) begin
       error_pair = 1'b1;
     end
 
-    if (!pair_uncorrectable[error_pair]) begin
+    if (!pair_uncorrectable_q[error_pair]) begin
       error_kind = ERR_DATA_CORR;
-    end else if (ret_q[error_pair].dirty) begin
+    end else if (error_site_q[error_pair].dirty) begin
       error_kind = ERR_DATA_UNCORR_DIRTY;
     end else begin
       error_kind = ERR_DATA_UNCORR_CLEAN;
@@ -509,12 +539,12 @@ module mnd_data_array
     if (!rst_n) begin
       err_evt <= '0;
     end else begin
-      err_evt.valid <= |(pair_corrected | pair_uncorrectable);
+      err_evt.valid <= |(pair_corrected_q | pair_uncorrectable_q);
       err_evt.kind  <= error_kind;
-      err_evt.part  <= ret_q[error_pair].part;
-      err_evt.line  <= ret_q[error_pair].line;
-      err_evt.set   <= ret_q[error_pair].set;
-      err_evt.way   <= ret_q[error_pair].way;
+      err_evt.part  <= error_site_q[error_pair].part;
+      err_evt.line  <= error_site_q[error_pair].line;
+      err_evt.set   <= error_site_q[error_pair].set;
+      err_evt.way   <= error_site_q[error_pair].way;
     end
   end
 

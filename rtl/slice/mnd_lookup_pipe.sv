@@ -374,6 +374,7 @@ module mnd_lookup_pipe
       .mshr_waiter        (sched.mshr_waiter),
       .mshr_match         (mshr.s4_match),
       .mshr_match_id      (mshr.s4_match_id),
+      .mshr_match_bypass  (mshr.s4_match_bypass),
       .mshr_merge_ok      (mshr.s4_merge_ok),
       .mshr_alloc_ok      (mshr.s4_alloc_ok),
       .owned_protected    (s4_owned_protected),

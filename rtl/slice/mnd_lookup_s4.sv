@@ -31,6 +31,7 @@ module mnd_lookup_s4
     // MSHR file answers
     input  logic                                      mshr_match,
     input  logic             [            MSHR_W-1:0] mshr_match_id,
+    input  logic                                      mshr_match_bypass,
     input  logic                                      mshr_merge_ok,
     input  logic                                      mshr_alloc_ok,
     // Protected lines of the requester's partition in the set
@@ -393,10 +394,12 @@ module mnd_lookup_s4
   // ==========================================================================
   // Counter event
   // ==========================================================================
+  // A merge into a bypass MSHR is served without allocating, so it counts
+  // as a bypass
   assign count_valid         = go & is_request;
   assign count_hit           = hit;
-  assign count_miss          = merge | allocate;
-  assign count_bypass        = bypass;
+  assign count_miss          = (merge & ~mshr_match_bypass) | allocate;
+  assign count_bypass        = (merge & mshr_match_bypass) | bypass;
   assign count_prot_overflow = (hit & hit_overflow) | (allocate & alloc_overflow);
 
 endmodule

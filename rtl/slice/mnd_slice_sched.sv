@@ -373,11 +373,15 @@ module mnd_slice_sched
   // ==========================================================================
   // Next pick
   // ==========================================================================
+  localparam int unsigned PICK_CASES = 2;
+  localparam int unsigned PICK_STAYS = 0;
+  localparam int unsigned PICK_LEAVES = 1;
+
   logic   [     SLOTS-1:0] can_issue;
-  logic   [     SLOTS-1:0] level_vector[LEVEL_INJECT+1];
-  logic   [LEVEL_INJECT:0] level_any;
+  logic   [     SLOTS-1:0] case_onehot [PICK_CASES];
+  level_e                  case_level  [PICK_CASES];
+  logic   [PICK_CASES-1:0] case_valid;
   level_e                  next_level;
-  logic   [     SLOTS-1:0] eligible;
   logic   [     SLOTS-1:0] next_onehot;
   logic   [    SLOT_W-1:0] next_slot;
   logic                    next_valid;
@@ -391,45 +395,65 @@ module mnd_slice_sched
       assign hold_fits = 1'b1;
     end
 
-    assign can_issue[i] = pipe.init_done & ~issue_onehot[i] & space_ok[i] & hold_fits;
+    assign can_issue[i] = pipe.init_done & space_ok[i] & hold_fits;
   end
 
-  assign level_vector[LEVEL_AGED]   = is_aged & can_issue;
-  assign level_vector[LEVEL_REPLAY] = is_replay & can_issue;
-  assign level_vector[LEVEL_WOKEN]  = is_woken & can_issue;
-  assign level_vector[LEVEL_CRIT]   = is_queued & in_class[0] & can_issue;
-  assign level_vector[LEVEL_RT]     = is_queued & in_class[1] & can_issue;
-  assign level_vector[LEVEL_BULK]   = is_queued & in_class[2] & can_issue;
-  assign level_vector[LEVEL_INJECT] = is_queued & in_inject & can_issue;
+  // The next pick is prepared twice, once with the registered pick still
+  // waiting and once with it gone, because whether it issues is known only
+  // late in the cycle from the arrival. The issue then just selects.
+  for (genvar k = 0; k < PICK_CASES; k++) begin : g_pick_case
+    logic [     SLOTS-1:0] candidates;
+    logic [     SLOTS-1:0] level_vector[LEVEL_INJECT+1];
+    logic [LEVEL_INJECT:0] level_any;
+    logic [     SLOTS-1:0] eligible;
 
-  for (genvar l = 0; l <= LEVEL_INJECT; l++) begin : g_level_any
-    assign level_any[l] = |level_vector[l];
-  end
+    if (k == PICK_LEAVES) begin : g_leaves
+      assign candidates = can_issue & ~pick_onehot_q;
+    end else begin : g_stays
+      assign candidates = can_issue;
+    end
 
-  // Highest level with a candidate, and its candidates
-  always_comb begin
-    next_level = LEVEL_INJECT;
-    eligible   = level_vector[LEVEL_INJECT];
-    for (int l = int'(LEVEL_INJECT) - 1; l >= 0; l--) begin
-      if (level_any[l]) begin
-        next_level = level_e'(l);
-        eligible   = level_vector[l];
+    assign level_vector[LEVEL_AGED]   = is_aged & candidates;
+    assign level_vector[LEVEL_REPLAY] = is_replay & candidates;
+    assign level_vector[LEVEL_WOKEN]  = is_woken & candidates;
+    assign level_vector[LEVEL_CRIT]   = is_queued & in_class[0] & candidates;
+    assign level_vector[LEVEL_RT]     = is_queued & in_class[1] & candidates;
+    assign level_vector[LEVEL_BULK]   = is_queued & in_class[2] & candidates;
+    assign level_vector[LEVEL_INJECT] = is_queued & in_inject & candidates;
+
+    for (genvar l = 0; l <= LEVEL_INJECT; l++) begin : g_level_any
+      assign level_any[l] = |level_vector[l];
+    end
+
+    // Highest level with a candidate, and its candidates
+    always_comb begin
+      case_level[k] = LEVEL_INJECT;
+      eligible      = level_vector[LEVEL_INJECT];
+      for (int l = int'(LEVEL_INJECT) - 1; l >= 0; l--) begin
+        if (level_any[l]) begin
+          case_level[k] = level_e'(l);
+          eligible      = level_vector[l];
+        end
       end
     end
-  end
 
-  assign next_valid = |level_any;
+    assign case_valid[k] = |level_any;
 
-  // Oldest eligible slot
-  for (genvar i = 0; i < SLOTS; i++) begin : g_oldest
-    logic [SLOTS-1:0] blocker;
+    // Oldest eligible slot
+    for (genvar i = 0; i < SLOTS; i++) begin : g_oldest
+      logic [SLOTS-1:0] blocker;
 
-    for (genvar j = 0; j < SLOTS; j++) begin : g_blocker
-      assign blocker[j] = eligible[j] & older[j][i];
+      for (genvar j = 0; j < SLOTS; j++) begin : g_blocker
+        assign blocker[j] = eligible[j] & older[j][i];
+      end
+
+      assign case_onehot[k][i] = eligible[i] & ~|blocker;
     end
-
-    assign next_onehot[i] = eligible[i] & ~|blocker;
   end
+
+  assign next_onehot = issue_pick ? case_onehot[PICK_LEAVES] : case_onehot[PICK_STAYS];
+  assign next_level  = issue_pick ? case_level[PICK_LEAVES] : case_level[PICK_STAYS];
+  assign next_valid  = issue_pick ? case_valid[PICK_LEAVES] : case_valid[PICK_STAYS];
 
   mnd_onehot_to_bin #(
       .N(SLOTS)

@@ -146,24 +146,36 @@ module mnd_tag_store
   // ==========================================================================
   // The arrays return the old row when a set is read in the cycle it is
   // written, so the written row is kept for one cycle and replaces the read.
-  logic                      collide_q;
+  // The sets are compared after the edge, because the read set arrives late
+  // through the scheduler's bypass and already drives every macro address.
+  logic                      read_valid_q;
+  logic                      row_write_q;
+  logic       [SET_BITS-1:0] read_set_q;
+  logic       [SET_BITS-1:0] written_set_q;
+  logic                      collide;
   mnd_tag_t   [NUM_WAYS-1:0] written_tags_q;
   mnd_state_t [NUM_WAYS-1:0] written_states_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      collide_q <= 1'b0;
+      read_valid_q <= 1'b0;
+      row_write_q  <= 1'b0;
     end else begin
-      collide_q <= read_valid & row_write & (read_set[SET_BITS-1:0] == row_write_set);
+      read_valid_q <= read_valid;
+      row_write_q  <= row_write;
     end
   end
 
   always_ff @(posedge clk) begin
+    read_set_q <= read_set[SET_BITS-1:0];
     if (row_write) begin
+      written_set_q    <= row_write_set;
       written_tags_q   <= encode_tags;
       written_states_q <= encode_states;
     end
   end
+
+  assign collide = read_valid_q & row_write_q & (read_set_q == written_set_q);
 
   // ==========================================================================
   // Check and correct
@@ -230,12 +242,12 @@ module mnd_tag_store
       end
     end
 
-    assign read_tags[w]           = collide_q ? written_tags_q[w] : tag_entry;
-    assign read_states[w]         = collide_q ? written_states_q[w] : state_entry;
-    assign tag_corrected[w]       = ~collide_q & tag_single;
-    assign tag_uncorrectable[w]   = ~collide_q & tag_double;
-    assign state_corrected[w]     = ~collide_q & state_single;
-    assign state_uncorrectable[w] = ~collide_q & state_double;
+    assign read_tags[w]           = collide ? written_tags_q[w] : tag_entry;
+    assign read_states[w]         = collide ? written_states_q[w] : state_entry;
+    assign tag_corrected[w]       = ~collide & tag_single;
+    assign tag_uncorrectable[w]   = ~collide & tag_double;
+    assign state_corrected[w]     = ~collide & state_single;
+    assign state_uncorrectable[w] = ~collide & state_double;
   end
 
 endmodule

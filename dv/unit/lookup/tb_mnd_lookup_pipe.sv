@@ -499,7 +499,8 @@ module tb_mnd_lookup_pipe;
     bit                   ready;
   } mem_op_t;
 
-  mem_op_t          line_ops  [logic   [LINE_ADDR_W-1:0]][$];
+  mem_op_t          line_ops  [logic   [LINE_ADDR_W-1:0]] [$];
+  int               fill_reads[logic   [LINE_ADDR_W-1:0]];
 
   // Miss-path operations to the data array, one at a time
   mnd_darray_miss_t miss_queue[    $];
@@ -509,6 +510,7 @@ module tb_mnd_lookup_pipe;
   always @(negedge clk) begin
     int found;
     bit merge_ok;
+    bit match_bypass;
     int free_count;
     bit allocating;
     mnd_mshr_cmd_t cmd;
@@ -521,6 +523,7 @@ module tb_mnd_lookup_pipe;
 
     found = -1;
     merge_ok = 1'b0;
+    match_bypass = 1'b0;
     for (int e = 0; e < MSHRS; e++) begin
       if (m_state[e] == M_ACTIVE && m_line[e] == mshr.s4_line &&
           !(mshr.cmd_valid && cmd.cmd == MSHR_RETIRE && cmd.id == MSHR_W'(e))) begin
@@ -528,6 +531,7 @@ module tb_mnd_lookup_pipe;
         bit seen_write;
         bit read_after_write;
         found            = e;
+        match_bypass     = m_kind[e] inside {MSHR_BYPASS_READ, MSHR_BYPASS_WRITE};
         reads            = m_reads[e];
         seen_write       = m_seen_write[e];
         read_after_write = m_read_after_write[e];
@@ -550,6 +554,7 @@ module tb_mnd_lookup_pipe;
     if (found < 0 && allocating && cmd.line == mshr.s4_line) begin
       found = 0;
       for (int e = MSHRS - 1; e >= 0; e--) if (m_state[e] == M_FREE) found = e;
+      match_bypass = cmd.cmd inside {MSHR_BYPASS_READ, MSHR_BYPASS_WRITE};
       if (mshr.s4_write) begin
         merge_ok = cmd.cmd inside {MSHR_ALLOC_FILL, MSHR_ALLOC_NOFILL};
       end else begin
@@ -560,8 +565,7 @@ module tb_mnd_lookup_pipe;
     merge_answered <= (found >= 0 && merge_ok && mshr.s4_valid) ? found : -1;
     mshr.s4_match <= (found >= 0);
     mshr.s4_match_id <= MSHR_W'(found < 0 ? 0 : found);
-    mshr.s4_match_bypass <= (found >= 0) && m_kind[found] inside {MSHR_BYPASS_READ,
-                                                                  MSHR_BYPASS_WRITE};
+    mshr.s4_match_bypass <= match_bypass;
     mshr.s4_merge_ok <= merge_ok;
     mshr.s4_alloc_ok <= (free_count > (allocating ? 1 : 0));
     mshr.s4_poisoned <= 1'b0;
@@ -863,6 +867,7 @@ module tb_mnd_lookup_pipe;
           end
           MSHR_ALLOC_FILL, MSHR_BYPASS_READ: begin
             line_ops[cmd.line].push_back('{kind: 1, mshr: e, data: '0, be: '0, ready: 1'b1});
+            fill_reads[cmd.line] = fill_reads.exists(cmd.line) ? fill_reads[cmd.line] + 1 : 1;
           end
           default: begin
             line_ops[cmd.line].push_back('{kind: 2, mshr: e, data: req_data[id], be: req_be[id],
@@ -968,6 +973,7 @@ module tb_mnd_lookup_pipe;
       if (ser.valid) begin
         if (ser.rec.op == OP_READ || ser.rec.op == OP_WRITE) begin
           int id;
+          bit merged_bypass;
           id = id_of(ser.rec.port, ser.rec.tag);
           serialize_request(ser.rec);
           // Dispatch from S5 agrees with the outcome
@@ -981,6 +987,8 @@ module tb_mnd_lookup_pipe;
                    ser.rec.outcome.name());
             errors++;
           end
+          merged_bypass = mshr.cmd_valid && mshr.cmd.cmd == MSHR_MERGE &&
+              m_kind[mshr.cmd.id] inside {MSHR_BYPASS_READ, MSHR_BYPASS_WRITE};
           if (mshr.cmd_valid) take_command(id, mshr.cmd);
           if (darray.hit_valid) begin
             inflight_set[darray.hit.inflight]  = set_of(req_line[id]);
@@ -1006,10 +1014,12 @@ module tb_mnd_lookup_pipe;
             wr_count[req_port[id]]--;
             finish_request(id);
           end
-          // Counter event
+          // Counter event: a merge into a bypass MSHR counts as a bypass
           if (!count_evt.valid || count_evt.hit != (ser.rec.outcome == SER_HIT) ||
-              count_evt.miss != (ser.rec.outcome inside {SER_MISS_ALLOC, SER_MISS_MERGE}) ||
-              count_evt.bypass != (ser.rec.outcome == SER_BYPASS) ||
+              count_evt.miss != (ser.rec.outcome == SER_MISS_ALLOC ||
+                                 (ser.rec.outcome == SER_MISS_MERGE && !merged_bypass)) ||
+              count_evt.bypass != (ser.rec.outcome == SER_BYPASS ||
+                                   (ser.rec.outcome == SER_MISS_MERGE && merged_bypass)) ||
               count_evt.part != PART_W'(req_part[id])) begin
             $error("request %0d: counter event does not match its outcome", id);
             errors++;
@@ -1178,6 +1188,27 @@ module tb_mnd_lookup_pipe;
         op.dirty = m_seen_write[e] || m_kind[e] == MSHR_ALLOC_NOFILL;
         fixup_queue.push_back(op);
       end
+    end
+  end
+
+  // ==========================================================================
+  // S4 decisions of watched requests
+  // ==========================================================================
+  int                     parks        [MAX_IDS];
+  int                     watch_id;
+  logic [LINE_ADDR_W-1:0] watch_line;
+  int                     watch_s4     [      $];
+  int                     watch_retire;
+
+  always @(posedge clk) begin
+    if (rst_n && u_pipe.s4_valid && u_pipe.s4_request) begin
+      int id;
+      id = id_of(u_pipe.s4_req.port, u_pipe.s4_req.tag);
+      if (sched_pipe.decide_park) parks[id]++;
+      if (id == watch_id) watch_s4.push_back(cycle);
+    end
+    if (rst_n && ser.valid && ser.rec.op == OP_FIXUP && ser.rec.line == watch_line) begin
+      watch_retire = cycle;
     end
   end
 
@@ -1524,6 +1555,182 @@ module tb_mnd_lookup_pipe;
   endtask
 
   // ==========================================================================
+  // Protocol model counterexamples
+  // ==========================================================================
+  function automatic int ways_holding(input logic [LINE_ADDR_W-1:0] line);
+    int count;
+    count = 0;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (rows[set_of(line)][w].valid && rows[set_of(line)][w].tag == tag_of(line)) count++;
+    end
+    return count;
+  endfunction
+
+  task automatic expect_fills(input logic [LINE_ADDR_W-1:0] line, input int count,
+                              input string why);
+    int seen;
+    seen = fill_reads.exists(line) ? fill_reads[line] : 0;
+    if (seen != count) begin
+      $error("%s: %0d fill reads of line %h, expected %0d", why, seen, line, count);
+      errors++;
+    end
+  endtask
+
+  // C1: a read of a line one or more cycles behind a read miss of it must see
+  // the MSHR and the pending way that S5 takes in that cycle
+  task automatic phase_c1_second_miss();
+    default_partitions();
+    for (int gap = 1; gap <= 6; gap++) begin
+      for (int write = 0; write < 2; write++) begin
+        logic [LINE_ADDR_W-1:0] line;
+        int                     first;
+        int                     second;
+        line  = make_line(2, 1200 + 2 * gap + write);
+        first = new_request(0, 0, 1'b0, line, '0, 1'b0, 0);
+        repeat (gap) @(posedge clk);
+        second = new_request(1, 1, 1'(write), line, random_be(), 1'b0, 0);
+        wait_quiet(4000);
+        expect_outcome(first, SER_MISS_ALLOC, "C1 first read");
+        if (gap == 1) expect_outcome(second, SER_MISS_MERGE, "C1 request in S4 beside the miss");
+        expect_fills(line, 1, "C1");
+        if (ways_holding(line) != 1) begin
+          $error("C1: line %h held in %0d ways", line, ways_holding(line));
+          errors++;
+        end
+        first = new_request(2, 2, 1'b0, line, '0, 1'b0, 0);
+        wait_quiet(4000);
+        expect_outcome(first, SER_HIT, "C1 read after");
+      end
+    end
+  endtask
+
+  // C2: every MSHR but one busy, two misses one cycle apart. The second must
+  // not count the MSHR that the first takes in S5, so it parks and is woken
+  // once an entry frees.
+  task automatic phase_c2_last_mshr();
+    default_partitions();
+    for (int gap = 1; gap <= 3; gap++) begin
+      int first;
+      int second;
+      memory_hold = 1'b1;
+      for (int i = 0; i < MSHRS - 1; i++) begin
+        void'(new_request(
+            2, i % 4, 1'b0, make_line(i % NUM_SETS, 1300 + 10 * gap + i), '0, 1'b0, 0
+        ));
+        @(posedge clk);
+      end
+      repeat (30) @(posedge clk);
+      if (busy_mshrs() != MSHRS - 1) begin
+        $error("C2: %0d MSHRs busy, expected %0d", busy_mshrs(), MSHRS - 1);
+        errors++;
+      end
+      first = new_request(0, 0, 1'b0, make_line(5, 1400 + gap), '0, 1'b0, 0);
+      repeat (gap) @(posedge clk);
+      second = new_request(1, 1, 1'(gap == 2), make_line(6, 1400 + gap), 64'h00FF, 1'b0, 0);
+      repeat (40) @(posedge clk);
+      expect_outcome(first, SER_MISS_ALLOC, "C2 miss taking the last MSHR");
+      if (parks[second] == 0 || req_state[second] != ST_SENT) begin
+        $error("C2: miss %0d behind the last MSHR parked %0d times, state %s", second,
+               parks[second], req_state[second].name());
+        errors++;
+      end
+      memory_hold = 1'b0;
+      wait_quiet(8000);
+      expect_outcome(second, SER_MISS_ALLOC, "C2 parked miss after the wake");
+    end
+  endtask
+
+  // C3: a one-way miss and a hit on the line in that way, at every distance.
+  // A hit ahead of the miss keeps its way out of the victim choice, so the
+  // miss bypasses; a hit behind it compares again and misses on the evicted
+  // line, whose dirty data must come back through the write-back.
+  task automatic phase_c3_victim_hit();
+    default_partitions();
+    part_cfg[4].way_mask = 16'h0001;
+    for (int offset = -3; offset <= 4; offset++) begin
+      logic [LINE_ADDR_W-1:0] victim_line;
+      logic [LINE_ADDR_W-1:0] miss_line;
+      int                     miss;
+      int                     hit;
+      if (offset == 0) continue;
+      victim_line = make_line(1, 1500 + offset + 3);
+      miss_line   = make_line(1, 1600 + offset + 3);
+      void'(new_request(4, 0, 1'b1, victim_line, '1, 1'b0, 0));
+      wait_quiet(4000);
+      if (rows[1][0].tag != tag_of(victim_line) || !rows[1][0].dirty) begin
+        $error("C3: set-up left way 0 without the dirty line %h", victim_line);
+        errors++;
+      end
+      if (offset < 0) begin
+        hit = new_request(1, 1, 1'b0, victim_line, '0, 1'b0, 0);
+        repeat (-offset) @(posedge clk);
+        miss = new_request(4, 0, 1'b0, miss_line, '0, 1'b0, 0);
+      end else begin
+        miss = new_request(4, 0, 1'b0, miss_line, '0, 1'b0, 0);
+        repeat (offset) @(posedge clk);
+        hit = new_request(1, 1, 1'b0, victim_line, '0, 1'b0, 0);
+      end
+      wait_quiet(4000);
+      if (offset < 0) begin
+        expect_outcome(hit, SER_HIT, "C3 read ahead of the miss");
+        expect_outcome(miss, SER_BYPASS, "C3 miss behind a hit on the only way");
+      end else begin
+        expect_outcome(miss, SER_MISS_ALLOC, "C3 miss ahead of the read");
+        expect_outcome(hit, SER_MISS_ALLOC, "C3 read of the evicted line");
+      end
+      void'(new_request(1, 2, 1'b0, victim_line, '0, 1'b0, 0));
+      void'(new_request(1, 3, 1'b0, miss_line, '0, 1'b0, 0));
+      wait_quiet(4000);
+    end
+    default_partitions();
+  endtask
+
+  // C5: a write to a line whose fill is being written, swept over the
+  // cycles around the fill and its fix-up. Each write must be acknowledged
+  // and read back; the sweep must both park a write behind the closed MSHR
+  // and put one in S4 in the cycle in which the fix-up retires the MSHR.
+  task automatic phase_c5_park_wake();
+    int parked_runs;
+    int retire_meetings;
+    default_partitions();
+    parked_runs     = 0;
+    retire_meetings = 0;
+    for (int offset = 0; offset <= 14; offset++) begin
+      logic [LINE_ADDR_W-1:0] line;
+      int                     write;
+      bit                     filling;
+      line         = make_line(3, 1700 + offset);
+      watch_line   = line;
+      watch_retire = -1;
+      watch_s4.delete();
+      void'(new_request(0, 0, 1'b0, line, '0, 1'b0, 0));
+      filling = 1'b0;
+      while (!filling) begin
+        @(posedge clk);
+        for (int e = 0; e < MSHRS; e++) begin
+          if (m_state[e] == M_ACTIVE && m_line[e] == line && m_fill_issued[e]) filling = 1'b1;
+        end
+      end
+      repeat (offset) @(posedge clk);
+      write    = new_request(3, 0, 1'b1, line, (offset % 2 == 0) ? '1 : random_be(), 1'b0, 0);
+      watch_id = write;
+      wait_quiet(4000);
+      if (parks[write] != 0) parked_runs++;
+      foreach (watch_s4[i]) if (watch_s4[i] == watch_retire) retire_meetings++;
+      void'(new_request(1, 1, 1'b0, line, '0, 1'b0, 0));
+      wait_quiet(4000);
+    end
+    watch_id = -1;
+    $display("C5: %0d writes parked behind the closed MSHR, %0d met the retire in S4", parked_runs,
+             retire_meetings);
+    if (parked_runs == 0 || retire_meetings == 0) begin
+      $error("C5 sweep missed its cases: %0d parked, %0d met the retire", parked_runs,
+             retire_meetings);
+      errors++;
+    end
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
   initial begin
@@ -1544,6 +1751,9 @@ module tb_mnd_lookup_pipe;
     worst_crit_hit = 0;
     crit_hits_measured = 0;
     max_bulk_wait = 0;
+    watch_id = -1;
+    watch_line = '0;
+    watch_retire = -1;
     foreach (outcome_count[i]) outcome_count[i] = 0;
     foreach (tag_owner[p, t]) tag_owner[p][t] = -1;
     foreach (m_state[e]) m_state[e] = M_FREE;
@@ -1568,6 +1778,10 @@ module tb_mnd_lookup_pipe;
     phase_partial_stores();
     phase_exclusion();
     phase_mshrs_busy();
+    phase_c1_second_miss();
+    phase_c2_last_mshr();
+    phase_c3_victim_hit();
+    phase_c5_park_wake();
     phase_aging();
     phase_partitions();
     phase_random(3000, 2, 24);

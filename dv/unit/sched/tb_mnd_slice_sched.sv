@@ -310,6 +310,10 @@ module tb_mnd_slice_sched;
   bit  internal_wake_q;
   bit  hold_mshrs;
   int  give_pending[$];
+  int  c5_id;
+  int  c5_delay;
+  int  c5_countdown;
+  int  c5_parks;
 
   initial begin
     sched_pipe.probe_valid      = 1'b0;
@@ -398,11 +402,27 @@ module tb_mnd_slice_sched;
         end
       end
 
+      if (id == c5_id && park) begin
+        c5_parks++;
+        c5_countdown = c5_delay;
+      end
+
       sched_pipe.decide_valid     <= 1'b1;
       sched_pipe.decide_slot      <= 6'(stage_slot[4]);
       sched_pipe.decide_replay    <= replay;
       sched_pipe.decide_park      <= park;
       sched_pipe.decide_park_mshr <= park_mshr;
+    end
+
+    // One MSHR frees at a set distance after the park of the watched miss,
+    // with the wake in the park cycle itself at distance zero
+    if (rst_n && c5_countdown == 0) begin
+      c5_countdown = -1;
+      void'(mshr_release.pop_front());
+      mshr_used--;
+      sched_pipe.wake <= 1'b1;
+    end else if (c5_countdown > 0) begin
+      c5_countdown--;
     end
 
     // MSHR release with a wake, unless the MSHRs are held busy
@@ -877,6 +897,39 @@ module tb_mnd_slice_sched;
     end
   endtask
 
+  // C5: the only wake comes in the cycle in which S4 parks the miss, or a
+  // few cycles later. The miss must be re-issued and take the freed MSHR.
+  task automatic phase_c5_wake_in_park_cycle();
+    hold_mshrs = 1'b0;
+    while (mshr_release.size() != 0) @(posedge clk);
+    hold_mshrs = 1'b1;
+    while (mshr_used < MSHRS) begin
+      void'(new_request(2, 0, 1'b0, fresh_line(), PLAN_MISS, 0));
+      repeat (8) @(posedge clk);
+    end
+    for (int delay = 0; delay <= 3; delay++) begin
+      int id;
+      int waited;
+      c5_parks = 0;
+      id       = new_request(delay % 3, 1, 1'b0, fresh_line(), PLAN_MISS, 0);
+      c5_delay = delay;
+      c5_id    = id;
+      waited   = 0;
+      while (state[id] != R_DONE && waited < 300) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (c5_parks != 1 || state[id] != R_DONE) begin
+        $error("C5: miss %0d woken %0d cycles after its park: parked %0d times, state %s", id,
+               delay, c5_parks, state[id].name());
+        errors++;
+      end
+    end
+    c5_id = -1;
+    hold_mshrs = 1'b0;
+    wait_drained(2000);
+  endtask
+
   // Requests on a few lines with replays and parks, so markers form
   task automatic phase_same_line();
     logic [LINE_ADDR_W-1:0] lines[4];
@@ -967,6 +1020,9 @@ module tb_mnd_slice_sched;
     waiter_seen = 0;
     mshr_used = 0;
     hold_mshrs = 1'b0;
+    c5_id = -1;
+    c5_countdown = -1;
+    c5_parks = 0;
     wake_now_q = 1'b0;
     internal_wake_q = 1'b0;
     unique_line = 34'h1000;
@@ -987,6 +1043,7 @@ module tb_mnd_slice_sched;
     phase_park_wake();
     phase_same_line();
     phase_space_gating();
+    phase_c5_wake_in_park_cycle();
 
     // Everything returned
     for (int c = 0; c < NUM_CLASSES; c++) begin
