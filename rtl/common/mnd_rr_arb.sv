@@ -23,10 +23,10 @@ module mnd_rr_arb #(
   logic [N-1:0] upper_mask_q;
   logic [N-1:0] above_grant;
 
-  assign above_grant[0] = 1'b0;
-
-  for (genvar i = 1; i < N; i++) begin : g_above
-    assign above_grant[i] = |grant[i-1:0];
+  // Formed from the grant index, because an OR over every lower grant bit
+  // builds a chain as long as the arbiter is wide.
+  for (genvar i = 0; i < N; i++) begin : g_above
+    assign above_grant[i] = (int'(grant_index) < i);
   end
 
   always_ff @(posedge clk) begin

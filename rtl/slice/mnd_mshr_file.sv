@@ -483,6 +483,7 @@ module mnd_mshr_file
   logic        [NUM_MSHRS-1:0] inject_onehot;
   logic        [  INDEX_W-1:0] inject_entry;
   logic                        inject_any;
+  logic                        inject_held;
   logic                        inject_load;
   logic                        inject_valid_q;
   mnd_inject_t                 inject_op_q;
@@ -490,10 +491,12 @@ module mnd_mshr_file
   // The error fix-up invalidates the way and retires the entry, so it waits
   // for the victim to leave the array and for the response of the write that
   // carries merged bytes. Until then the entry keeps its line and requests to
-  // it park. A merge in S5 in the cycle after closing still counts.
+  // it park. A merge in S5 in the cycle after closing still counts: it holds
+  // the load back rather than leaving the pick, which keeps the S5 command
+  // off the path through the pick.
   assign done_candidate = fill_written_q & ~injected_q;
-  assign error_candidate = active & kind_alloc & fill_error & closed_q & ~merge_event &
-      ~victim_wait_q & ~injected_q & (~has_write_q | (send_done_q & ~write_busy));
+  assign error_candidate = active & kind_alloc & fill_error & closed_q & ~victim_wait_q &
+      ~injected_q & (~has_write_q | (send_done_q & ~write_busy));
 
   mnd_prio_enc #(
       .N(NUM_MSHRS)
@@ -504,7 +507,8 @@ module mnd_mshr_file
       .valid (inject_any)
   );
 
-  assign inject_load = inject_any & (~inject_valid_q | inject.ready);
+  assign inject_held = |(inject_onehot & error_candidate & merge_event);
+  assign inject_load = inject_any & ~inject_held & (~inject_valid_q | inject.ready);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

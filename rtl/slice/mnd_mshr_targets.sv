@@ -145,9 +145,14 @@ module mnd_mshr_targets
   // Delivery from the buffer
   // ==========================================================================
   logic [NUM_MSHRS-1:0] eligible;
-  logic [NUM_MSHRS-1:0] pick_onehot;
-  logic [  INDEX_W-1:0] pick_index;
-  logic                 pick_any;
+  logic [NUM_MSHRS-1:0] next_onehot;
+  logic [  INDEX_W-1:0] next_index;
+  logic                 next_any;
+  logic                 pick_valid_q;
+  logic [NUM_MSHRS-1:0] pick_onehot_q;
+  logic [  INDEX_W-1:0] pick_index_q;
+  logic                 pick_eligible;
+  logic                 pick_load;
   logic                 buffered_fire;
 
   for (genvar entry = 0; entry < NUM_MSHRS; entry++) begin : g_eligible
@@ -155,24 +160,66 @@ module mnd_mshr_targets
         lock_ok[entry];
   end
 
-  mnd_rr_arb #(
+  // The entry to read is picked a cycle ahead and checked again when it is
+  // read, so the buffer address leaves a flop. A pick that is no longer
+  // eligible is dropped, and one that waits for the buffer port is kept.
+  // The held pick is also the round-robin pointer: the next pick is the
+  // first eligible entry above it, else the first one.
+  logic [NUM_MSHRS-1:0] above_pick;
+  logic [NUM_MSHRS-1:0] upper_onehot;
+  logic [  INDEX_W-1:0] upper_index;
+  logic                 upper_any;
+  logic [NUM_MSHRS-1:0] base_onehot;
+  logic [  INDEX_W-1:0] base_index;
+
+  assign above_pick[0] = 1'b0;
+  for (genvar entry = 1; entry < NUM_MSHRS; entry++) begin : g_above_pick
+    assign above_pick[entry] = |pick_onehot_q[entry-1:0];
+  end
+
+  mnd_prio_enc #(
       .N(NUM_MSHRS)
-  ) u_pick (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (eligible),
-      .advance    (buffered_fire),
-      .grant      (pick_onehot),
-      .grant_index(pick_index),
-      .any        (pick_any)
+  ) u_pick_upper (
+      .bits  (eligible & above_pick),
+      .onehot(upper_onehot),
+      .index (upper_index),
+      .valid (upper_any)
   );
+
+  mnd_prio_enc #(
+      .N(NUM_MSHRS)
+  ) u_pick_base (
+      .bits  (eligible),
+      .onehot(base_onehot),
+      .index (base_index),
+      .valid (next_any)
+  );
+
+  assign next_onehot   = upper_any ? upper_onehot : base_onehot;
+  assign next_index    = upper_any ? upper_index : base_index;
+
+  assign pick_eligible = pick_valid_q & (|(pick_onehot_q & eligible));
+  assign pick_load     = ~pick_eligible | read_grant;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pick_valid_q  <= 1'b0;
+      pick_onehot_q <= '0;
+      pick_index_q  <= '0;
+    end else if (pick_load) begin
+      pick_valid_q  <= next_any;
+      pick_onehot_q <= next_onehot;
+      pick_index_q  <= next_index;
+    end
+  end
 
   // The request does not wait for the arriving beat's outcome, which would
   // put the ID decode in front of the buffer address. A grant in a cycle
-  // with a direct delivery is dropped and the row read goes unused.
-  assign read_valid    = pick_any & buffered_room;
+  // with a direct delivery is dropped, the row read goes unused and the
+  // pick moves on.
+  assign read_valid    = pick_eligible & buffered_room;
   assign buffered_fire = read_grant & ~direct_fire;
-  assign read_entry = pick_index;
+  assign read_entry    = pick_index_q;
 
   // ==========================================================================
   // Cursor advance
@@ -180,30 +227,59 @@ module mnd_mshr_targets
   logic                 issue_fire;
   logic [  INDEX_W-1:0] issue_entry;
   logic [NUM_MSHRS-1:0] issue_onehot;
-  logic [   PORT_W-1:0] issue_port;
-  logic [    ROB_W-1:0] issue_tag;
-  logic                 issue_after_write;
-  logic                 issue_beat;
   logic                 issue_last;
+  logic [NUM_PORTS-1:0] issue_port_hit;
 
-  assign issue_fire = direct_fire | buffered_fire;
-  assign issue_entry = direct_fire ? arrive_entry : pick_index;
-  assign issue_onehot = direct_fire ? arrive_onehot : pick_onehot;
-  assign issue_port = head_target[issue_entry].port;
-  assign issue_tag = head_target[issue_entry].tag;
-  assign issue_after_write = head_target[issue_entry].after_write;
-  assign issue_beat = cursor_beat[issue_entry];
-  assign issue_last = cursor_last[issue_entry];
+  assign issue_fire   = direct_fire | buffered_fire;
+  assign issue_entry  = direct_fire ? arrive_entry : pick_index_q;
+  assign issue_onehot = direct_fire ? arrive_onehot : pick_onehot_q;
 
-  logic [NUM_MSHRS-1:0] push_onehot;
-  logic [NUM_MSHRS-1:0] pop_onehot;
-  logic [NUM_MSHRS-1:0] step_onehot;
+  // The lock update selects with the one-hot issue vector rather than the
+  // index, because the arriving beat decides between the two sources late.
+  assign issue_last   = |(issue_onehot & cursor_last);
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_issue_port
+    logic [NUM_MSHRS-1:0] head_on_port;
+
+    for (genvar entry = 0; entry < NUM_MSHRS; entry++) begin : g_entry
+      assign head_on_port[entry] = (head_target[entry].port == PORT_W'(port));
+    end
+
+    assign issue_port_hit[port] = issue_fire & (|(issue_onehot & head_on_port));
+  end
+
+  // The buffered stage loads only without a direct delivery, so its fields
+  // come from the pick alone.
+  logic [PORT_W-1:0] pick_port;
+  logic [ ROB_W-1:0] pick_tag;
+  logic              pick_after_write;
+  logic              pick_beat;
+  logic              pick_last;
+
+  assign pick_port        = head_target[pick_index_q].port;
+  assign pick_tag         = head_target[pick_index_q].tag;
+  assign pick_after_write = head_target[pick_index_q].after_write;
+  assign pick_beat        = cursor_beat[pick_index_q];
+  assign pick_last        = cursor_last[pick_index_q];
+
+  logic [NUM_MSHRS-1:0]              push_onehot;
+  logic [NUM_MSHRS-1:0]              pop_onehot;
+  logic [NUM_MSHRS-1:0]              step_onehot;
+  logic [NUM_MSHRS-1:0][COUNT_W-1:0] count_kept;
+  logic [NUM_MSHRS-1:0][COUNT_W-1:0] count_popped;
 
   assign push_onehot = push_valid ? (NUM_MSHRS'(1) << push_entry) : '0;
+
   // Each entry's own cursor decides its pop, which keeps the issue mux off
-  // the count update.
-  assign step_onehot = issue_fire ? issue_onehot : '0;
-  assign pop_onehot  = step_onehot & cursor_last;
+  // the count update. A direct step needs only the entry's own match bit,
+  // and both next counts are formed before the pop is known.
+  for (genvar entry = 0; entry < NUM_MSHRS; entry++) begin : g_step
+    assign step_onehot[entry] = (arrive_valid & direct_room & arrive_match[entry]) |
+        (buffered_fire & pick_onehot_q[entry]);
+    assign pop_onehot[entry] = step_onehot[entry] & cursor_last[entry];
+    assign count_kept[entry] = count_q[entry] + COUNT_W'(push_onehot[entry]);
+    assign count_popped[entry] = count_kept[entry] - 1'b1;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -212,8 +288,7 @@ module mnd_mshr_targets
       second_q <= '0;
     end else begin
       for (int unsigned entry = 0; entry < NUM_MSHRS; entry++) begin
-        count_q[entry] <= count_q[entry] + COUNT_W'(push_onehot[entry]) -
-            COUNT_W'(pop_onehot[entry]);
+        count_q[entry] <= pop_onehot[entry] ? count_popped[entry] : count_kept[entry];
         if (pop_onehot[entry]) begin
           head_q[entry]   <= head_q[entry] + 1'b1;
           second_q[entry] <= 1'b0;
@@ -226,15 +301,22 @@ module mnd_mshr_targets
 
   // List storage
   // A push lands behind the current targets. A full list never takes a push,
-  // so the slot written is never the one being sent.
-  always_ff @(posedge clk) begin
-    if (push_valid) begin
-      list_q[push_entry][SLOT_W'(head_q[push_entry]+SLOT_W'(count_q[push_entry]))] <= target_t'{
-          port: push_port,
-          tag: push_tag,
-          beats: push_beats,
-          after_write: push_after_write
-      };
+  // so the slot written is never the one being sent. Each entry forms its own
+  // tail slot, so only the one-hot push reaches the write enables late.
+  for (genvar entry = 0; entry < NUM_MSHRS; entry++) begin : g_list
+    logic [SLOT_W-1:0] tail;
+
+    assign tail = head_q[entry] + SLOT_W'(count_q[entry]);
+
+    always_ff @(posedge clk) begin
+      if (push_onehot[entry]) begin
+        list_q[entry][tail] <= target_t'{
+            port: push_port,
+            tag: push_tag,
+            beats: push_beats,
+            after_write: push_after_write
+        };
+      end
     end
   end
 
@@ -243,9 +325,9 @@ module mnd_mshr_targets
     if (!rst_n) begin
       lock_valid_q <= '0;
       lock_entry_q <= '0;
-    end else if (issue_fire) begin
+    end else begin
       for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-        if (issue_port == PORT_W'(port)) begin
+        if (issue_port_hit[port]) begin
           lock_valid_q[port] <= ~issue_last;
           lock_entry_q[port] <= issue_entry;
         end
@@ -274,14 +356,14 @@ module mnd_mshr_targets
   always_ff @(posedge clk) begin
     if (buffered_fire) begin
       stage_beat_q <= mnd_rdata_t'{
-          port: issue_port,
-          tag: issue_tag,
-          beat: issue_beat,
-          last: issue_last,
-          resp: beat_resp[issue_entry][issue_beat],
+          port: pick_port,
+          tag: pick_tag,
+          beat: pick_beat,
+          last: pick_last,
+          resp: beat_resp[pick_index_q][pick_beat],
           data: '0
       };
-      stage_after_write_q <= issue_after_write;
+      stage_after_write_q <= pick_after_write;
     end
   end
 
