@@ -33,7 +33,7 @@ NOT_READY  := $(filter-out $(READY),$(BUILDS))
 not_checked = $(foreach build,$(NOT_READY),\
   echo "NOT CHECKED: $(1) of build $(build), top $($(build)_TOP) is not in $($(build)_LIST) yet";)
 
-.PHONY: help lint test elab model synth mutants
+.PHONY: help lint test elab model synth mutants formal
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 help:
@@ -42,6 +42,7 @@ help:
 	@echo "make elab      synthesis lint: no latch, loop, undriven or multiply driven net"
 	@echo "make mutants   run the mutant table dv/mutants/mutants.tsv"
 	@echo "make model     protocol models (model/)"
+	@echo "make formal    SymbiYosys proofs (formal/)"
 	@echo "make synth     full-size synthesis at the slow corner into $(BUILD_DIR)/synth"
 	@echo "JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) s per test"
 
@@ -84,6 +85,16 @@ mutants:
 
 model:
 	$(MAKE) -C model
+
+# SymbiYosys proofs of the miss path, victim choice and data-array bounds.
+# The abc engine hangs with a long TMPDIR, so it gets /tmp.
+FORMAL_PROOFS := victim mshr answers order dmiss dhit
+
+formal: $(addprefix formal-,$(FORMAL_PROOFS))
+
+$(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
+	@mkdir -p $(BUILD_DIR)/formal
+	TMPDIR=/tmp sby -f -d $(BUILD_DIR)/formal/$* formal/$*.sby
 
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME must name the flow scripts folder"; exit 1; }

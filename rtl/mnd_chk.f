@@ -13,3 +13,8 @@ rtl/chk/mnd_miss_bind.sv
 rtl/chk/mnd_chk_port_adapter.sv
 rtl/chk/mnd_chk_router.sv
 rtl/chk/mnd_front_bind.sv
+rtl/chk/mnd_chk_formal_mshr.sv
+rtl/chk/mnd_chk_formal_order.sv
+rtl/chk/mnd_chk_formal_victim.sv
+rtl/chk/mnd_chk_formal_darray.sv
+rtl/chk/mnd_formal_bind.sv

@@ -1,0 +1,161 @@
+// ============================================================================
+// mnd_fv_darray.sv : data array bound proof harness
+// ============================================================================
+
+module mnd_fv_darray
+  import mnd_pkg::*;
+#(
+    parameter int unsigned NUM_SETS        = 4,
+    parameter int unsigned NUM_WAYS        = 2,
+    parameter int unsigned MISS_WAIT_LIMIT = 8,
+    parameter bit          CHECK_HIT       = 1,
+    parameter bit          CHECK_MISS      = 1,
+    parameter bit          CHECK_RELEASE   = 1,
+    parameter bit          NARROW_TRAFFIC  = 0
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             hit_valid,
+    input mnd_darray_hit_t  hit,
+    input logic             miss_valid,
+    input mnd_darray_miss_t miss
+);
+
+  localparam int unsigned INFLIGHT_ENTRIES = 8;
+
+  // ==========================================================================
+  // Unit under proof
+  // ==========================================================================
+  mnd_darray_if darray ();
+  mnd_rdata_if rdata ();
+  mnd_err_evt_t err_evt;
+
+  assign darray.hit_valid  = hit_valid;
+  assign darray.hit        = hit;
+  assign darray.miss_valid = miss_valid;
+  assign darray.miss       = miss;
+  assign rdata.ready       = 1'b1;
+
+  mnd_data_array #(
+      .NUM_SETS       (NUM_SETS),
+      .NUM_WAYS       (NUM_WAYS),
+      .MISS_WAIT_LIMIT(MISS_WAIT_LIMIT)
+  ) u_darray (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .darray (darray),
+      .rdata  (rdata),
+      .err_evt(err_evt)
+  );
+
+  // ==========================================================================
+  // Environment
+  // ==========================================================================
+  // One reset at the start of every trace
+  logic start_q = 1'b1;
+
+  always_ff @(posedge clk) begin
+    start_q <= 1'b0;
+  end
+
+  always_comb begin
+    assume (rst_n == !start_q);
+  end
+
+  // The in-flight table hands out an entry only while it is free and holds
+  // one hit per line, and the MSHR file holds a miss operation steady until
+  // it is taken.
+  logic             [INFLIGHT_ENTRIES-1:0]            busy_q;
+  logic             [INFLIGHT_ENTRIES-1:0][SET_W-1:0] busy_set_q;
+  logic             [INFLIGHT_ENTRIES-1:0][WAY_W-1:0] busy_way_q;
+  logic             [INFLIGHT_ENTRIES-1:0]            same_line;
+  logic                                               miss_wait_q;
+  mnd_darray_miss_t                                   miss_held_q;
+
+  for (genvar entry = 0; entry < INFLIGHT_ENTRIES; entry++) begin : g_same_line
+    assign same_line[entry] = busy_q[entry] & (busy_set_q[entry] == hit.set) &
+        (busy_way_q[entry] == hit.way);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy_q      <= '0;
+      miss_wait_q <= 1'b0;
+    end else begin
+      for (int entry = 0; entry < INFLIGHT_ENTRIES; entry++) begin
+        if (hit_valid && hit.inflight == 3'(entry)) begin
+          busy_q[entry] <= 1'b1;
+        end else if (darray.done_valid && darray.done_inflight == 3'(entry)) begin
+          busy_q[entry] <= 1'b0;
+        end
+      end
+      miss_wait_q <= miss_valid & ~darray.miss_ready;
+    end
+    miss_held_q <= miss;
+    if (hit_valid) begin
+      busy_set_q[hit.inflight] <= hit.set;
+      busy_way_q[hit.inflight] <= hit.way;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assume (!hit_valid || (!busy_q[hit.inflight] && same_line == '0));
+      assume (!miss_wait_q || (miss_valid && miss == miss_held_q));
+    end
+  end
+
+  // Narrow traffic: hits only, each a full-line write or a one-beat read. The
+  // in-flight table picks its lowest free entry in
+  // S4, a cycle before the hit reaches the array, when an entry released in
+  // that cycle still counts as taken. This is a subset of the traffic above,
+  // small enough for a deep bounded search.
+  logic [INFLIGHT_ENTRIES-1:0] released_q;
+  logic [INFLIGHT_ENTRIES-1:0] table_busy;
+  logic [INFLIGHT_ENTRIES-1:0] lowest_free;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      released_q <= '0;
+    end else begin
+      released_q <= darray.done_valid ? (INFLIGHT_ENTRIES'(1) << darray.done_inflight) : '0;
+    end
+  end
+
+  assign table_busy  = busy_q | released_q;
+  assign lowest_free = ~table_busy & (table_busy + 1'b1);
+
+  if (NARROW_TRAFFIC) begin : g_narrow
+    always_comb begin
+      if (rst_n) begin
+        assume (!miss_valid);
+        assume (!hit_valid || lowest_free[hit.inflight]);
+        assume (hit.write ? (hit.wdata.be == '1) : (hit.beats == 2'b01));
+        assume (32'(hit.set) < NUM_SETS);
+        assume (32'(hit.way) < NUM_WAYS);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+  mnd_fv_darray_props #(
+      .CHECK_HIT      (CHECK_HIT),
+      .CHECK_MISS     (CHECK_MISS),
+      .CHECK_RELEASE  (CHECK_RELEASE),
+      .MISS_WAIT_LIMIT(MISS_WAIT_LIMIT)
+  ) u_props (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .hit_valid      (hit_valid),
+      .hit_inflight   (hit.inflight),
+      .done_valid     (darray.done_valid),
+      .done_inflight  (darray.done_inflight),
+      .miss_valid     (miss_valid),
+      .miss_ready     (darray.miss_ready),
+      .arbiter_wait   (u_darray.miss_wait_q),
+      .release_pending(u_darray.done_pending_q)
+  );
+
+endmodule

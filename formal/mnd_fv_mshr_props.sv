@@ -1,0 +1,264 @@
+// ============================================================================
+// mnd_fv_mshr_props.sv : MSHR ownership, completion and S4 answers
+// ============================================================================
+
+module mnd_fv_mshr_props
+  import mnd_pkg::*;
+#(
+    parameter  int unsigned NUM_MSHRS = 4,
+    localparam int unsigned INDEX_W   = $clog2(NUM_MSHRS),
+    localparam int unsigned TARGETS   = 4,
+    localparam int unsigned COUNT_W   = 3
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // S4 lookup and its answers
+    input logic                   s4_valid,
+    input logic [LINE_ADDR_W-1:0] s4_line,
+    input logic                   s4_write,
+    input logic                   s4_match,
+    input logic [     MSHR_W-1:0] s4_match_id,
+    input logic                   s4_merge_ok,
+    input logic                   s4_alloc_ok,
+
+    // S5 command and the entry it allocates
+    input logic                            cmd_valid,
+    input mnd_mshr_cmd_e                   cmd_kind,
+    input logic          [     MSHR_W-1:0] cmd_id,
+    input logic          [LINE_ADDR_W-1:0] cmd_line,
+    input logic                            cmd_write,
+    input logic                            cmd_victim_dirty,
+    input logic          [    INDEX_W-1:0] alloc_entry,
+
+    // Entries that are free, and the read targets each one holds
+    input logic [NUM_MSHRS-1:0]              entry_free,
+    input logic [NUM_MSHRS-1:0][COUNT_W-1:0] entry_targets,
+
+    // Data array and memory events of each entry
+    input logic                 fill_done,
+    input logic [   MSHR_W-1:0] fill_done_mshr,
+    input logic                 mem_r_valid,
+    input logic [   MSHR_W-1:0] mem_r_id,
+    input logic                 mem_r_last,
+    input logic                 mem_r_error,
+    input logic                 xfer_valid,
+    input logic                 xfer_ready,
+    input logic [  INDEX_W-1:0] xfer_entry,
+    input logic [NUM_MSHRS-1:0] write_busy
+);
+
+  // ==========================================================================
+  // Command decode
+  // ==========================================================================
+  logic alloc;
+  logic alloc_kind;
+  logic alloc_fill_read;
+  logic alloc_write;
+  logic merge;
+  logic retire;
+
+  assign alloc = cmd_valid & (cmd_kind == MSHR_ALLOC_FILL || cmd_kind == MSHR_ALLOC_NOFILL ||
+                              cmd_kind == MSHR_BYPASS_READ || cmd_kind == MSHR_BYPASS_WRITE);
+  assign alloc_kind = cmd_kind == MSHR_ALLOC_FILL || cmd_kind == MSHR_ALLOC_NOFILL;
+  assign alloc_fill_read = alloc & (cmd_kind == MSHR_ALLOC_FILL || cmd_kind == MSHR_BYPASS_READ);
+  assign alloc_write = alloc & ((alloc_kind & cmd_victim_dirty) | (cmd_kind == MSHR_BYPASS_WRITE));
+  assign merge = cmd_valid & (cmd_kind == MSHR_MERGE);
+  assign retire = cmd_valid & (cmd_kind == MSHR_RETIRE);
+
+  // ==========================================================================
+  // Shadow entries, built from commands and completions only
+  // ==========================================================================
+  typedef enum logic [1:0] {
+    SHADOW_ALLOC        = 2'd0,
+    SHADOW_BYPASS_READ  = 2'd1,
+    SHADOW_BYPASS_WRITE = 2'd2
+  } shadow_kind_e;
+
+  logic         [NUM_MSHRS-1:0]                  busy_q;
+  logic         [NUM_MSHRS-1:0]                  matching_q;
+  shadow_kind_e [NUM_MSHRS-1:0]                  kind_q;
+  logic         [NUM_MSHRS-1:0][LINE_ADDR_W-1:0] line_q;
+  logic         [NUM_MSHRS-1:0]                  has_write_q;
+  logic         [NUM_MSHRS-1:0]                  read_after_write_q;
+  logic         [NUM_MSHRS-1:0]                  fill_owed_q;
+  logic         [NUM_MSHRS-1:0]                  fill_error_q;
+  logic         [NUM_MSHRS-1:0]                  fill_written_q;
+  logic         [NUM_MSHRS-1:0]                  write_owed_q;
+  logic         [NUM_MSHRS-1:0]                  retired_q;
+
+  logic         [NUM_MSHRS-1:0]                  write_busy_q;
+  logic         [NUM_MSHRS-1:0]                  freed;
+
+  assign freed = entry_free & busy_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy_q             <= '0;
+      write_busy_q       <= '0;
+      matching_q         <= '0;
+      has_write_q        <= '0;
+      read_after_write_q <= '0;
+      fill_owed_q        <= '0;
+      fill_error_q       <= '0;
+      fill_written_q     <= '0;
+      write_owed_q       <= '0;
+      retired_q          <= '0;
+    end else begin
+      write_busy_q <= write_busy;
+      for (int entry = 0; entry < NUM_MSHRS; entry++) begin
+        if (freed[entry]) begin
+          busy_q[entry]     <= 1'b0;
+          matching_q[entry] <= 1'b0;
+        end
+        if (retire && INDEX_W'(cmd_id) == INDEX_W'(entry)) begin
+          retired_q[entry]  <= 1'b1;
+          matching_q[entry] <= 1'b0;
+        end
+        if (merge && INDEX_W'(cmd_id) == INDEX_W'(entry)) begin
+          if (cmd_write) begin
+            has_write_q[entry] <= 1'b1;
+          end else if (has_write_q[entry]) begin
+            read_after_write_q[entry] <= 1'b1;
+          end
+        end
+
+        if (mem_r_valid && INDEX_W'(mem_r_id) == INDEX_W'(entry)) begin
+          if (mem_r_error) begin
+            fill_error_q[entry] <= 1'b1;
+          end
+          if (mem_r_last) begin
+            fill_owed_q[entry] <= 1'b0;
+          end
+        end
+        if (fill_done && INDEX_W'(fill_done_mshr) == INDEX_W'(entry)) begin
+          fill_written_q[entry] <= 1'b1;
+        end
+        if (xfer_valid && xfer_ready && xfer_entry == INDEX_W'(entry)) begin
+          write_owed_q[entry] <= 1'b1;
+        end
+        if (write_busy_q[entry] && !write_busy[entry]) begin
+          write_owed_q[entry] <= 1'b0;
+        end
+
+        if (alloc && alloc_entry == INDEX_W'(entry)) begin
+          busy_q[entry] <= 1'b1;
+          matching_q[entry] <= 1'b1;
+          kind_q[entry] <= (cmd_kind == MSHR_BYPASS_READ) ? SHADOW_BYPASS_READ :
+                           (cmd_kind == MSHR_BYPASS_WRITE) ? SHADOW_BYPASS_WRITE : SHADOW_ALLOC;
+          line_q[entry] <= cmd_line;
+          has_write_q[entry] <= cmd_write & alloc_kind;
+          read_after_write_q[entry] <= 1'b0;
+          fill_owed_q[entry] <= alloc_fill_read;
+          fill_error_q[entry] <= 1'b0;
+          fill_written_q[entry] <= 1'b0;
+          write_owed_q[entry] <= alloc_write;
+          retired_q[entry] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // S4 answers held for a check against the entries one cycle later
+  logic                   s4_valid_q;
+  logic [LINE_ADDR_W-1:0] s4_line_q;
+  logic                   s4_write_q;
+  logic                   s4_match_q;
+  logic [    INDEX_W-1:0] s4_match_id_q;
+  logic                   s4_merge_ok_q;
+  logic                   s4_alloc_ok_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s4_valid_q <= 1'b0;
+    end else begin
+      s4_valid_q <= s4_valid;
+    end
+    s4_line_q     <= s4_line;
+    s4_write_q    <= s4_write;
+    s4_match_q    <= s4_match;
+    s4_match_id_q <= INDEX_W'(s4_match_id);
+    s4_merge_ok_q <= s4_merge_ok;
+    s4_alloc_ok_q <= s4_alloc_ok;
+  end
+
+  // ==========================================================================
+  // Nothing lost or duplicated
+  // ==========================================================================
+  logic [NUM_MSHRS-1:0] line_taken;
+
+  always_comb begin
+    line_taken = '0;
+    for (int first = 0; first < NUM_MSHRS; first++) begin
+      for (int second = first + 1; second < NUM_MSHRS; second++) begin
+        if (matching_q[first] && matching_q[second] && line_q[first] == line_q[second]) begin
+          line_taken[first] = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_alloc_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) !alloc || entry_free[alloc_entry]);
+
+  a_idle_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (~busy_q & ~entry_free) == '0);
+
+  a_unique_line :
+  assert property (@(posedge clk) disable iff (!rst_n) line_taken == '0);
+
+  a_retire_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !retire || (matching_q[INDEX_W'(cmd_id)] && kind_q[INDEX_W'(cmd_id)] == SHADOW_ALLOC &&
+                  !fill_owed_q[INDEX_W'(cmd_id)] &&
+                  (fill_written_q[INDEX_W'(cmd_id)] || fill_error_q[INDEX_W'(cmd_id)])));
+
+  a_merge_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) !merge || matching_q[INDEX_W'(cmd_id)]);
+
+  for (genvar entry = 0; entry < NUM_MSHRS; entry++) begin : g_entry
+    // An entry leaves only with its fill in, its write answered, every read
+    // target sent and, when it allocated, its line handed back to the tags.
+    a_free_complete :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !freed[entry] || (!fill_owed_q[entry] && !write_owed_q[entry] &&
+                          entry_targets[entry] == '0 &&
+                          (kind_q[entry] != SHADOW_ALLOC || retired_q[entry])));
+
+    a_targets_fit :
+    assert property (@(posedge clk) disable iff (!rst_n) entry_targets[entry] <= COUNT_W'(TARGETS));
+  end
+
+  // ==========================================================================
+  // S4 answers include the S5 command of the same cycle
+  // ==========================================================================
+  logic [NUM_MSHRS-1:0] holds_line;
+
+  for (genvar entry = 0; entry < NUM_MSHRS; entry++) begin : g_holds
+    assign holds_line[entry] = matching_q[entry] & (line_q[entry] == s4_line_q);
+  end
+
+  a_no_match_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !s4_valid_q || s4_match_q || holds_line == '0);
+
+  a_match_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !s4_valid_q || !s4_match_q || !s4_merge_ok_q || holds_line[s4_match_id_q]);
+
+  a_merge_read_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !s4_valid_q || !s4_match_q || !s4_merge_ok_q || s4_write_q ||
+      (entry_targets[s4_match_id_q] < COUNT_W'(TARGETS) &&
+       kind_q[s4_match_id_q] != SHADOW_BYPASS_WRITE));
+
+  a_merge_write_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !s4_valid_q || !s4_match_q || !s4_merge_ok_q || !s4_write_q ||
+      (kind_q[s4_match_id_q] == SHADOW_ALLOC && !read_after_write_q[s4_match_id_q] &&
+       !fill_written_q[s4_match_id_q]));
+
+  a_alloc_room :
+  assert property (@(posedge clk) disable iff (!rst_n) !s4_valid_q || !s4_alloc_ok_q || !(&busy_q));
+
+endmodule

@@ -1,0 +1,143 @@
+// ============================================================================
+// mnd_fv_victim.sv : victim selection proof harness
+// ============================================================================
+
+module mnd_fv_victim
+  import mnd_pkg::*;
+#(
+    parameter int unsigned NUM_SETS = 4,
+    parameter int unsigned NUM_WAYS = 4
+) (
+    input logic                                 valid,
+    input mnd_op_e                              op,
+    input mnd_req_t                             req,
+    input mnd_inject_t                          inject,
+    input logic        [             SET_W-1:0] set,
+    input mnd_tag_t    [          NUM_WAYS-1:0] tags,
+    input mnd_state_t  [          NUM_WAYS-1:0] states,
+    input logic        [          NUM_WAYS-1:0] match,
+    input logic                                 inflight_line_busy,
+    input logic        [          NUM_WAYS-1:0] inflight_busy_ways,
+    input logic                                 inflight_full,
+    input logic                                 replay_marker,
+    input logic                                 park_marker,
+    input logic                                 mshr_waiter,
+    input logic                                 mshr_match,
+    input logic        [            MSHR_W-1:0] mshr_match_id,
+    input logic                                 mshr_merge_ok,
+    input logic                                 mshr_alloc_ok,
+    input logic        [$clog2(NUM_WAYS+1)-1:0] owned_protected,
+    input logic        [             AGE_W-1:0] sweep_max_age
+);
+
+  // ==========================================================================
+  // Unit under proof
+  // ==========================================================================
+  logic                               go;
+  logic                               replay;
+  logic                               park;
+  logic                               park_mshr;
+  logic                               hit;
+  mnd_ser_outcome_e                   outcome;
+  logic             [      WAY_W-1:0] way;
+  logic                               line_dirty;
+  logic                               mshr_cmd_valid;
+  mnd_mshr_cmd_e                      mshr_cmd;
+  logic             [     MSHR_W-1:0] mshr_id;
+  logic                               victim_dirty;
+  logic             [LINE_ADDR_W-1:0] victim_line;
+  logic                               rsp_give;
+  logic                               wack;
+  mnd_tag_t         [   NUM_WAYS-1:0] next_tags;
+  mnd_state_t       [   NUM_WAYS-1:0] next_states;
+  logic                               count_valid;
+  logic                               count_hit;
+  logic                               count_miss;
+  logic                               count_bypass;
+  logic                               count_prot_overflow;
+
+  mnd_lookup_s4 #(
+      .NUM_SETS(NUM_SETS),
+      .NUM_WAYS(NUM_WAYS)
+  ) u_s4 (
+      .valid              (valid),
+      .op                 (op),
+      .req                (req),
+      .inject             (inject),
+      .set                (set),
+      .tags               (tags),
+      .states             (states),
+      .match              (match),
+      .inflight_line_busy (inflight_line_busy),
+      .inflight_busy_ways (inflight_busy_ways),
+      .inflight_full      (inflight_full),
+      .replay_marker      (replay_marker),
+      .park_marker        (park_marker),
+      .mshr_waiter        (mshr_waiter),
+      .mshr_match         (mshr_match),
+      .mshr_match_id      (mshr_match_id),
+      .mshr_merge_ok      (mshr_merge_ok),
+      .mshr_alloc_ok      (mshr_alloc_ok),
+      .owned_protected    (owned_protected),
+      .sweep_max_age      (sweep_max_age),
+      .go                 (go),
+      .replay             (replay),
+      .park               (park),
+      .park_mshr          (park_mshr),
+      .hit                (hit),
+      .outcome            (outcome),
+      .way                (way),
+      .line_dirty         (line_dirty),
+      .mshr_cmd_valid     (mshr_cmd_valid),
+      .mshr_cmd           (mshr_cmd),
+      .mshr_id            (mshr_id),
+      .victim_dirty       (victim_dirty),
+      .victim_line        (victim_line),
+      .rsp_give           (rsp_give),
+      .wack               (wack),
+      .next_tags          (next_tags),
+      .next_states        (next_states),
+      .count_valid        (count_valid),
+      .count_hit          (count_hit),
+      .count_miss         (count_miss),
+      .count_bypass       (count_bypass),
+      .count_prot_overflow(count_prot_overflow)
+  );
+
+  // ==========================================================================
+  // Environment
+  // ==========================================================================
+  // The tag compare and the in-flight table give one match per line, and a
+  // match exists only on a valid way.
+  always_comb begin
+    assume ((match & (match - 1'b1)) == '0);
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      assume (!match[w] || tags[w].valid);
+    end
+  end
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+  mnd_fv_victim_props #(
+      .NUM_WAYS(NUM_WAYS)
+  ) u_props (
+      .op                (op),
+      .part              (req.stamp.part),
+      .part_en           (req.stamp.part_en),
+      .way_mask          (req.stamp.cfg.way_mask[NUM_WAYS-1:0]),
+      .tags              (tags),
+      .states            (states),
+      .inflight_busy_ways(inflight_busy_ways),
+      .outcome           (outcome),
+      .way               (way),
+      .next_tags         (next_tags),
+      .select_candidates (u_s4.u_victim.candidates),
+      .select_valid      (u_s4.u_victim.valid),
+      .select_rrpv       (u_s4.u_victim.rrpv),
+      .select_found      (u_s4.u_victim.found),
+      .select_onehot     (u_s4.u_victim.victim_onehot),
+      .select_way        (u_s4.u_victim.victim_way)
+  );
+
+endmodule

@@ -1,0 +1,69 @@
+// ============================================================================
+// mnd_chk_formal_darray.sv : data array hit hold and miss-path bounds
+// ============================================================================
+
+module mnd_chk_formal_darray #(
+    parameter  int unsigned MISS_WAIT_LIMIT = 8,
+    parameter  int unsigned HIT_BOUND       = 24,
+    parameter  int unsigned MISS_BOUND      = MISS_WAIT_LIMIT + 2,
+    localparam int unsigned ENTRIES         = 8,
+    localparam int unsigned INDEX_W         = $clog2(ENTRIES)
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               hit_valid,
+    input logic [INDEX_W-1:0] hit_inflight,
+    input logic               done_valid,
+    input logic [INDEX_W-1:0] done_inflight,
+    input logic               miss_valid,
+    input logic               miss_ready
+);
+
+  // ==========================================================================
+  // Hits in flight and their age
+  // ==========================================================================
+  logic        [ENTRIES-1:0] held_q;
+  int unsigned               age_q       [ENTRIES];
+  int unsigned               miss_wait_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_q      <= '0;
+      miss_wait_q <= 0;
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        age_q[entry] <= 0;
+      end
+    end else begin
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (hit_valid && hit_inflight == INDEX_W'(entry)) begin
+          held_q[entry] <= 1'b1;
+          age_q[entry]  <= 1;
+        end else if (done_valid && done_inflight == INDEX_W'(entry)) begin
+          held_q[entry] <= 1'b0;
+          age_q[entry]  <= 0;
+        end else if (held_q[entry]) begin
+          age_q[entry] <= age_q[entry] + 1;
+        end
+      end
+      miss_wait_q <= (miss_valid && !miss_ready) ? miss_wait_q + 1 : 0;
+    end
+  end
+
+  // ==========================================================================
+  // Bounds
+  // ==========================================================================
+  a_done_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> held_q[done_inflight])
+  else $error("in-flight entry %0d released twice", done_inflight);
+
+  a_miss_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) miss_wait_q <= MISS_BOUND)
+  else $error("miss-path operation waited %0d cycles", miss_wait_q);
+
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_hit
+    a_hit_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) age_q[entry] <= HIT_BOUND)
+    else $error("hit held in-flight entry %0d for %0d cycles", entry, age_q[entry]);
+  end
+
+endmodule

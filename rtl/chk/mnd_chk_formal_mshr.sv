@@ -1,0 +1,348 @@
+// ============================================================================
+// mnd_chk_formal_mshr.sv : MSHR ownership, completion and S4 answers
+// ============================================================================
+
+module mnd_chk_formal_mshr
+  import mnd_pkg::*;
+#(
+    parameter  int unsigned NUM_MSHRS = DEF_MSHRS,
+    localparam int unsigned INDEX_W   = (NUM_MSHRS > 1) ? $clog2(NUM_MSHRS) : 1,
+    localparam int unsigned KEY_W     = PORT_W + ROB_W,
+    localparam int unsigned KEYS      = 1 << KEY_W,
+    localparam int unsigned TARGETS   = 4,
+    localparam int unsigned COUNT_W   = 3
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // S4 lookup and its answers
+    input logic                   s4_valid,
+    input logic [LINE_ADDR_W-1:0] s4_line,
+    input logic                   s4_write,
+    input logic                   s4_match,
+    input logic [     MSHR_W-1:0] s4_match_id,
+    input logic                   s4_merge_ok,
+    input logic                   s4_alloc_ok,
+
+    // S5 command and the entry it allocates
+    input logic                            cmd_valid,
+    input mnd_mshr_cmd_e                   cmd_kind,
+    input logic          [     MSHR_W-1:0] cmd_id,
+    input logic          [LINE_ADDR_W-1:0] cmd_line,
+    input logic                            cmd_write,
+    input logic          [      BEATS-1:0] cmd_beats,
+    input logic          [     PORT_W-1:0] cmd_port,
+    input logic          [      ROB_W-1:0] cmd_tag,
+    input logic                            cmd_victim_dirty,
+    input logic          [    INDEX_W-1:0] alloc_entry,
+
+    // Entries that are free, and the read targets each one holds
+    input logic [NUM_MSHRS-1:0]              entry_free,
+    input logic [NUM_MSHRS-1:0][COUNT_W-1:0] entry_targets,
+
+    // Read beats handed to the slice response unit
+    input logic              rdata_valid,
+    input logic              rdata_ready,
+    input logic [PORT_W-1:0] rdata_port,
+    input logic [ ROB_W-1:0] rdata_tag,
+    input logic              rdata_beat,
+    input logic              rdata_last,
+
+    // Data array and memory events of each entry
+    input logic                 fill_done,
+    input logic [   MSHR_W-1:0] fill_done_mshr,
+    input logic                 mem_r_valid,
+    input logic [   MSHR_W-1:0] mem_r_id,
+    input logic                 mem_r_last,
+    input logic                 mem_r_error,
+    input logic                 xfer_valid,
+    input logic                 xfer_ready,
+    input logic [  INDEX_W-1:0] xfer_entry,
+    input logic [NUM_MSHRS-1:0] write_busy
+);
+
+  // ==========================================================================
+  // Command decode
+  // ==========================================================================
+  logic               alloc;
+  logic               alloc_kind;
+  logic               alloc_fill_read;
+  logic               alloc_write;
+  logic               merge;
+  logic               retire;
+  logic               read_target;
+  logic [  KEY_W-1:0] cmd_key;
+  logic [  KEY_W-1:0] rdata_key;
+  logic [INDEX_W-1:0] cmd_entry;
+
+  assign alloc = cmd_valid & (cmd_kind inside {MSHR_ALLOC_FILL, MSHR_ALLOC_NOFILL,
+                                              MSHR_BYPASS_READ, MSHR_BYPASS_WRITE});
+  assign alloc_kind = cmd_kind inside {MSHR_ALLOC_FILL, MSHR_ALLOC_NOFILL};
+  assign alloc_fill_read = alloc & (cmd_kind inside {MSHR_ALLOC_FILL, MSHR_BYPASS_READ});
+  assign alloc_write = alloc & ((alloc_kind & cmd_victim_dirty) | (cmd_kind == MSHR_BYPASS_WRITE));
+  assign merge = cmd_valid & (cmd_kind == MSHR_MERGE);
+  assign retire = cmd_valid & (cmd_kind == MSHR_RETIRE);
+  assign read_target = ~cmd_write & (alloc_fill_read | merge);
+  assign cmd_key = {cmd_port, cmd_tag};
+  assign rdata_key = {rdata_port, rdata_tag};
+  assign cmd_entry = INDEX_W'(cmd_id);
+
+  // ==========================================================================
+  // Shadow entries, built from commands and completions only
+  // ==========================================================================
+  typedef enum logic [1:0] {
+    SHADOW_ALLOC        = 2'd0,
+    SHADOW_BYPASS_READ  = 2'd1,
+    SHADOW_BYPASS_WRITE = 2'd2
+  } shadow_kind_e;
+
+  logic         [NUM_MSHRS-1:0]                  busy_q;
+  logic         [NUM_MSHRS-1:0]                  matching_q;
+  shadow_kind_e [NUM_MSHRS-1:0]                  kind_q;
+  logic         [NUM_MSHRS-1:0][LINE_ADDR_W-1:0] line_q;
+  logic         [NUM_MSHRS-1:0]                  has_write_q;
+  logic         [NUM_MSHRS-1:0]                  read_after_write_q;
+  logic         [NUM_MSHRS-1:0]                  fill_read_q;
+  logic         [NUM_MSHRS-1:0]                  fill_owed_q;
+  logic         [NUM_MSHRS-1:0]                  fill_error_q;
+  logic         [NUM_MSHRS-1:0]                  fill_written_q;
+  logic         [NUM_MSHRS-1:0]                  write_owed_q;
+  logic         [NUM_MSHRS-1:0]                  retired_q;
+  logic         [NUM_MSHRS-1:0][      BEATS-1:0] arrived_q;
+
+  // Read targets by port and tag: beats still owed, the entry that owes them
+  // and which of them memory has returned
+  logic         [     KEYS-1:0][      BEATS-1:0] owed_beats_q;
+  logic         [     KEYS-1:0][    INDEX_W-1:0] owner_q;
+  logic         [     KEYS-1:0]                  needs_fill_q;
+  logic         [     KEYS-1:0][      BEATS-1:0] filled_q;
+
+  logic         [NUM_MSHRS-1:0]                  write_busy_q;
+  logic         [NUM_MSHRS-1:0]                  freed;
+  logic                                          answer;
+  logic         [    BEATS-1:0]                  answer_left;
+  logic         [    BEATS-1:0]                  arriving;
+  logic         [  INDEX_W-1:0]                  target_entry;
+
+  assign freed = entry_free & busy_q;
+  assign answer = rdata_valid & rdata_ready;
+  assign arriving = (mem_r_valid && INDEX_W'(mem_r_id) == target_entry) ?
+      (BEATS'(1) << mem_r_last) : '0;
+  assign answer_left = owed_beats_q[rdata_key] & ~(BEATS'(1) << rdata_beat);
+  assign target_entry = merge ? cmd_entry : alloc_entry;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy_q             <= '0;
+      write_busy_q       <= '0;
+      matching_q         <= '0;
+      has_write_q        <= '0;
+      read_after_write_q <= '0;
+      fill_read_q        <= '0;
+      fill_owed_q        <= '0;
+      fill_error_q       <= '0;
+      fill_written_q     <= '0;
+      write_owed_q       <= '0;
+      retired_q          <= '0;
+      arrived_q          <= '0;
+      owed_beats_q       <= '0;
+      filled_q           <= '0;
+    end else begin
+      write_busy_q <= write_busy;
+      for (int entry = 0; entry < NUM_MSHRS; entry++) begin
+        if (freed[entry]) begin
+          busy_q[entry]     <= 1'b0;
+          matching_q[entry] <= 1'b0;
+        end
+        if (retire && cmd_entry == INDEX_W'(entry)) begin
+          retired_q[entry]  <= 1'b1;
+          matching_q[entry] <= 1'b0;
+        end
+        if (merge && cmd_entry == INDEX_W'(entry)) begin
+          if (cmd_write) begin
+            has_write_q[entry] <= 1'b1;
+          end else if (has_write_q[entry]) begin
+            read_after_write_q[entry] <= 1'b1;
+          end
+        end
+
+        if (mem_r_valid && INDEX_W'(mem_r_id) == INDEX_W'(entry)) begin
+          arrived_q[entry][mem_r_last] <= 1'b1;
+          if (mem_r_error) begin
+            fill_error_q[entry] <= 1'b1;
+          end
+          if (mem_r_last) begin
+            fill_owed_q[entry] <= 1'b0;
+          end
+        end
+        if (fill_done && INDEX_W'(fill_done_mshr) == INDEX_W'(entry)) begin
+          fill_written_q[entry] <= 1'b1;
+        end
+        if (xfer_valid && xfer_ready && xfer_entry == INDEX_W'(entry)) begin
+          write_owed_q[entry] <= 1'b1;
+        end
+        if (write_busy_q[entry] && !write_busy[entry]) begin
+          write_owed_q[entry] <= 1'b0;
+        end
+
+        if (alloc && alloc_entry == INDEX_W'(entry)) begin
+          busy_q[entry] <= 1'b1;
+          matching_q[entry] <= 1'b1;
+          kind_q[entry]             <= (cmd_kind == MSHR_BYPASS_READ) ? SHADOW_BYPASS_READ :
+                                       (cmd_kind == MSHR_BYPASS_WRITE) ? SHADOW_BYPASS_WRITE :
+                                       SHADOW_ALLOC;
+          line_q[entry] <= cmd_line;
+          has_write_q[entry] <= cmd_write & alloc_kind;
+          read_after_write_q[entry] <= 1'b0;
+          fill_read_q[entry] <= alloc_fill_read;
+          fill_owed_q[entry] <= alloc_fill_read;
+          fill_error_q[entry] <= 1'b0;
+          fill_written_q[entry] <= 1'b0;
+          write_owed_q[entry] <= alloc_write;
+          retired_q[entry] <= 1'b0;
+          arrived_q[entry] <= '0;
+        end
+      end
+
+      for (int key = 0; key < KEYS; key++) begin
+        if (mem_r_valid && INDEX_W'(mem_r_id) == owner_q[key]) begin
+          filled_q[key][mem_r_last] <= 1'b1;
+        end
+      end
+      if (answer) begin
+        owed_beats_q[rdata_key] <= answer_left;
+      end
+      if (read_target) begin
+        owed_beats_q[cmd_key] <= cmd_beats;
+        filled_q[cmd_key]     <= (merge ? arrived_q[target_entry] : '0) | arriving;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_target) begin
+      owner_q[cmd_key]      <= target_entry;
+      needs_fill_q[cmd_key] <= merge ? fill_read_q[target_entry] : alloc_fill_read;
+    end
+  end
+
+  // ==========================================================================
+  // Nothing lost or duplicated
+  // ==========================================================================
+  logic line_taken;
+
+  always_comb begin
+    line_taken = 1'b0;
+    for (int first = 0; first < NUM_MSHRS; first++) begin
+      for (int second = first + 1; second < NUM_MSHRS; second++) begin
+        if (matching_q[first] && matching_q[second] && line_q[first] == line_q[second]) begin
+          line_taken = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_alloc_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> entry_free[alloc_entry])
+  else $error("MSHR %0d allocated while in use", alloc_entry);
+
+  a_idle_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (~busy_q & ~entry_free) == '0)
+  else $error("MSHR taken without an allocation (%b)", ~busy_q & ~entry_free);
+
+  a_unique_line :
+  assert property (@(posedge clk) disable iff (!rst_n) !line_taken)
+  else $error("two MSHRs match the same line");
+
+  a_retire_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retire |-> matching_q[cmd_entry] && kind_q[cmd_entry] == SHADOW_ALLOC &&
+                 !fill_owed_q[cmd_entry] && (fill_written_q[cmd_entry] || fill_error_q[cmd_entry]))
+  else $error("MSHR %0d retired before its fill was written", cmd_entry);
+
+  a_merge_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) merge |-> matching_q[cmd_entry])
+  else $error("merge into MSHR %0d, which holds no line", cmd_entry);
+
+  for (genvar entry = 0; entry < NUM_MSHRS; entry++) begin : g_entry
+    a_free_complete :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        freed[entry] |-> !fill_owed_q[entry] && !write_owed_q[entry] &&
+                         entry_targets[entry] == '0 &&
+                         (kind_q[entry] != SHADOW_ALLOC || retired_q[entry]))
+    else $error("MSHR %0d freed with work outstanding", entry);
+
+    a_targets_fit :
+    assert property (@(posedge clk) disable iff (!rst_n) entry_targets[entry] <= COUNT_W'(TARGETS))
+    else $error("MSHR %0d holds more than %0d read targets", entry, TARGETS);
+  end
+
+  // ==========================================================================
+  // Every read answered exactly once
+  // ==========================================================================
+  a_answer_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) answer |-> owed_beats_q[rdata_key][rdata_beat])
+  else $error("read beat %0d of port %0d tag %0d not owed", rdata_beat, rdata_port, rdata_tag);
+
+  a_answer_last :
+  assert property (@(posedge clk) disable iff (!rst_n) answer |-> rdata_last == (answer_left == '0))
+  else $error("last flag wrong on port %0d tag %0d", rdata_port, rdata_tag);
+
+  a_answer_filled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      answer && needs_fill_q[rdata_key] |-> filled_q[rdata_key][rdata_beat])
+  else
+    $error("read beat of port %0d tag %0d sent before memory returned it", rdata_port, rdata_tag);
+
+  // ==========================================================================
+  // S4 answers include the S5 command of the same cycle
+  // ==========================================================================
+  logic [LINE_ADDR_W-1:0] s4_line_q;
+  logic [  NUM_MSHRS-1:0] holds_line;
+
+  always_ff @(posedge clk) begin
+    s4_line_q <= s4_line;
+  end
+
+  for (genvar entry = 0; entry < NUM_MSHRS; entry++) begin : g_holds
+    assign holds_line[entry] = matching_q[entry] & (line_q[entry] == s4_line_q);
+  end
+
+  a_no_match_free :
+  assert property (@(posedge clk) disable iff (!rst_n) s4_valid && !s4_match |=> holds_line == '0)
+  else $error("S4 missed an MSHR of its line");
+
+  a_match_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s4_valid && s4_match && s4_merge_ok |=> holds_line[$past(
+      INDEX_W'(s4_match_id)
+  )])
+  else $error("S4 merge answer names an MSHR without the line");
+
+  a_merge_read_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s4_valid && s4_match && s4_merge_ok && !s4_write |=>
+          entry_targets[$past(
+      INDEX_W'(s4_match_id)
+  )] < COUNT_W'(TARGETS) && kind_q[$past(
+      INDEX_W'(s4_match_id)
+  )] != SHADOW_BYPASS_WRITE)
+  else $error("S4 read merge answer without room");
+
+  a_merge_write_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s4_valid && s4_match && s4_merge_ok && s4_write |=>
+          kind_q[$past(
+      INDEX_W'(s4_match_id)
+  )] == SHADOW_ALLOC && !read_after_write_q[$past(
+      INDEX_W'(s4_match_id)
+  )] && !fill_written_q[$past(
+      INDEX_W'(s4_match_id)
+  )])
+  else $error("S4 write merge answer breaks the merge order");
+
+  a_alloc_room :
+  assert property (@(posedge clk) disable iff (!rst_n) s4_valid && s4_alloc_ok |=> !(&busy_q))
+  else $error("S4 allocation answer with every MSHR taken");
+
+endmodule

@@ -1,0 +1,123 @@
+// ============================================================================
+// mnd_formal_bind.sv : binds of the formally proved properties
+// ============================================================================
+
+// ============================================================================
+// MSHR file
+// ============================================================================
+bind mnd_mshr_file mnd_chk_formal_mshr #(
+    .NUM_MSHRS(NUM_MSHRS)
+) u_chk_formal_mshr (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .s4_valid        (mshr.s4_valid),
+    .s4_line         (mshr.s4_line),
+    .s4_write        (mshr.s4_write),
+    .s4_match        (mshr.s4_match),
+    .s4_match_id     (mshr.s4_match_id),
+    .s4_merge_ok     (mshr.s4_merge_ok),
+    .s4_alloc_ok     (mshr.s4_alloc_ok),
+    .cmd_valid       (mshr.cmd_valid),
+    .cmd_kind        (mshr.cmd.cmd),
+    .cmd_id          (mshr.cmd.id),
+    .cmd_line        (mshr.cmd.line),
+    .cmd_write       (mshr.cmd.req.write),
+    .cmd_beats       (mshr.cmd.req.beats),
+    .cmd_port        (mshr.cmd.req.port),
+    .cmd_tag         (mshr.cmd.req.tag),
+    .cmd_victim_dirty(mshr.cmd.victim_dirty),
+    .alloc_entry     (alloc_entry),
+    .entry_free      (free),
+    .entry_targets   (target_count),
+    .rdata_valid     (rdata.valid),
+    .rdata_ready     (rdata.ready),
+    .rdata_port      (rdata.beat.port),
+    .rdata_tag       (rdata.beat.tag),
+    .rdata_beat      (rdata.beat.beat),
+    .rdata_last      (rdata.beat.last),
+    .fill_done       (darray.fill_done),
+    .fill_done_mshr  (darray.fill_done_mshr),
+    .mem_r_valid     (mem_r_valid),
+    .mem_r_id        (mem_r.id),
+    .mem_r_last      (mem_r.last),
+    .mem_r_error     (mem_r.resp[1]),
+    .xfer_valid      (xfer_valid),
+    .xfer_ready      (xfer_ready),
+    .xfer_entry      (xfer_entry),
+    .write_busy      (write_busy)
+);
+
+// ============================================================================
+// Per-line memory order
+// ============================================================================
+bind mnd_writeback mnd_chk_formal_order #(
+    .NUM_MSHRS(NUM_MSHRS)
+) u_chk_formal_order (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .fill_req_valid  (fill_req_valid),
+    .fill_req_entry  (fill_req_entry),
+    .fill_req_line   (fill_req_line),
+    .victim_req_valid(victim_req_valid),
+    .victim_req_entry(victim_req_entry),
+    .victim_req_line (victim_req_line),
+    .xfer_valid      (xfer_valid),
+    .xfer_ready      (xfer_ready),
+    .xfer_entry      (xfer_entry),
+    .xfer_line       (xfer_line),
+    .ar_valid        (mem.ar_valid),
+    .ar_ready        (mem.ar_ready),
+    .ar_id           (mem.ar.id),
+    .ar_line         (mem.ar.line),
+    .aw_valid        (mem.aw_valid),
+    .aw_ready        (mem.aw_ready),
+    .aw_id           (mem.aw.id),
+    .aw_line         (mem.aw.line),
+    .b_valid         (mem.b_valid),
+    .b_ready         (mem.b_ready),
+    .b_id            (mem.b.id),
+    .write_busy      (write_busy)
+);
+
+// ============================================================================
+// Victim selection
+// ============================================================================
+bind mnd_lookup_pipe mnd_chk_formal_victim #(
+    .NUM_WAYS(NUM_WAYS)
+) u_chk_formal_victim (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .valid             (s4_valid),
+    .op                (s4_op),
+    .part              (s4_req.stamp.part),
+    .part_en           (s4_req.stamp.part_en),
+    .way_mask          (s4_req.stamp.cfg.way_mask[NUM_WAYS-1:0]),
+    .tags              (s4_tags),
+    .states            (s4_states),
+    .inflight_busy_ways(inflight_busy_ways[NUM_WAYS-1:0]),
+    .outcome           (s4_outcome),
+    .way               (s4_way),
+    .next_tags         (s4_next_tags),
+    .select_candidates (u_s4.u_victim.candidates),
+    .select_valid      (u_s4.u_victim.valid),
+    .select_rrpv       (u_s4.u_victim.rrpv),
+    .select_found      (u_s4.u_victim.found),
+    .select_onehot     (u_s4.u_victim.victim_onehot),
+    .select_way        (u_s4.u_victim.victim_way)
+);
+
+// ============================================================================
+// Data array bounds
+// ============================================================================
+bind mnd_data_array mnd_chk_formal_darray #(
+    .MISS_WAIT_LIMIT(MISS_WAIT_LIMIT)
+) u_chk_formal_darray (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .hit_valid    (darray.hit_valid),
+    .hit_inflight (darray.hit.inflight),
+    .done_valid   (darray.done_valid),
+    .done_inflight(darray.done_inflight),
+    .miss_valid   (darray.miss_valid),
+    .miss_ready   (darray.miss_ready)
+);
