@@ -851,6 +851,24 @@ module mnd_regfile
     end
   end
 
+  // Saturating add
+  // An increment is at most NUM_SLICES, so only the low bits take a full add.
+  // The upper bits are incremented ahead and picked by its carry, which keeps
+  // the 32-bit carry off the path from the event registers.
+  localparam int unsigned LOW_W = SLICE_COUNT_W;
+
+  logic [COUNTER_W-LOW_W-1:0] upper_next[NUM_PARTS][COUNTERS];
+  logic                       upper_full[NUM_PARTS][COUNTERS];
+
+  always_comb begin
+    for (int unsigned part = 0; part < NUM_PARTS; part++) begin
+      for (int unsigned counter = 0; counter < COUNTERS; counter++) begin
+        upper_next[part][counter] = counter_q[part][counter][COUNTER_W-1:LOW_W] + 1'b1;
+        upper_full[part][counter] = &counter_q[part][counter][COUNTER_W-1:LOW_W];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int unsigned part = 0; part < NUM_PARTS; part++) begin
@@ -861,14 +879,19 @@ module mnd_regfile
     end else begin
       for (int unsigned part = 0; part < NUM_PARTS; part++) begin
         for (int unsigned counter = 0; counter < COUNTERS; counter++) begin
-          logic [COUNTER_W:0] sum;
-          sum = {1'b0, counter_q[part][counter]} + (COUNTER_W + 1)'(increment[part][counter]);
+          logic [LOW_W:0] low_sum;
+          low_sum = {1'b0, counter_q[part][counter][LOW_W-1:0]} +
+              (LOW_W + 1)'(increment[part][counter]);
           if (write_strobe && paddr == COUNTER_BASE + APB_ADDR_W'(part * 32 + counter * 4)) begin
             counter_q[part][counter] <= '0;
-          end else if (sum[COUNTER_W]) begin
+          end else if (low_sum[LOW_W] && upper_full[part][counter]) begin
             counter_q[part][counter] <= '1;
+          end else if (low_sum[LOW_W]) begin
+            counter_q[part][counter] <= {upper_next[part][counter], low_sum[LOW_W-1:0]};
           end else begin
-            counter_q[part][counter] <= sum[COUNTER_W-1:0];
+            counter_q[part][counter] <= {
+              counter_q[part][counter][COUNTER_W-1:LOW_W], low_sum[LOW_W-1:0]
+            };
           end
         end
       end
