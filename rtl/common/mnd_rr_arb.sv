@@ -23,10 +23,34 @@ module mnd_rr_arb #(
   logic [N-1:0] upper_mask_q;
   logic [N-1:0] above_grant;
 
-  // Formed from the grant index, because an OR over every lower grant bit
-  // builds a chain as long as the arbiter is wide.
-  for (genvar i = 0; i < N; i++) begin : g_above
-    assign above_grant[i] = (int'(grant_index) < i);
+  // The OR of every lower grant bit is built as a prefix tree of log2(N)
+  // steps, because written bit by bit it becomes a chain as long as the
+  // arbiter is wide. The top grant bit has nothing above it.
+  if (N == 1) begin : g_single
+    assign above_grant = 1'b0;
+  end else begin : g_prefix
+    localparam int unsigned PREFIX_W = N - 1;
+    localparam int unsigned STEPS = (PREFIX_W > 1) ? $clog2(PREFIX_W) : 0;
+
+    for (genvar step = 0; step <= STEPS; step++) begin : g_step
+      logic [PREFIX_W-1:0] reach;
+
+      if (step == 0) begin : g_first
+        assign reach = grant[PREFIX_W-1:0];
+      end else begin : g_next
+        localparam int unsigned SPAN = 1 << (step - 1);
+
+        for (genvar i = 0; i < PREFIX_W; i++) begin : g_bit
+          if (i >= SPAN) begin : g_join
+            assign reach[i] = g_step[step-1].reach[i] | g_step[step-1].reach[i-SPAN];
+          end else begin : g_keep
+            assign reach[i] = g_step[step-1].reach[i];
+          end
+        end
+      end
+    end
+
+    assign above_grant = {g_step[STEPS].reach, 1'b0};
   end
 
   always_ff @(posedge clk) begin
