@@ -4,6 +4,7 @@
 
 [options]
 mode prove
+aigsmt none
 
 [engines]
 abc pdr

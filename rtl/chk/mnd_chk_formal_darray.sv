@@ -16,22 +16,27 @@ module mnd_chk_formal_darray #(
     input logic               done_valid,
     input logic [INDEX_W-1:0] done_inflight,
     input logic               miss_valid,
-    input logic               miss_ready
+    input logic               miss_ready,
+
+    // Completed hits waiting for their release
+    input logic [ENTRIES-1:0] release_pending
 );
 
   // ==========================================================================
   // Hits in flight and their age
   // ==========================================================================
   logic        [ENTRIES-1:0] held_q;
-  int unsigned               age_q       [ENTRIES];
+  int unsigned               age_q         [ENTRIES];
   int unsigned               miss_wait_q;
+  int unsigned               release_wait_q[ENTRIES];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       held_q      <= '0;
       miss_wait_q <= 0;
       for (int entry = 0; entry < ENTRIES; entry++) begin
-        age_q[entry] <= 0;
+        age_q[entry]          <= 0;
+        release_wait_q[entry] <= 0;
       end
     end else begin
       for (int entry = 0; entry < ENTRIES; entry++) begin
@@ -43,6 +48,13 @@ module mnd_chk_formal_darray #(
           age_q[entry]  <= 0;
         end else if (held_q[entry]) begin
           age_q[entry] <= age_q[entry] + 1;
+        end
+      end
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (release_pending[entry] && !(done_valid && done_inflight == INDEX_W'(entry))) begin
+          release_wait_q[entry] <= release_wait_q[entry] + 1;
+        end else begin
+          release_wait_q[entry] <= 0;
         end
       end
       miss_wait_q <= (miss_valid && !miss_ready) ? miss_wait_q + 1 : 0;
@@ -61,6 +73,15 @@ module mnd_chk_formal_darray #(
   else $error("miss-path operation waited %0d cycles", miss_wait_q);
 
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_hit
+    a_release_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) release_wait_q[entry] < ENTRIES)
+    else
+      $error(
+          "completed hit on in-flight entry %0d waited %0d cycles for its release",
+          entry,
+          release_wait_q[entry]
+      );
+
     a_hit_bound :
     assert property (@(posedge clk) disable iff (!rst_n) age_q[entry] <= HIT_BOUND)
     else $error("hit held in-flight entry %0d for %0d cycles", entry, age_q[entry]);

@@ -478,8 +478,8 @@ module mnd_data_array
   // ==========================================================================
   // One event per cycle; an uncorrectable error is reported ahead of a
   // corrected one. The flags and the operation's fields are registered
-  // before the pick, so the event leaves a cycle after the data: the decode
-  // already fills the return cycle, and nothing waits for the event.
+  // before the pick, so the event leaves one cycle after the data. The
+  // decode fills the return cycle, and no unit waits for the event.
   typedef struct packed {
     logic [PART_W-1:0]      part;
     logic [LINE_ADDR_W-1:0] line;
