@@ -113,10 +113,10 @@ size.
      - 1
      - Clean and invalidate operations, remap sequence, reclaim walk
    * - Register file
-     - mnd_regfile
+     - mnd_regfile, mnd_reg_apb, mnd_reg_control, mnd_reg_counters
      - 1
-     - APB4 registers, epochs, generation and drain, counters, error log,
-       interrupt
+     - APB4 access and settings storage, epochs, generation and drain,
+       maintenance and remap sequencing, counters, error log, interrupt
 
 The common library provides the FIFO, round-robin arbiter, age matrix,
 priority encoder, population count and SECDED encoder and decoder. Each RAM

@@ -1,5 +1,7 @@
 rtl/pkg/mnd_pkg.sv
+rtl/front/mnd_reg_pkg.sv
 rtl/if/mnd_cfg_if.sv
+rtl/if/mnd_reg_write_if.sv
 rtl/if/mnd_darray_if.sv
 rtl/if/mnd_evt_if.sv
 rtl/if/mnd_inject_if.sv
@@ -24,6 +26,9 @@ rtl/common/mnd_secded_enc.sv
 rtl/common/mnd_secded_dec.sv
 rtl/ram/mnd_ram_1rw.sv
 rtl/ram/mnd_ram_1r1w.sv
+rtl/front/mnd_reg_apb.sv
+rtl/front/mnd_reg_control.sv
+rtl/front/mnd_reg_counters.sv
 rtl/front/mnd_regfile.sv
 rtl/slice/mnd_slice_sched.sv
 rtl/slice/mnd_tag_store.sv

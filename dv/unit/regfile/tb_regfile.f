@@ -1,5 +1,10 @@
 rtl/pkg/mnd_pkg.sv
+rtl/front/mnd_reg_pkg.sv
 rtl/if/mnd_cfg_if.sv
+rtl/if/mnd_reg_write_if.sv
+rtl/front/mnd_reg_apb.sv
+rtl/front/mnd_reg_control.sv
+rtl/front/mnd_reg_counters.sv
 rtl/front/mnd_regfile.sv
 dv/bfm/mnd_tb_pkg.sv
 dv/bfm/mnd_apb_master_bfm.sv
