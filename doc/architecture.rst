@@ -383,7 +383,9 @@ State           rrpv[1:0], pending, prot, readers[1:0],         10     5
                 age[3:0]
 ==============  ==============================================  =====  =====
 
-A tag row is 16 x 40 = 640 bits and a state row 16 x 15 = 240 bits. After
+A tag row is 16 x 40 = 640 bits and a state row 16 x 15 = 240 bits. The entry
+of way w sits at bits [w * 40 +: 40] of the tag row and [w * 15 +: 15] of the
+state row, each with its check bits above its data. After
 reset the tag store writes each row invalid, one set per cycle, and raises
 init_done after the last. The scheduler issues nothing before that.
 
@@ -410,7 +412,8 @@ advances their ages.
 --------------
 
 The data array has four single-port banks of NUM_SETS x 8 rows of 288 bits,
-each row four 64-bit words with (72,64) SECDED. Set bit 0 selects a bank
+each row four 64-bit words with (72,64) SECDED. Codeword k of a row sits at
+bits [72k +: 72], with the data in the low 64 bits and the check bits above. Set bit 0 selects a bank
 pair, the beat selects the bank in the pair, and the row is {set >> 1, way}.
 A line read or line write takes both banks of a pair for one cycle.
 
@@ -422,9 +425,13 @@ two cycles. Fill writes and victim reads from the MSHR file share each pair
 with hits. Hits go first, but a miss operation that has waited more than 8
 cycles goes ahead. done_valid releases the hit's in-flight entry, fill_done
 reports a completed fill write, and victim data goes to the write-back unit.
-Corrected and uncorrectable errors are reported with the data and lead to a
-scrub, refetch, SLVERR or poison entry as the interface specification
-describes.
+Each pair reports one error event per hit access, so no event waits for
+another. A hit read that corrected a word pushes a scrub request into a queue
+of four towards the scheduler's scrub port. The scrub passes S4 as a hit when
+its line is still in the way and not in flight, takes an in-flight entry and
+is executed as a read-modify-write of both beats with no bytes of its own.
+Victim reads report no event here. Their flags travel with the victim to the
+write-back unit.
 
 5.6 MSHR file
 -------------
@@ -458,15 +465,28 @@ The wake pulse fires whenever an entry retires or frees.
 5.7 Write-back
 --------------
 
-The victim buffer has one 576-bit entry per MSHR (mnd_ram_1r1w of 32 x 576).
-It holds a dirty victim, or the data and byte enables of a no-allocate write,
-so a write-back never waits for a buffer and never blocks a fill. An MSHR
+The victim buffer has one entry per MSHR (mnd_ram_1r1w of 32 x 648). It holds
+a dirty victim, or the data and byte enables of a no-allocate write, as nine
+64-bit words with (72,64) SECDED, so a write-back never waits for a buffer and
+never blocks a fill. The row is corrected as it is read out for the AW. An MSHR
 frees only when both its fill and its write-back are done, and a bypass
 write's MSHR frees on its B. A memory operation of a line waits for the B
 of all earlier memory writes of the line from the slice. The slice uses
 the MSHR index as its memory ID, one read and one write at a time per MSHR.
-The write-back unit also holds the slice's poison table of four lines, which
-S4 checks for each request.
+The write-back unit also holds the slice's poison table of four lines
+(mnd_poison_table), which S4 checks for each request. A line enters it when
+its row leaves for memory with an uncorrectable word, found either by the
+array read of the victim or by the buffer read-out. Each fill read is checked
+against the table one cycle after its address is loaded, and the R beats of a
+poisoned fill are answered SLVERR, so the MSHR file handles it as a failed
+fill. A whole-line write seen in S5 clears the line's entry, and also marks a
+waiting write-back of that line so that it makes no entry.
+
+Error events of a slice come from seven sources (tag check, two data-array
+pairs, fill responses, write responses, written data and poison entries).
+mnd_err_merge registers the first record for the error log together with the
+number of corrected and uncorrectable events of each partition, the kinds
+seen and a several-flag, so the register file counts every event.
 
 5.8 Slice response
 ------------------
@@ -560,10 +580,10 @@ users forward around it. The arrays and their macros are listed below.
      - 9 fakeregfile_64x64
    * - Victim buffer
      - slice
-     - 32 x 576
+     - 32 x 648
      - 1R1W
-     - 9 fakeregfile_64x64
-     - 9 fakeregfile_64x64
+     - 15 fakeregfile_32x46
+     - 15 fakeregfile_32x46
    * - Reorder buffer
      - port
      - 128 x 258
@@ -571,8 +591,8 @@ users forward around it. The arrays and their macros are listed below.
      - 5 fakeregfile_128x64
      - 5 fakeregfile_128x64
 
-A slice uses 138 macros at full size and 48 in the layout build. With the
-reorder buffers, the full build has 1,124 macros and the layout build 116.
+A slice uses 144 macros at full size and 54 in the layout build. With the
+reorder buffers, the full build has 1,172 macros and the layout build 128.
 Queues, the in-flight table, the poison table and the QoS maps are flops.
 
 9 Budgets

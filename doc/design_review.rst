@@ -77,7 +77,7 @@ and the test or run that covers it.
      - Silent data corruption
      - Each slice keeps a poison table of uncorrectable dirty lines that left
        the array. Their reads return SLVERR until a full-line write.
-     - mshr_poison (table lookup only); error handling not built
+     - mshr_poison, top_ecc_dirty_victim, top_ecc_poison_full
    * - 7
      - A 4-byte store hits a clean line whose word has a double-bit error.
        Poisoning the word and marking the line dirty destroys data that
@@ -85,7 +85,7 @@ and the test or run that covers it.
      - Data corruption
      - On a clean line the store becomes an allocating miss that merges with
        a refetch. Only dirty lines are poisoned.
-     - not yet written (error handling not built)
+     - top_ecc_clean_store (fails, the conversion to a miss is not built)
    * - 8
      - A read hit finds a clean-line double-bit error two cycles after S5,
        while a full-line write to the line has already passed S4.
@@ -94,7 +94,7 @@ and the test or run that covers it.
      - Data corruption or order broken
      - The in-flight entry keeps the line busy, and a fix-up operation turns
        the read into a refetch in its original place.
-     - not yet written (error handling not built)
+     - top_ecc_clean_read (fails, the refetch fix-up is not built)
    * - 9
      - The victim rule let a partition evict lines of a partition whose mask
        no longer held the way. After partitioning is turned on or a mask

@@ -802,17 +802,23 @@ ERR_UNCORR      Uncorrectable errors (kinds DATA_UNCORR_CLEAN,
                 DATA_UNCORR_DIRTY, TAG_UNCORR)
 ==============  ==============================================================
 
-Error counts go to the partition recorded with the error, which is the owner
-of the line concerned.
+Error counts go to the partition recorded with the error. For a data error
+this is the owner of the line concerned, also when it is found on a victim or
+in the victim buffer. A tag or state error is recorded for the partition of the
+operation that found it, since the owner field is part of the damaged entry.
+Every error event is counted, including several events of one slice in one
+cycle, so ERR_CORR and ERR_UNCORR equal the number of events of their kinds
+until they saturate.
 
 8.2 Error log
 -------------
 
 The error log holds the first error reported after it was last cleared. If
-several slices report in one cycle, the lowest slice index is held. Any
-further error sets OVERFLOW. Writing 1 to ERRLOG_STATUS.VALID clears VALID and
-OVERFLOW, after which the next error is held. The error kinds are listed
-below.
+several slices report in one cycle, the lowest slice index is held. Which of
+several errors of one slice in one cycle is held is not specified. Any further
+error sets OVERFLOW, including the others of the cycle in which the held error
+arrived. Writing 1 to ERRLOG_STATUS.VALID clears VALID and OVERFLOW, after
+which the next error is held. The error kinds are listed below.
 
 =====  ===================  ==================================================
 Kind   Name                 Event
@@ -835,14 +841,32 @@ Kind   Name                 Event
 
 Each slice has a poison table of four line addresses. A dirty line whose data
 is uncorrectable when it leaves the data array (as a victim or through a clean
-operation) is written to memory as read, and its address is entered in the
-table. While a line is in the table, all reads of it return SLVERR, whether
-it hits or misses. A write that covers the whole line clears the entry, and
-partial writes are performed and leave it. When the table is full, the line is
-written back without an entry, ERR_POISON_FULL is logged and
-IRQ_STATUS.POISON_FULL is set. STATUS.POISON_FULL is high while the table of
-any slice is full. Software treats it as fatal, since a later read of an
-unrecorded line can return the bad data with OKAY.
+operation), or when its row is read out of the victim buffer, is written to
+memory as read. Its address is entered in the table as that write is issued,
+and DATA_UNCORR_DIRTY and POISON_ENTER are reported in the same cycle. A line
+already in the table takes no second entry.
+
+While a line is in the table, all reads of it return SLVERR. A read that finds
+the line in the table at its serialization point has the outcome SER_POISONED
+and counts as MISS. It is served as a miss whose fill answers SLVERR, so the
+line is never allocated from memory while it is poisoned. The fill read of a
+line always waits for the write-back of that line and is checked against the
+table when it is issued, so a read serialized after the eviction but before
+the entry also returns SLVERR.
+
+A write that covers the whole line clears the entry in its serialization
+cycle, whether it hits, allocates, merges or bypasses, and reads serialized
+after it return its data. If such a write is serialized while the poisoned
+write-back of its line is still waiting, no entry is made for that write-back.
+Partial writes are performed and leave the entry. Their bytes are merged with
+the memory's copy as for a failed fill (section 9).
+
+When the table is full, the line is written back without an entry,
+ERR_POISON_FULL is logged and IRQ_STATUS.POISON_FULL is set. The next
+poisoned line of that slice is treated the same way until an entry is
+cleared. STATUS.POISON_FULL is high while the table of any slice is full.
+Software treats it as fatal, since a later read of an unrecorded line can
+return the bad data with OKAY.
 
 8.4 Interrupt
 -------------
@@ -875,8 +899,20 @@ errors are counted (section 8.1).
    * - Event
      - Action
      - Interrupt
-   * - Single-bit error in a tag or state entry, or in a data word
-     - Corrected in use. A scrub operation writes the corrected value back.
+   * - Single-bit error in a tag or state entry
+     - Corrected in use. The next operation of the set that leaves S4 without
+       replay or park writes the corrected rows back in S5.
+     - None
+   * - Single-bit error in a data word
+     - Corrected in use. A read hit that corrects a word injects a scrub
+       operation, which is serialized with the requests to its line. If the
+       line is still in the way it was read from and no hit of it is in
+       flight, the scrub reads, corrects and rewrites both beats, and its
+       serialization record has outcome SER_HIT. Otherwise it is a no-op with
+       outcome SER_OTHER, and a write that reached the line first is kept. A
+       scrub reports no error of its own and leaves uncorrectable words as
+       they are. Up to four scrubs wait per slice, and a further one is
+       dropped until the next read of its row.
      - None
    * - Double-bit error in a data word of a clean line, read hit
      - The line is invalidated and the read is refetched in its own place.
@@ -888,7 +924,10 @@ errors are counted (section 8.1).
      - None
    * - Double-bit error in a data word of a dirty line, read hit
      - The read returns SLVERR for that line request. The line stays valid
-       and dirty.
+       and dirty, so every later read of it returns SLVERR and reports again.
+       A later write that covers the whole word rewrites it with fresh check
+       bits, a whole-line write replaces the line, and an eviction or clean
+       poisons it (section 8.3).
      - ERR_UNCORR
    * - Double-bit error in a data word of a dirty line, partial store hit
      - The store's bytes are merged and the word is written back with its
@@ -903,8 +942,18 @@ errors are counted (section 8.1).
      - The line is written back without an entry. STATUS.POISON_FULL is set.
      - POISON_FULL
    * - Double-bit error in a tag or state entry
-     - The way is invalidated. Its data is lost if it was dirty. The request
-       that found it is served as a miss.
+     - The way reads as invalid with a cleared state, and the row write of the
+       next operation of the set that leaves S4 stores it invalid. Its data is
+       lost if it was dirty. The request that found it is served as a miss.
+       Because the dirty bit is not trusted, the loss is reported as
+       TAG_UNCORR and not as LOST_DATA.
+     - ERR_UNCORR
+   * - Single-bit error in a victim-buffer word
+     - Corrected on read-out, reported as DATA_CORR.
+     - None
+   * - Double-bit error in a victim-buffer word
+     - Handled as uncorrectable dirty data leaving the array: the row is
+       written as read and the line is poisoned.
      - ERR_UNCORR
    * - Memory SLVERR or DECERR on a fill read
      - Waiting reads get that response on the transfers that use the failed

@@ -28,13 +28,15 @@ module mnd_fv_darray
   // ==========================================================================
   mnd_darray_if darray ();
   mnd_rdata_if rdata ();
-  mnd_err_evt_t err_evt;
+  mnd_inject_if scrub ();
+  mnd_err_evt_t [1:0] err_evt;
 
   assign darray.hit_valid  = hit_valid;
   assign darray.hit        = hit;
   assign darray.miss_valid = miss_valid;
   assign darray.miss       = miss;
   assign rdata.ready       = 1'b1;
+  assign scrub.ready       = 1'b1;
 
   mnd_data_array #(
       .NUM_SETS       (NUM_SETS),
@@ -45,6 +47,7 @@ module mnd_fv_darray
       .rst_n  (rst_n),
       .darray (darray),
       .rdata  (rdata),
+      .scrub  (scrub),
       .err_evt(err_evt)
   );
 

@@ -7,6 +7,7 @@ rtl/chk/mnd_chk_lookup.sv
 rtl/chk/mnd_chk_data_array.sv
 rtl/chk/mnd_slice_core_bind.sv
 rtl/chk/mnd_chk_mshr.sv
+rtl/chk/mnd_chk_poison.sv
 rtl/chk/mnd_chk_mem_port.sv
 rtl/chk/mnd_chk_mem_xbar.sv
 rtl/chk/mnd_miss_bind.sv

@@ -42,8 +42,10 @@ rtl/slice/mnd_mshr_buffer.sv
 rtl/slice/mnd_mshr_targets.sv
 rtl/slice/mnd_mshr_lookup.sv
 rtl/slice/mnd_mshr_file.sv
+rtl/slice/mnd_poison_table.sv
 rtl/slice/mnd_writeback.sv
 rtl/slice/mnd_slice_rsp.sv
+rtl/slice/mnd_err_merge.sv
 rtl/slice/mnd_slice.sv
 rtl/mem/mnd_mem_xbar.sv
 rtl/mem/mnd_mem_port.sv

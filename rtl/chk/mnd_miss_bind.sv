@@ -180,3 +180,32 @@ bind mnd_mem_xbar mnd_chk_mem_xbar #(
     .port_taken (port_b_ready),
     .slice_ready(b_ready)
 );
+
+// ============================================================================
+// Poison table, poisoned fills and error events
+// ============================================================================
+bind mnd_slice mnd_chk_poison #(
+    .NUM_MSHRS(NUM_MSHRS)
+) u_chk_poison (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .add_valid  (u_writeback.poison_add),
+    .add_entered(u_writeback.poison_entered),
+    .add_full   (u_writeback.poison_dropped),
+    .clear_valid(poison_clear_valid),
+    .clear_line (poison_clear_line),
+    .full       (poison_full),
+    .entry_valid(poison_valid),
+    .entry_line (poison_line),
+    .ar_valid   (mem.ar_valid),
+    .ar_ready   (mem.ar_ready),
+    .ar_line    (mem.ar.line),
+    .ar_id      (mem.ar.id),
+    .r_valid    (mem_r_valid),
+    .r_id       (mem_r.id),
+    .r_resp     (mem_r.resp),
+    .r_resp_in  (mem.r.resp),
+    .err_in     (err_in),
+    .err        (evt.err),
+    .err_sum    (evt.err_sum)
+);

@@ -34,40 +34,40 @@ module mnd_reg_apb
     mnd_reg_write_if.access reg_write,
 
     // Settings held here
-    output mnd_part_cfg_t [   NUM_PARTS-1:0]               shadow,
-    output logic          [   NUM_PARTS-1:0][        31:0] epoch_timer,
-    output logic          [   NUM_PORTS-1:0][QOS_MAP_ENTRIES-1:0][PART_W-1:0] qos_map,
-    output mnd_region_t   [ NUM_REGIONS-1:0]               region_shadow,
+    output mnd_part_cfg_t [  NUM_PARTS-1:0]                                  shadow,
+    output logic          [  NUM_PARTS-1:0][               31:0]             epoch_timer,
+    output logic          [  NUM_PORTS-1:0][QOS_MAP_ENTRIES-1:0][PART_W-1:0] qos_map,
+    output mnd_region_t   [NUM_REGIONS-1:0]                                  region_shadow,
 
     // Epoch, generation, maintenance and remap state
-    input logic                                        init_done,
-    input logic                                        part_en,
-    input logic                                        gen,
-    input logic            [  NUM_PARTS-1:0]           commit,
-    input mnd_part_cfg_t   [  NUM_PARTS-1:0]           active,
+    input logic                                           init_done,
+    input logic                                           part_en,
+    input logic                                           gen,
+    input logic            [  NUM_PARTS-1:0]              commit,
+    input mnd_part_cfg_t   [  NUM_PARTS-1:0]              active,
     input logic            [  NUM_PARTS-1:0][EPOCH_W-1:0] epoch_count,
-    input mnd_region_t     [NUM_REGIONS-1:0]           region_active,
-    input logic                                        remap_busy,
-    input logic            [   REGION_W-1:0]           remap_region,
-    input mnd_maint_regs_t                             maint_regs,
-    input logic                                        maint_busy,
-    input logic            [  NUM_PORTS-1:0]           old_gen_busy,
+    input mnd_region_t     [NUM_REGIONS-1:0]              region_active,
+    input logic                                           remap_busy,
+    input logic            [   REGION_W-1:0]              remap_region,
+    input mnd_maint_regs_t                                maint_regs,
+    input logic                                           maint_busy,
+    input logic            [  NUM_PORTS-1:0]              old_gen_busy,
 
     // Counters, error log and interrupt
-    input logic         [COUNTER_W-1:0]                              counter_read,
-    input mnd_err_evt_t                                              errlog,
-    input logic         [  SLICE_W-1:0]                              errlog_slice,
-    input logic                                                      errlog_overflow,
-    input logic         [    IRQ_W-1:0]                              irq_status,
-    input logic         [    IRQ_W-1:0]                              irq_enable,
+    input logic         [COUNTER_W-1:0] counter_read,
+    input mnd_err_evt_t                 errlog,
+    input logic         [  SLICE_W-1:0] errlog_slice,
+    input logic                         errlog_overflow,
+    input logic         [    IRQ_W-1:0] irq_status,
+    input logic         [    IRQ_W-1:0] irq_enable,
 
     // Poison tables
-    input logic [NUM_SLICES-1:0]                                     slice_poison_full,
+    input logic [NUM_SLICES-1:0]                                      slice_poison_full,
     input logic [NUM_SLICES-1:0][POISON_ENTRIES-1:0]                  poison_valid,
     input logic [NUM_SLICES-1:0][POISON_ENTRIES-1:0][LINE_ADDR_W-1:0] poison_line
 );
 
-  localparam int unsigned PORT_SEL_W  = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
+  localparam int unsigned PORT_SEL_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
   localparam int unsigned SLICE_SEL_W = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 1;
 
   // ==========================================================================
@@ -137,11 +137,11 @@ module mnd_reg_apb
           read_value[5]      = gen;
           write_allowed_kind = 1'b0;
         end
-        ADDR_CTRL:          read_value[0] = part_en;
+        ADDR_CTRL: read_value[0] = part_en;
         ADDR_EPOCH_ADVANCE: read_value = '0;
-        ADDR_COMMIT:        read_value[NUM_PARTS-1:0] = commit;
-        ADDR_IRQ_STATUS:    read_value[IRQ_W-1:0] = irq_status;
-        ADDR_IRQ_ENABLE:    read_value[IRQ_W-1:0] = irq_enable;
+        ADDR_COMMIT: read_value[NUM_PARTS-1:0] = commit;
+        ADDR_IRQ_STATUS: read_value[IRQ_W-1:0] = irq_status;
+        ADDR_IRQ_ENABLE: read_value[IRQ_W-1:0] = irq_enable;
         ADDR_MAINT_CTRL: begin
           read_value[1:0] = maint_regs.op;
           read_value[3:2] = maint_regs.kind;
@@ -222,9 +222,7 @@ module mnd_reg_apb
       read_secure_only = 1'b1;
       if (int'(offset[7:6]) < NUM_PORTS) begin
         for (int unsigned entry = 0; entry < 8; entry++) begin
-          read_value[entry*4+:PART_W] = qos_map[PORT_SEL_W'(offset[7:6])][{
-            offset[5:2], 3'(entry)
-          }];
+          read_value[entry*4+:PART_W] = qos_map[PORT_SEL_W'(offset[7:6])][{offset[5:2], 3'(entry)}];
         end
       end else begin
         read_mapped  = 1'b0;
@@ -330,13 +328,13 @@ module mnd_reg_apb
   logic [31:0] write_data;
 
   assign write_strobe = access_phase && pwrite && write_ok_q;
-  assign write_data   = pwdata & strobe_mask;
+  assign write_data = pwdata & strobe_mask;
 
   assign reg_write.write.valid = write_strobe;
-  assign reg_write.write.addr  = paddr;
-  assign reg_write.write.data  = write_data;
-  assign reg_write.write.strb  = pstrb;
-  assign reg_write.write.mask  = strobe_mask;
+  assign reg_write.write.addr = paddr;
+  assign reg_write.write.data = write_data;
+  assign reg_write.write.strb = pstrb;
+  assign reg_write.write.mask = strobe_mask;
 
   // Partition shadow settings and epoch timers
   always_ff @(posedge clk) begin

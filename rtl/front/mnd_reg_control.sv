@@ -64,13 +64,13 @@ module mnd_reg_control
     REMAP_APPLY
   } remap_state_e;
 
-  mnd_reg_write_t              write;
-  logic                        write_strobe;
-  logic           [      31:0] write_data;
+  mnd_reg_write_t        write;
+  logic                  write_strobe;
+  logic           [31:0] write_data;
 
-  remap_state_e                remap_state_q;
-  logic                        gen_flip_pending_q;
-  logic           [      31:0] epoch_elapsed_q[NUM_PARTS];
+  remap_state_e          remap_state_q;
+  logic                  gen_flip_pending_q;
+  logic           [31:0] epoch_elapsed_q    [NUM_PARTS];
 
   assign write        = reg_write.write;
   assign write_strobe = write.valid;
@@ -128,8 +128,7 @@ module mnd_reg_control
     for (int unsigned part = 0; part < NUM_PARTS; part++) begin
       epoch_boundary[part] = epoch_advance[part] ||
           (epoch_timer[part] != '0 && epoch_elapsed_q[part] + 32'd1 >= epoch_timer[part]);
-      commit_changes[part] = epoch_boundary[part] && commit[part] &&
-          (shadow[part] != active[part]);
+      commit_changes[part] = epoch_boundary[part] && commit[part] && (shadow[part] != active[part]);
     end
   end
 
@@ -233,7 +232,7 @@ module mnd_reg_control
           region_active[remap_region] <= region_shadow[remap_region];
           remap_state_q               <= REMAP_IDLE;
         end
-        default: remap_state_q <= REMAP_IDLE;
+        default:    remap_state_q <= REMAP_IDLE;
       endcase
     end
   end

@@ -16,30 +16,32 @@ module mnd_reg_counters
     // Slice events
     input mnd_count_evt_t [NUM_SLICES-1:0] count_evt,
     input mnd_err_evt_t   [NUM_SLICES-1:0] err_evt,
+    input mnd_err_sum_t   [NUM_SLICES-1:0] err_sum,
     input logic           [NUM_SLICES-1:0] slice_poison_full,
     input logic                            maint_done_irq,
 
     // Counter selected by the APB address of the setup phase
-    input  logic         [APB_ADDR_W-1:0]                             read_addr,
-    output logic         [ COUNTER_W-1:0]                             counter_read,
-    output mnd_err_evt_t                                              errlog,
-    output logic         [  SLICE_W-1:0]                              errlog_slice,
-    output logic                                                      errlog_overflow,
-    output logic         [    IRQ_W-1:0]                              irq_status,
-    output logic         [    IRQ_W-1:0]                              irq_enable,
-    output logic                                                      irq
+    input  logic         [APB_ADDR_W-1:0] read_addr,
+    output logic         [ COUNTER_W-1:0] counter_read,
+    output mnd_err_evt_t                  errlog,
+    output logic         [   SLICE_W-1:0] errlog_slice,
+    output logic                          errlog_overflow,
+    output logic         [     IRQ_W-1:0] irq_status,
+    output logic         [     IRQ_W-1:0] irq_enable,
+    output logic                          irq
 );
 
-  localparam int unsigned SLICE_COUNT_W = $clog2(NUM_SLICES + 1);
+  // A slice counts at most ERR_SOURCES errors in a cycle
+  localparam int unsigned INCREMENT_W = $clog2(NUM_SLICES * ERR_SOURCES + 1);
 
   // Writes here act on whole registers, so the byte strobes are not read
   /* verilator lint_off UNUSEDSIGNAL */
-  mnd_reg_write_t write;
+  mnd_reg_write_t                 write;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic           write_strobe;
+  logic                           write_strobe;
 
   // Kept unpacked so that a counter update touches its own word only
-  logic [COUNTER_W-1:0] counter[NUM_PARTS][COUNTERS];
+  logic           [COUNTER_W-1:0] counter      [NUM_PARTS][COUNTERS];
 
   assign write        = reg_write.write;
   assign write_strobe = write.valid;
@@ -50,14 +52,17 @@ module mnd_reg_counters
 
   mnd_count_evt_t [NUM_SLICES-1:0] count_evt_q;
   mnd_err_evt_t   [NUM_SLICES-1:0] err_evt_q;
+  mnd_err_sum_t   [NUM_SLICES-1:0] err_sum_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       count_evt_q <= '0;
       err_evt_q   <= '0;
+      err_sum_q   <= '0;
     end else begin
       count_evt_q <= count_evt;
       err_evt_q   <= err_evt;
+      err_sum_q   <= err_sum;
     end
   end
 
@@ -65,7 +70,7 @@ module mnd_reg_counters
   // Counters
   // ==========================================================================
 
-  logic [SLICE_COUNT_W-1:0] increment[NUM_PARTS][COUNTERS];
+  logic [INCREMENT_W-1:0] increment[NUM_PARTS][COUNTERS];
 
   always_comb begin
     for (int unsigned part = 0; part < NUM_PARTS; part++) begin
@@ -74,26 +79,23 @@ module mnd_reg_counters
       end
       for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
         if (count_evt_q[slice].valid && count_evt_q[slice].part == PART_W'(part)) begin
-          increment[part][CNT_HIT] += SLICE_COUNT_W'(count_evt_q[slice].hit);
-          increment[part][CNT_MISS] += SLICE_COUNT_W'(count_evt_q[slice].miss);
-          increment[part][CNT_BYPASS] += SLICE_COUNT_W'(count_evt_q[slice].bypass);
-          increment[part][CNT_PROT_OVF] += SLICE_COUNT_W'(count_evt_q[slice].prot_overflow);
+          increment[part][CNT_HIT] += INCREMENT_W'(count_evt_q[slice].hit);
+          increment[part][CNT_MISS] += INCREMENT_W'(count_evt_q[slice].miss);
+          increment[part][CNT_BYPASS] += INCREMENT_W'(count_evt_q[slice].bypass);
+          increment[part][CNT_PROT_OVF] += INCREMENT_W'(count_evt_q[slice].prot_overflow);
         end
-        if (err_evt_q[slice].valid && err_evt_q[slice].part == PART_W'(part)) begin
-          increment[part][CNT_ERR_CORR] += SLICE_COUNT_W'(err_is_corrected(err_evt_q[slice].kind));
-          increment[part][CNT_ERR_UNCORR] += SLICE_COUNT_W'(err_is_uncorrectable(
-              err_evt_q[slice].kind
-          ));
-        end
+        increment[part][CNT_ERR_CORR] += INCREMENT_W'(err_sum_q[slice].corrected[part]);
+        increment[part][CNT_ERR_UNCORR] += INCREMENT_W'(err_sum_q[slice].uncorrectable[part]);
       end
     end
   end
 
   // Saturating add
-  // An increment is at most NUM_SLICES, so only the low bits take a full add.
+  // An increment is at most NUM_SLICES * ERR_SOURCES, so only the low bits
+  // take a full add.
   // The upper bits are incremented ahead and picked by its carry, which keeps
   // the 32-bit carry off the path from the event registers.
-  localparam int unsigned LOW_W = SLICE_COUNT_W;
+  localparam int unsigned LOW_W = INCREMENT_W;
 
   logic [COUNTER_W-LOW_W-1:0] upper_next[NUM_PARTS][COUNTERS];
   logic                       upper_full[NUM_PARTS][COUNTERS];
@@ -151,15 +153,19 @@ module mnd_reg_counters
   // Error log and interrupt
   // ==========================================================================
 
-  logic                  err_any;
-  logic [   SLICE_W-1:0] err_first_slice;
-  logic                  err_several;
-  logic [     IRQ_W-1:0] irq_set;
+  // The log holds the first record of the lowest slice. A second slice, or a
+  // slice that reported several errors in the cycle, sets the overflow.
+  logic                 err_any;
+  logic [  SLICE_W-1:0] err_first_slice;
+  logic                 err_several;
+  logic [ERR_KINDS-1:0] err_kinds;
+  logic [    IRQ_W-1:0] irq_set;
 
   always_comb begin
     err_first_slice = '0;
     err_any         = 1'b0;
     err_several     = 1'b0;
+    err_kinds       = '0;
     irq_set         = '0;
     for (int slice = NUM_SLICES - 1; slice >= 0; slice--) begin
       if (err_evt_q[slice].valid) begin
@@ -169,15 +175,15 @@ module mnd_reg_counters
       end
     end
     for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
-      if (err_evt_q[slice].valid) begin
-        case (err_evt_q[slice].kind)
-          ERR_DATA_UNCORR_DIRTY, ERR_TAG_UNCORR, ERR_POISON_ENTER: irq_set[IRQ_ERR_UNCORR] = 1'b1;
-          ERR_WB_RESP, ERR_MERGE_LOST: irq_set[IRQ_LOST_DATA] = 1'b1;
-          ERR_POISON_FULL: irq_set[IRQ_POISON_FULL] = 1'b1;
-          default: ;
-        endcase
+      if (err_sum_q[slice].several) begin
+        err_several = 1'b1;
       end
+      err_kinds |= err_sum_q[slice].kinds;
     end
+    irq_set[IRQ_ERR_UNCORR] = err_kinds[ERR_DATA_UNCORR_DIRTY] | err_kinds[ERR_TAG_UNCORR] |
+        err_kinds[ERR_POISON_ENTER];
+    irq_set[IRQ_LOST_DATA] = err_kinds[ERR_WB_RESP] | err_kinds[ERR_MERGE_LOST];
+    irq_set[IRQ_POISON_FULL] = err_kinds[ERR_POISON_FULL];
     if (|slice_poison_full) begin
       irq_set[IRQ_POISON_FULL] = 1'b1;
     end

@@ -9,57 +9,57 @@ package mnd_reg_pkg;
   // Address map
   // ==========================================================================
 
-  localparam logic [APB_ADDR_W-1:0] ADDR_ID            = 16'h0000;
-  localparam logic [APB_ADDR_W-1:0] ADDR_VERSION       = 16'h0004;
-  localparam logic [APB_ADDR_W-1:0] ADDR_BUILD         = 16'h0008;
-  localparam logic [APB_ADDR_W-1:0] ADDR_GEOMETRY      = 16'h000C;
-  localparam logic [APB_ADDR_W-1:0] ADDR_STATUS        = 16'h0010;
-  localparam logic [APB_ADDR_W-1:0] ADDR_CTRL          = 16'h0014;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ID = 16'h0000;
+  localparam logic [APB_ADDR_W-1:0] ADDR_VERSION = 16'h0004;
+  localparam logic [APB_ADDR_W-1:0] ADDR_BUILD = 16'h0008;
+  localparam logic [APB_ADDR_W-1:0] ADDR_GEOMETRY = 16'h000C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_STATUS = 16'h0010;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CTRL = 16'h0014;
   localparam logic [APB_ADDR_W-1:0] ADDR_EPOCH_ADVANCE = 16'h0018;
-  localparam logic [APB_ADDR_W-1:0] ADDR_COMMIT        = 16'h001C;
-  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS    = 16'h0020;
-  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_ENABLE    = 16'h0024;
-  localparam logic [APB_ADDR_W-1:0] ADDR_MAINT_CTRL    = 16'h0030;
+  localparam logic [APB_ADDR_W-1:0] ADDR_COMMIT = 16'h001C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 16'h0020;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_ENABLE = 16'h0024;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MAINT_CTRL = 16'h0030;
   localparam logic [APB_ADDR_W-1:0] ADDR_MAINT_BASE_LO = 16'h0034;
   localparam logic [APB_ADDR_W-1:0] ADDR_MAINT_BASE_HI = 16'h0038;
-  localparam logic [APB_ADDR_W-1:0] ADDR_MAINT_LIM_LO  = 16'h003C;
-  localparam logic [APB_ADDR_W-1:0] ADDR_MAINT_LIM_HI  = 16'h0040;
-  localparam logic [APB_ADDR_W-1:0] ADDR_MAINT_SEL     = 16'h0044;
-  localparam logic [APB_ADDR_W-1:0] ADDR_REMAP_CTRL    = 16'h0048;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MAINT_LIM_LO = 16'h003C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MAINT_LIM_HI = 16'h0040;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MAINT_SEL = 16'h0044;
+  localparam logic [APB_ADDR_W-1:0] ADDR_REMAP_CTRL = 16'h0048;
   localparam logic [APB_ADDR_W-1:0] ADDR_ERRLOG_STATUS = 16'h0050;
-  localparam logic [APB_ADDR_W-1:0] ADDR_ERRLOG_LO     = 16'h0054;
-  localparam logic [APB_ADDR_W-1:0] ADDR_ERRLOG_HI     = 16'h0058;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ERRLOG_LO = 16'h0054;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ERRLOG_HI = 16'h0058;
 
-  localparam logic [APB_ADDR_W-1:0] PART_BASE          = 16'h0100;
-  localparam logic [APB_ADDR_W-1:0] QOS_BASE           = 16'h0200;
-  localparam logic [APB_ADDR_W-1:0] REGION_BASE        = 16'h0300;
-  localparam logic [APB_ADDR_W-1:0] COUNTER_BASE       = 16'h0400;
-  localparam logic [APB_ADDR_W-1:0] POISON_BASE        = 16'h0500;
-  localparam logic [APB_ADDR_W-1:0] POISON_END         = 16'h0600;
+  localparam logic [APB_ADDR_W-1:0] PART_BASE = 16'h0100;
+  localparam logic [APB_ADDR_W-1:0] QOS_BASE = 16'h0200;
+  localparam logic [APB_ADDR_W-1:0] REGION_BASE = 16'h0300;
+  localparam logic [APB_ADDR_W-1:0] COUNTER_BASE = 16'h0400;
+  localparam logic [APB_ADDR_W-1:0] POISON_BASE = 16'h0500;
+  localparam logic [APB_ADDR_W-1:0] POISON_END = 16'h0600;
 
-  localparam logic [31:0]           ID_VALUE           = 32'h4D4E_4443;
-  localparam logic [31:0]           VERSION_VALUE      = 32'h0001_0000;
+  localparam logic [31:0] ID_VALUE = 32'h4D4E_4443;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
 
   // ==========================================================================
   // Counters and interrupts
   // ==========================================================================
 
-  localparam int unsigned COUNTERS        = 6;
-  localparam int unsigned COUNTER_W       = 32;
-  localparam int unsigned CNT_HIT         = 0;
-  localparam int unsigned CNT_MISS        = 1;
-  localparam int unsigned CNT_BYPASS      = 2;
-  localparam int unsigned CNT_PROT_OVF    = 3;
-  localparam int unsigned CNT_ERR_CORR    = 4;
-  localparam int unsigned CNT_ERR_UNCORR  = 5;
+  localparam int unsigned COUNTERS = 6;
+  localparam int unsigned COUNTER_W = 32;
+  localparam int unsigned CNT_HIT = 0;
+  localparam int unsigned CNT_MISS = 1;
+  localparam int unsigned CNT_BYPASS = 2;
+  localparam int unsigned CNT_PROT_OVF = 3;
+  localparam int unsigned CNT_ERR_CORR = 4;
+  localparam int unsigned CNT_ERR_UNCORR = 5;
 
-  localparam int unsigned IRQ_ERR_UNCORR  = 0;
-  localparam int unsigned IRQ_LOST_DATA   = 1;
+  localparam int unsigned IRQ_ERR_UNCORR = 0;
+  localparam int unsigned IRQ_LOST_DATA = 1;
   localparam int unsigned IRQ_POISON_FULL = 2;
-  localparam int unsigned IRQ_MAINT_DONE  = 3;
-  localparam int unsigned IRQ_W           = 4;
+  localparam int unsigned IRQ_MAINT_DONE = 3;
+  localparam int unsigned IRQ_W = 4;
 
-  localparam int unsigned PAGE_W          = ADDR_W - 12;
+  localparam int unsigned PAGE_W = ADDR_W - 12;
 
   // ==========================================================================
   // Records
@@ -125,13 +125,5 @@ package mnd_reg_pkg;
     return next_cfg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
-
-  function automatic logic err_is_corrected(input mnd_err_e kind);
-    return kind == ERR_DATA_CORR || kind == ERR_TAG_CORR;
-  endfunction
-
-  function automatic logic err_is_uncorrectable(input mnd_err_e kind);
-    return kind == ERR_DATA_UNCORR_CLEAN || kind == ERR_DATA_UNCORR_DIRTY || kind == ERR_TAG_UNCORR;
-  endfunction
 
 endpackage

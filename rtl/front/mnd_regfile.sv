@@ -37,6 +37,7 @@ module mnd_regfile
     // Slice events
     input mnd_count_evt_t [NUM_SLICES-1:0] count_evt,
     input mnd_err_evt_t   [NUM_SLICES-1:0] err_evt,
+    input mnd_err_sum_t   [NUM_SLICES-1:0] err_sum,
     input logic           [NUM_SLICES-1:0] slice_init_done,
     input logic           [NUM_SLICES-1:0] slice_poison_full,
 
@@ -69,31 +70,31 @@ module mnd_regfile
 
   mnd_reg_write_if reg_write ();
 
-  mnd_part_cfg_t   [  NUM_PARTS-1:0]                                    shadow;
-  logic            [  NUM_PARTS-1:0][         31:0]                     epoch_timer;
-  logic            [  NUM_PORTS-1:0][QOS_MAP_ENTRIES-1:0][PART_W-1:0]  qos_map;
-  mnd_region_t     [NUM_REGIONS-1:0]                                    region_shadow;
+  mnd_part_cfg_t   [  NUM_PARTS-1:0]                                  shadow;
+  logic            [  NUM_PARTS-1:0][               31:0]             epoch_timer;
+  logic            [  NUM_PORTS-1:0][QOS_MAP_ENTRIES-1:0][PART_W-1:0] qos_map;
+  mnd_region_t     [NUM_REGIONS-1:0]                                  region_shadow;
 
-  logic                                                                 init_done;
-  logic                                                                 accept;
-  logic                                                                 part_en;
-  logic                                                                 gen;
-  logic            [  NUM_PARTS-1:0]                                    commit;
-  mnd_part_cfg_t   [  NUM_PARTS-1:0]                                    active;
-  logic            [  NUM_PARTS-1:0][      EPOCH_W-1:0]                 epoch_count;
-  logic            [  NUM_PARTS-1:0]                                    epoch_pulse;
-  mnd_region_t     [NUM_REGIONS-1:0]                                    region_active;
-  logic                                                                 remap_busy;
-  logic            [   REGION_W-1:0]                                    remap_region;
-  mnd_maint_regs_t                                                      maint_regs;
-  logic                                                                 maint_done_irq;
+  logic                                                               init_done;
+  logic                                                               accept;
+  logic                                                               part_en;
+  logic                                                               gen;
+  logic            [  NUM_PARTS-1:0]                                  commit;
+  mnd_part_cfg_t   [  NUM_PARTS-1:0]                                  active;
+  logic            [  NUM_PARTS-1:0][        EPOCH_W-1:0]             epoch_count;
+  logic            [  NUM_PARTS-1:0]                                  epoch_pulse;
+  mnd_region_t     [NUM_REGIONS-1:0]                                  region_active;
+  logic                                                               remap_busy;
+  logic            [   REGION_W-1:0]                                  remap_region;
+  mnd_maint_regs_t                                                    maint_regs;
+  logic                                                               maint_done_irq;
 
-  logic            [  COUNTER_W-1:0]                                    counter_read;
-  mnd_err_evt_t                                                         errlog;
-  logic            [    SLICE_W-1:0]                                    errlog_slice;
-  logic                                                                 errlog_overflow;
-  logic            [      IRQ_W-1:0]                                    irq_status;
-  logic            [      IRQ_W-1:0]                                    irq_enable;
+  logic            [  COUNTER_W-1:0]                                  counter_read;
+  mnd_err_evt_t                                                       errlog;
+  logic            [    SLICE_W-1:0]                                  errlog_slice;
+  logic                                                               errlog_overflow;
+  logic            [      IRQ_W-1:0]                                  irq_status;
+  logic            [      IRQ_W-1:0]                                  irq_enable;
 
   // ==========================================================================
   // APB access and settings storage
@@ -203,6 +204,7 @@ module mnd_regfile
       .reg_write        (reg_write),
       .count_evt        (count_evt),
       .err_evt          (err_evt),
+      .err_sum          (err_sum),
       .slice_poison_full(slice_poison_full),
       .maint_done_irq   (maint_done_irq),
       .read_addr        (paddr),

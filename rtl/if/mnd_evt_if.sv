@@ -5,11 +5,35 @@
 interface mnd_evt_if;
   import mnd_pkg::*;
 
-  mnd_count_evt_t count;
-  mnd_err_evt_t   err;
-  logic           init_done;
-  logic           poison_full;
+  mnd_count_evt_t                                       count;
 
-  modport slice(output count, output err, output init_done, output poison_full);
-  modport regfile(input count, input err, input init_done, input poison_full);
+  // First error record of the cycle for the log, and all of them counted
+  mnd_err_evt_t                                         err;
+  mnd_err_sum_t                                         err_sum;
+
+  logic                                                 init_done;
+
+  // Poison table state for STATUS and readback
+  logic                                                 poison_full;
+  logic           [POISON_ENTRIES-1:0]                  poison_valid;
+  logic           [POISON_ENTRIES-1:0][LINE_ADDR_W-1:0] poison_line;
+
+  modport slice(
+      output count,
+      output err,
+      output err_sum,
+      output init_done,
+      output poison_full,
+      output poison_valid,
+      output poison_line
+  );
+  modport regfile(
+      input count,
+      input err,
+      input err_sum,
+      input init_done,
+      input poison_full,
+      input poison_valid,
+      input poison_line
+  );
 endinterface

@@ -7,6 +7,6 @@ interface mnd_reg_write_if;
 
   mnd_reg_write_t write;
 
-  modport access(output write);
+  modport access (output write);
   modport target(input write);
 endinterface

@@ -22,9 +22,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/mnd_maint_if.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/mnd_cfg_if.sv" -match "*'epoch_pulse'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/mnd_llc.sv" -match "*'maint_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/mnd_llc.sv" -match "*'remap_*"
-
-// Error handling is not built yet: the victim's error flags, the poison
-// answer and the full-line flag of the S4 lookup have no reader.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/mnd_darray_if.sv" -match "*'victim'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/mnd_mshr_if.sv" -match "*'s4_poisoned'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/mnd_mshr_if.sv" -match "*'s4_full'*"

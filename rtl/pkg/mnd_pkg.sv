@@ -339,6 +339,7 @@ package mnd_pkg;
     logic [WAY_W-1:0]       way;
     logic                   victim_dirty;
     logic [LINE_ADDR_W-1:0] victim_line;
+    logic [PART_W-1:0]      victim_owner;
     mnd_req_t               req;
     mnd_wdata_t             wdata;
   } mnd_mshr_cmd_t;
@@ -346,6 +347,7 @@ package mnd_pkg;
   // S5 hit operation to the data array
   typedef struct packed {
     logic                   write;
+    logic                   scrub;
     logic [SET_W-1:0]       set;
     logic [WAY_W-1:0]       way;
     logic [BEATS-1:0]       beats;
@@ -410,6 +412,20 @@ package mnd_pkg;
     logic [WAY_W-1:0]       way;
   } mnd_err_evt_t;
 
+  // Error events of one slice in one cycle: counts by partition, the kinds
+  // seen, and whether more than the logged record occurred. Units report on
+  // ERR_SOURCES records, so a count never exceeds ERR_SOURCES.
+  localparam int unsigned ERR_SOURCES = 7;
+  localparam int unsigned ERR_COUNT_W = 3;
+  localparam int unsigned ERR_KINDS   = 16;
+
+  typedef struct packed {
+    logic                                   several;
+    logic [ERR_KINDS-1:0]                   kinds;
+    logic [NUM_PARTS-1:0][ERR_COUNT_W-1:0]  corrected;
+    logic [NUM_PARTS-1:0][ERR_COUNT_W-1:0]  uncorrectable;
+  } mnd_err_sum_t;
+
   // Maintenance command to a slice walker
   typedef struct packed {
     mnd_maint_op_e          op;
@@ -461,6 +477,18 @@ package mnd_pkg;
   function automatic logic [TAG_W-1:0] line_tag(input logic [LINE_ADDR_W-1:0] line,
                                                 input int unsigned set_bits);
     return TAG_W'(line >> set_bits);
+  endfunction
+
+  // ==========================================================================
+  // Error classes
+  // ==========================================================================
+
+  function automatic logic err_is_corrected(input mnd_err_e kind);
+    return kind == ERR_DATA_CORR || kind == ERR_TAG_CORR;
+  endfunction
+
+  function automatic logic err_is_uncorrectable(input mnd_err_e kind);
+    return kind == ERR_DATA_UNCORR_CLEAN || kind == ERR_DATA_UNCORR_DIRTY || kind == ERR_TAG_UNCORR;
   endfunction
 
 endpackage

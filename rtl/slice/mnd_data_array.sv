@@ -5,16 +5,19 @@
 module mnd_data_array
   import mnd_pkg::*;
 #(
-    parameter int unsigned NUM_SETS        = DEF_SETS,
-    parameter int unsigned NUM_WAYS        = DEF_WAYS,
-    parameter int unsigned HIT_QUEUE_DEPTH = 8,
-    parameter int unsigned MISS_WAIT_LIMIT = 8
+    parameter int unsigned NUM_SETS          = DEF_SETS,
+    parameter int unsigned NUM_WAYS          = DEF_WAYS,
+    parameter int unsigned HIT_QUEUE_DEPTH   = 8,
+    parameter int unsigned MISS_WAIT_LIMIT   = 8,
+    parameter int unsigned SCRUB_QUEUE_DEPTH = 4
 ) (
-    input  logic               clk,
-    input  logic               rst_n,
-           mnd_darray_if.array darray,
-           mnd_rdata_if.src    rdata,
-    output mnd_err_evt_t       err_evt
+    input  logic                     clk,
+    input  logic                     rst_n,
+           mnd_darray_if.array       darray,
+           mnd_rdata_if.src          rdata,
+           mnd_inject_if.src         scrub,
+    // One record per bank pair, for hit reads and read-modify-writes
+    output mnd_err_evt_t       [1:0] err_evt
 );
 
   localparam int unsigned SET_BITS = $clog2(NUM_SETS);
@@ -63,6 +66,7 @@ module mnd_data_array
     logic [SET_W-1:0]                                  set;
     logic [WAY_W-1:0]                                  way;
     logic                                              dirty;
+    logic                                              scrub;
   } bank_op_t;
 
   // Bank row {set >> 1, way}; set and way bits above the geometry are zero
@@ -186,7 +190,13 @@ module mnd_data_array
     hit_op.set        = hit_candidate.set;
     hit_op.way        = hit_candidate.way;
     hit_op.dirty      = hit_candidate.dirty;
-    if (hit_candidate.write) begin
+    hit_op.scrub      = hit_candidate.scrub;
+    if (hit_candidate.scrub) begin
+      // Read, correct and write back both beats with no bytes of its own
+      hit_op.kind       = BANK_HIT_WRITE;
+      hit_op.read_bank  = '1;
+      hit_op.merge_bank = '1;
+    end else if (hit_candidate.write) begin
       hit_op.kind = BANK_HIT_WRITE;
       hit_op.be   = hit_candidate.wdata.be;
       hit_op.data = hit_candidate.wdata.data;
@@ -474,12 +484,64 @@ module mnd_data_array
   assign darray.victim         = victim_q;
 
   // ==========================================================================
+  // Scrub requests
+  // ==========================================================================
+  // A hit read that corrected a word asks for its row to be rewritten. The
+  // request is registered after the decode and then waits in a short queue
+  // for the scheduler. One that finds the queue full is dropped, because the
+  // next read of the row asks again.
+  logic        scrub_wanted_q;
+  mnd_inject_t scrub_request_q;
+  logic        scrub_push;
+  logic        scrub_full;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scrub_wanted_q <= 1'b0;
+    end else begin
+      scrub_wanted_q <= out_load & |beat_corrected[out_pair];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_load) begin
+      scrub_request_q      <= '0;
+      scrub_request_q.op   <= OP_SCRUB;
+      scrub_request_q.line <= ret_q[out_pair].line;
+      scrub_request_q.set  <= ret_q[out_pair].set;
+      scrub_request_q.way  <= ret_q[out_pair].way;
+      scrub_request_q.part <= ret_q[out_pair].part;
+    end
+  end
+
+  assign scrub_push = scrub_wanted_q & ~scrub_full;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  mnd_fifo #(
+      .WIDTH($bits(mnd_inject_t)),
+      .DEPTH(SCRUB_QUEUE_DEPTH)
+  ) u_scrub_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(scrub_push),
+      .push_ready(),
+      .push_data (scrub_request_q),
+      .pop_valid (scrub.valid),
+      .pop_ready (scrub.ready),
+      .pop_data  (scrub.op),
+      .count     (),
+      .empty     (),
+      .full      (scrub_full)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // ==========================================================================
   // Error events
   // ==========================================================================
-  // One event per cycle; an uncorrectable error is reported ahead of a
-  // corrected one. The flags and the operation's fields are registered
-  // before the pick, so the event leaves one cycle after the data. The
-  // decode fills the return cycle, and no unit waits for the event.
+  // Each pair reports one event per hit access, the worst word deciding its
+  // kind. The flags and the operation's fields are registered first, so the
+  // event leaves one cycle after the data. Victim reads report through the
+  // write-back unit, which knows the line.
   typedef struct packed {
     logic [PART_W-1:0]      part;
     logic [LINE_ADDR_W-1:0] line;
@@ -491,8 +553,6 @@ module mnd_data_array
   logic        [PAIRS-1:0] pair_corrected_q;
   logic        [PAIRS-1:0] pair_uncorrectable_q;
   error_site_t             error_site_q         [PAIRS];
-  logic                    error_pair;
-  mnd_err_e                error_kind;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -500,8 +560,10 @@ module mnd_data_array
       pair_uncorrectable_q <= '0;
     end else begin
       for (int p = 0; p < PAIRS; p++) begin
-        pair_corrected_q[p]     <= |beat_corrected[p];
-        pair_uncorrectable_q[p] <= |beat_uncorrectable[p];
+        pair_corrected_q[p]     <= |beat_corrected[p] & (ret_kind_q[p] != BANK_VICTIM) &
+            ~ret_q[p].scrub;
+        pair_uncorrectable_q[p] <= |beat_uncorrectable[p] & (ret_kind_q[p] != BANK_VICTIM) &
+            ~ret_q[p].scrub;
       end
     end
   end
@@ -518,33 +580,19 @@ module mnd_data_array
     end
   end
 
-  always_comb begin
-    error_pair = 1'b0;
-    if (pair_uncorrectable_q[1] && !pair_uncorrectable_q[0]) begin
-      error_pair = 1'b1;
-    end else if (!(|pair_uncorrectable_q) && pair_corrected_q[1] && !pair_corrected_q[0]) begin
-      error_pair = 1'b1;
-    end
-
-    if (!pair_uncorrectable_q[error_pair]) begin
-      error_kind = ERR_DATA_CORR;
-    end else if (error_site_q[error_pair].dirty) begin
-      error_kind = ERR_DATA_UNCORR_DIRTY;
-    end else begin
-      error_kind = ERR_DATA_UNCORR_CLEAN;
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       err_evt <= '0;
     end else begin
-      err_evt.valid <= |(pair_corrected_q | pair_uncorrectable_q);
-      err_evt.kind  <= error_kind;
-      err_evt.part  <= error_site_q[error_pair].part;
-      err_evt.line  <= error_site_q[error_pair].line;
-      err_evt.set   <= error_site_q[error_pair].set;
-      err_evt.way   <= error_site_q[error_pair].way;
+      for (int p = 0; p < PAIRS; p++) begin
+        err_evt[p].valid <= pair_corrected_q[p] | pair_uncorrectable_q[p];
+        err_evt[p].kind  <= !pair_uncorrectable_q[p] ? ERR_DATA_CORR :
+            error_site_q[p].dirty ? ERR_DATA_UNCORR_DIRTY : ERR_DATA_UNCORR_CLEAN;
+        err_evt[p].part <= error_site_q[p].part;
+        err_evt[p].line <= error_site_q[p].line;
+        err_evt[p].set <= error_site_q[p].set;
+        err_evt[p].way <= error_site_q[p].way;
+      end
     end
   end
 

@@ -159,11 +159,12 @@ module mnd_lookup_pipe
       err_evt <= '0;
     end else begin
       err_evt.valid <= s2_error;
-      err_evt.kind  <= |s2_uncorrectable ? ERR_TAG_UNCORR : ERR_TAG_CORR;
-      err_evt.part  <= s2_req.stamp.part;
-      err_evt.line  <= s2_line;
-      err_evt.set   <= s2_set;
-      err_evt.way   <= WAY_W'(s2_error_index);
+      err_evt.kind <= |s2_uncorrectable ? ERR_TAG_UNCORR : ERR_TAG_CORR;
+      err_evt.part  <= ((s2_op == OP_READ) || (s2_op == OP_WRITE)) ? s2_req.stamp.part :
+          s2_inject.part;
+      err_evt.line <= s2_line;
+      err_evt.set <= s2_set;
+      err_evt.way <= WAY_W'(s2_error_index);
     end
   end
 
@@ -319,6 +320,7 @@ module mnd_lookup_pipe
   logic             [     MSHR_W-1:0] s4_cmd_id;
   logic                               s4_victim_dirty;
   logic             [LINE_ADDR_W-1:0] s4_victim_line;
+  logic             [     PART_W-1:0] s4_victim_owner;
   logic                               s4_give;
   logic                               s4_wack;
   mnd_tag_t         [   NUM_WAYS-1:0] s4_next_tags;
@@ -377,6 +379,7 @@ module mnd_lookup_pipe
       .mshr_match_bypass  (mshr.s4_match_bypass),
       .mshr_merge_ok      (mshr.s4_merge_ok),
       .mshr_alloc_ok      (mshr.s4_alloc_ok),
+      .poisoned           (mshr.s4_poisoned),
       .owned_protected    (s4_owned_protected),
       .sweep_max_age      (cfg.max_age[s4_inject.part]),
       .go                 (s4_go),
@@ -392,6 +395,7 @@ module mnd_lookup_pipe
       .mshr_id            (s4_cmd_id),
       .victim_dirty       (s4_victim_dirty),
       .victim_line        (s4_victim_line),
+      .victim_owner       (s4_victim_owner),
       .rsp_give           (s4_give),
       .wack               (s4_wack),
       .next_tags          (s4_next_tags),
@@ -418,6 +422,7 @@ module mnd_lookup_pipe
   logic             [     PART_W-1:0] s5_inject_part;
   logic             [LINE_ADDR_W-1:0] s5_line;
   logic                               s5_hit;
+  logic                               s5_scrub;
   mnd_ser_outcome_e                   s5_outcome;
   logic             [      WAY_W-1:0] s5_way;
   logic                               s5_line_dirty;
@@ -427,9 +432,12 @@ module mnd_lookup_pipe
   logic             [     MSHR_W-1:0] s5_cmd_id;
   logic                               s5_victim_dirty;
   logic             [LINE_ADDR_W-1:0] s5_victim_line;
+  logic             [     PART_W-1:0] s5_victim_owner;
   logic                               s5_give;
   logic                               s5_wack;
   mnd_count_evt_t                     s5_count;
+  logic             [     PART_W-1:0] s4_owner;
+  logic             [     PART_W-1:0] s5_owner;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -445,6 +453,7 @@ module mnd_lookup_pipe
     if (!rst_n) begin
       s5_valid     <= 1'b0;
       s5_hit       <= 1'b0;
+      s5_scrub     <= 1'b0;
       s5_cmd_valid <= 1'b0;
       s5_give      <= 1'b0;
       s5_wack      <= 1'b0;
@@ -452,6 +461,7 @@ module mnd_lookup_pipe
     end else begin
       s5_valid               <= s4_go;
       s5_hit                 <= s4_go & s4_hit;
+      s5_scrub               <= s4_go & s4_hit & (s4_op == OP_SCRUB);
       s5_cmd_valid           <= s4_cmd_valid;
       s5_give                <= s4_give;
       s5_wack                <= s4_wack;
@@ -480,11 +490,24 @@ module mnd_lookup_pipe
     s5_cmd_id       <= s4_cmd_id;
     s5_victim_dirty <= s4_victim_dirty;
     s5_victim_line  <= s4_victim_line;
+    s5_victim_owner <= s4_victim_owner;
+    s5_owner        <= s4_owner;
+  end
+
+  // Data errors of a hit count for the owner of the line
+  always_comb begin
+    s4_owner = '0;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (s4_match[w]) begin
+        s4_owner |= s4_tags[w].owner;
+      end
+    end
   end
 
   // Data array hit
   assign darray.hit_valid = s5_hit;
-  assign darray.hit.write = s5_req.write;
+  assign darray.hit.write = s5_req.write | s5_scrub;
+  assign darray.hit.scrub = s5_scrub;
   assign darray.hit.set = s5_set;
   assign darray.hit.way = s5_way;
   assign darray.hit.beats = s5_req.beats;
@@ -492,7 +515,7 @@ module mnd_lookup_pipe
   assign darray.hit.port = s5_req.port;
   assign darray.hit.tag = s5_req.tag;
   assign darray.hit.line = s5_line;
-  assign darray.hit.part = s5_req.stamp.part;
+  assign darray.hit.part = s5_owner;
   assign darray.hit.dirty = s5_line_dirty;
   assign darray.hit.inflight = s5_inflight;
   assign darray.hit.wdata = sched.wdata;
@@ -506,6 +529,7 @@ module mnd_lookup_pipe
   assign mshr.cmd.way = s5_way;
   assign mshr.cmd.victim_dirty = s5_victim_dirty;
   assign mshr.cmd.victim_line = s5_victim_line;
+  assign mshr.cmd.victim_owner = s5_victim_owner;
   assign mshr.cmd.req = s5_req;
   assign mshr.cmd.wdata = sched.wdata;
 

@@ -34,6 +34,8 @@ module mnd_lookup_s4
     input  logic                                      mshr_match_bypass,
     input  logic                                      mshr_merge_ok,
     input  logic                                      mshr_alloc_ok,
+    // Poison table answer
+    input  logic                                      poisoned,
     // Protected lines of the requester's partition in the set
     input  logic             [$clog2(NUM_WAYS+1)-1:0] owned_protected,
     // Protection age limit of the swept partition
@@ -53,6 +55,7 @@ module mnd_lookup_s4
     output logic             [            MSHR_W-1:0] mshr_id,
     output logic                                      victim_dirty,
     output logic             [       LINE_ADDR_W-1:0] victim_line,
+    output logic             [            PART_W-1:0] victim_owner,
     output logic                                      rsp_give,
     output logic                                      wack,
     // Rows written in S5
@@ -153,10 +156,12 @@ module mnd_lookup_s4
 
   always_comb begin
     logic [TAG_W-1:0] victim_tag;
-    victim_tag = '0;
+    victim_tag   = '0;
+    victim_owner = '0;
     for (int w = 0; w < NUM_WAYS; w++) begin
       if (victim_onehot[w]) begin
-        victim_tag = tags[w].tag;
+        victim_tag   = tags[w].tag;
+        victim_owner = tags[w].owner;
       end
     end
     victim_line = (LINE_ADDR_W'(victim_tag) << SET_BITS) | LINE_ADDR_W'(set[SET_BITS-1:0]);
@@ -193,6 +198,8 @@ module mnd_lookup_s4
   logic merge;
   logic allocate;
   logic bypass;
+  logic poisoned_read;
+  logic scrub_go;
 
   assign allocate_policy = is_write ? (req.stamp.cfg.write_alloc |
                                        (req.stash & req.stamp.cfg.stash_en)) :
@@ -211,14 +218,23 @@ module mnd_lookup_s4
   assign park = valid & is_request & park_request;
   assign park_mshr = park & ~park_marker & new_miss;
 
+  // A read of a poisoned line is served as a miss whose fill answers SLVERR
+  assign poisoned_read = is_request & ~is_write & poisoned;
+
+  // A scrub rewrites its row only while the line is still in the way it was
+  // read from and no hit of the line is in flight, so it never overwrites a
+  // newer write. Otherwise it is a no-op.
+  assign scrub_go = (op == OP_SCRUB) & tag_hit & (WAY_W'(hit_index) == inject.way) &
+      ~inflight_line_busy & ~inflight_full;
+
   assign merge = is_request & mshr_match;
-  assign hit = is_request & ~mshr_match & tag_hit;
+  assign hit = (is_request & ~mshr_match & tag_hit) | scrub_go;
   assign allocate = is_request & new_miss & allocate_policy & victim_found;
   assign bypass = is_request & new_miss & ~allocate;
 
   always_comb begin
     if (!is_request) begin
-      outcome = SER_OTHER;
+      outcome = scrub_go ? SER_HIT : SER_OTHER;
       way     = inject.way;
     end else if (merge) begin
       outcome = SER_MISS_MERGE;
@@ -232,6 +248,9 @@ module mnd_lookup_s4
     end else begin
       outcome = SER_BYPASS;
       way     = '0;
+    end
+    if (poisoned_read) begin
+      outcome = SER_POISONED;
     end
   end
 
@@ -398,8 +417,8 @@ module mnd_lookup_s4
   // as a bypass
   assign count_valid         = go & is_request;
   assign count_hit           = hit;
-  assign count_miss          = (merge & ~mshr_match_bypass) | allocate;
-  assign count_bypass        = (merge & mshr_match_bypass) | bypass;
+  assign count_miss          = (merge & ~mshr_match_bypass) | allocate | poisoned_read;
+  assign count_bypass        = ((merge & mshr_match_bypass) | bypass) & ~poisoned_read;
   assign count_prot_overflow = (hit & hit_overflow) | (allocate & alloc_overflow);
 
 endmodule

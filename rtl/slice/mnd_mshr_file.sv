@@ -203,7 +203,8 @@ module mnd_mshr_file
   );
 
   assign mshr.s4_alloc_ok = command_alloc ? free_two : free_any;
-  assign mshr.s4_poisoned = line_poisoned;
+  // A whole-line write replaces the poisoned data, so it is never poisoned
+  assign mshr.s4_poisoned = line_poisoned & ~(mshr.s4_write & mshr.s4_full);
 
   // ==========================================================================
   // Line buffer and targets
@@ -695,7 +696,7 @@ module mnd_mshr_file
   assign victim_req_line = command.victim_line;
   assign victim_req_set = command.set;
   assign victim_req_way = command.way;
-  assign victim_req_part = command.req.stamp.part;
+  assign victim_req_part = command.victim_owner;
 
   // ==========================================================================
   // Wake and fill error events

@@ -46,8 +46,6 @@ module mnd_slice
   // will drive stay idle until those units exist.
   assign fixup_darray.valid = 1'b0;
   assign fixup_darray.op    = '0;
-  assign scrub.valid        = 1'b0;
-  assign scrub.op           = '0;
   assign maint_inject.valid = 1'b0;
   assign maint_inject.op    = '0;
   assign sweep.valid        = 1'b0;
@@ -100,7 +98,7 @@ module mnd_slice
   // ==========================================================================
   // Data array
   // ==========================================================================
-  mnd_err_evt_t array_err;
+  mnd_err_evt_t [1:0] array_err;
 
   mnd_data_array #(
       .NUM_SETS(NUM_SETS),
@@ -110,37 +108,44 @@ module mnd_slice
       .rst_n  (rst_n),
       .darray (darray),
       .rdata  (hit_rdata),
+      .scrub  (scrub),
       .err_evt(array_err)
   );
 
   // ==========================================================================
   // Miss path
   // ==========================================================================
-  logic                           line_poisoned;
-  logic                           poison_full;
-  logic                           fill_req_valid;
-  logic         [    INDEX_W-1:0] fill_req_entry;
-  logic         [LINE_ADDR_W-1:0] fill_req_line;
-  logic                           victim_req_valid;
-  logic         [    INDEX_W-1:0] victim_req_entry;
-  logic         [LINE_ADDR_W-1:0] victim_req_line;
-  logic         [      SET_W-1:0] victim_req_set;
-  logic         [      WAY_W-1:0] victim_req_way;
-  logic         [     PART_W-1:0] victim_req_part;
-  logic                           xfer_valid;
-  logic                           xfer_ready;
-  logic         [    INDEX_W-1:0] xfer_entry;
-  logic         [LINE_ADDR_W-1:0] xfer_line;
-  logic         [      SET_W-1:0] xfer_set;
-  logic         [      WAY_W-1:0] xfer_way;
-  logic         [     PART_W-1:0] xfer_part;
-  logic                           xfer_lost;
-  mnd_wdata_t                     xfer_data;
-  logic         [  NUM_MSHRS-1:0] write_busy;
-  logic                           mem_r_valid;
-  mnd_mem_r_t                     mem_r;
-  mnd_err_evt_t                   mshr_err;
-  mnd_err_evt_t                   writeback_err;
+  logic                                               line_poisoned;
+  logic                                               poison_full;
+  logic                                               fill_req_valid;
+  logic         [       INDEX_W-1:0]                  fill_req_entry;
+  logic         [   LINE_ADDR_W-1:0]                  fill_req_line;
+  logic                                               victim_req_valid;
+  logic         [       INDEX_W-1:0]                  victim_req_entry;
+  logic         [   LINE_ADDR_W-1:0]                  victim_req_line;
+  logic         [         SET_W-1:0]                  victim_req_set;
+  logic         [         WAY_W-1:0]                  victim_req_way;
+  logic         [        PART_W-1:0]                  victim_req_part;
+  logic                                               xfer_valid;
+  logic                                               xfer_ready;
+  logic         [       INDEX_W-1:0]                  xfer_entry;
+  logic         [   LINE_ADDR_W-1:0]                  xfer_line;
+  logic         [         SET_W-1:0]                  xfer_set;
+  logic         [         WAY_W-1:0]                  xfer_way;
+  logic         [        PART_W-1:0]                  xfer_part;
+  logic                                               xfer_lost;
+  mnd_wdata_t                                         xfer_data;
+  logic         [     NUM_MSHRS-1:0]                  write_busy;
+  logic                                               mem_r_valid;
+  mnd_mem_r_t                                         mem_r;
+  mnd_err_evt_t                                       mshr_err;
+  mnd_err_evt_t                                       write_err;
+  mnd_err_evt_t                                       written_data_err;
+  mnd_err_evt_t                                       poison_err;
+  logic                                               poison_clear_valid;
+  logic         [   LINE_ADDR_W-1:0]                  poison_clear_line;
+  logic         [POISON_ENTRIES-1:0]                  poison_valid;
+  logic         [POISON_ENTRIES-1:0][LINE_ADDR_W-1:0] poison_line;
 
   mnd_mshr_file #(
       .NUM_MSHRS(NUM_MSHRS),
@@ -177,43 +182,53 @@ module mnd_slice
       .err             (mshr_err)
   );
 
-  // The poison table gets its entries from the error handling, so nothing
-  // adds to it yet.
+  // A whole-line write serialized in S5 clears its line from the poison
+  // table, whether it hits, allocates, merges or bypasses.
+  assign poison_clear_valid = (darray.hit_valid & darray.hit.write & (&darray.hit.wdata.be)) |
+      (mshr.cmd_valid & mshr.cmd.req.write & mshr.cmd.req.full &
+       ((mshr.cmd.cmd == MSHR_ALLOC_NOFILL) | (mshr.cmd.cmd == MSHR_BYPASS_WRITE) |
+        (mshr.cmd.cmd == MSHR_MERGE)));
+  assign poison_clear_line = darray.hit_valid ? darray.hit.line : mshr.cmd.line;
+
   mnd_writeback #(
       .NUM_MSHRS  (NUM_MSHRS),
       .SLICE_INDEX(SLICE_INDEX)
   ) u_writeback (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .mem             (mem),
-      .darray          (darray),
-      .s4_line         (mshr.s4_line),
-      .s4_poisoned     (line_poisoned),
-      .poison_add_valid(1'b0),
-      .poison_add_line ('0),
-      .poison_full     (poison_full),
-      .fill_req_valid  (fill_req_valid),
-      .fill_req_entry  (fill_req_entry),
-      .fill_req_line   (fill_req_line),
-      .victim_req_valid(victim_req_valid),
-      .victim_req_entry(victim_req_entry),
-      .victim_req_line (victim_req_line),
-      .victim_req_set  (victim_req_set),
-      .victim_req_way  (victim_req_way),
-      .victim_req_part (victim_req_part),
-      .xfer_valid      (xfer_valid),
-      .xfer_ready      (xfer_ready),
-      .xfer_entry      (xfer_entry),
-      .xfer_line       (xfer_line),
-      .xfer_set        (xfer_set),
-      .xfer_way        (xfer_way),
-      .xfer_part       (xfer_part),
-      .xfer_lost       (xfer_lost),
-      .xfer_data       (xfer_data),
-      .write_busy      (write_busy),
-      .mem_r_valid     (mem_r_valid),
-      .mem_r           (mem_r),
-      .err             (writeback_err)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .mem               (mem),
+      .darray            (darray),
+      .s4_line           (mshr.s4_line),
+      .s4_poisoned       (line_poisoned),
+      .poison_clear_valid(poison_clear_valid),
+      .poison_clear_line (poison_clear_line),
+      .poison_full       (poison_full),
+      .poison_valid      (poison_valid),
+      .poison_line       (poison_line),
+      .fill_req_valid    (fill_req_valid),
+      .fill_req_entry    (fill_req_entry),
+      .fill_req_line     (fill_req_line),
+      .victim_req_valid  (victim_req_valid),
+      .victim_req_entry  (victim_req_entry),
+      .victim_req_line   (victim_req_line),
+      .victim_req_set    (victim_req_set),
+      .victim_req_way    (victim_req_way),
+      .victim_req_part   (victim_req_part),
+      .xfer_valid        (xfer_valid),
+      .xfer_ready        (xfer_ready),
+      .xfer_entry        (xfer_entry),
+      .xfer_line         (xfer_line),
+      .xfer_set          (xfer_set),
+      .xfer_way          (xfer_way),
+      .xfer_part         (xfer_part),
+      .xfer_lost         (xfer_lost),
+      .xfer_data         (xfer_data),
+      .write_busy        (write_busy),
+      .mem_r_valid       (mem_r_valid),
+      .mem_r             (mem_r),
+      .write_err         (write_err),
+      .data_err          (written_data_err),
+      .poison_err        (poison_err)
   );
 
   // ==========================================================================
@@ -235,55 +250,32 @@ module mnd_slice
   // ==========================================================================
   // Events
   // ==========================================================================
-  // Four units can report an error in the same cycle. Each report waits in
-  // its own register and the reports leave one per cycle in turn. A second
-  // report from a unit whose register is still full is dropped.
-  localparam int unsigned ERR_SOURCES = 4;
-  localparam int unsigned ERR_INDEX_W = $clog2(ERR_SOURCES);
-
-  mnd_err_evt_t                   err_in      [ERR_SOURCES];
-  mnd_err_evt_t                   err_held_q  [ERR_SOURCES];
-  logic         [ERR_SOURCES-1:0] err_pending;
-  logic         [ERR_SOURCES-1:0] err_grant;
-  logic         [ERR_INDEX_W-1:0] err_index;
-  logic                           err_any;
+  // Every unit reports on records of its own, so no event waits or is lost.
+  // The merge counts all of a cycle's events and passes the first to the log.
+  mnd_err_evt_t [ERR_SOURCES-1:0] err_in;
 
   assign err_in[0] = pipe_err;
-  assign err_in[1] = array_err;
-  assign err_in[2] = mshr_err;
-  assign err_in[3] = writeback_err;
+  assign err_in[1] = array_err[0];
+  assign err_in[2] = array_err[1];
+  assign err_in[3] = mshr_err;
+  assign err_in[4] = write_err;
+  assign err_in[5] = written_data_err;
+  assign err_in[6] = poison_err;
 
-  for (genvar source = 0; source < ERR_SOURCES; source++) begin : g_err
-    assign err_pending[source] = err_held_q[source].valid;
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        err_held_q[source] <= '0;
-      end else if (err_grant[source] || !err_held_q[source].valid) begin
-        err_held_q[source] <= err_in[source];
-      end
-    end
-  end
-
-  mnd_rr_arb #(
-      .N(ERR_SOURCES)
-  ) u_err_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (err_pending),
-      .advance    (1'b1),
-      .grant      (err_grant),
-      .grant_index(err_index),
-      .any        (err_any)
+  mnd_err_merge #(
+      .SOURCES(ERR_SOURCES)
+  ) u_err_merge (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .err_in(err_in),
+      .err   (evt.err),
+      .sum   (evt.err_sum)
   );
 
-  always_comb begin
-    evt.err = err_held_q[err_index];
-    evt.err.valid = err_any;
-  end
-
-  assign evt.count       = pipe_count;
-  assign evt.init_done   = init_done;
-  assign evt.poison_full = poison_full;
+  assign evt.count        = pipe_count;
+  assign evt.init_done    = init_done;
+  assign evt.poison_full  = poison_full;
+  assign evt.poison_valid = poison_valid;
+  assign evt.poison_line  = poison_line;
 
 endmodule

@@ -180,9 +180,10 @@ module mnd_tag_store
   // ==========================================================================
   // Check and correct
   // ==========================================================================
-  // An uncorrectable tag entry reads as an invalid way. An uncorrectable state
-  // entry reads as an unprotected way with no fill pending and the highest
-  // RRPV, so the set stays usable until the error handling repairs it.
+  // An uncorrectable tag or state entry reads as an invalid way with a
+  // cleared state, so the next row write of the set repairs it. The line is
+  // lost, dirty or not, because a valid tag with unknown pending or dirty
+  // state could serve stale data.
   for (genvar w = 0; w < NUM_WAYS; w++) begin : g_decode
     logic       [   TAG_DATA_W-1:0] tag_data;
     logic       [  TAG_CHECK_W-1:0] tag_check;
@@ -228,7 +229,7 @@ module mnd_tag_store
 
     always_comb begin
       tag_entry = mnd_tag_t'(tag_fixed);
-      if (tag_double) begin
+      if (tag_double || state_double) begin
         tag_entry.valid = 1'b0;
         tag_entry.dirty = 1'b0;
       end

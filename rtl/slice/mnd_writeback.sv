@@ -16,11 +16,13 @@ module mnd_writeback
     mnd_darray_if.mon darray,
 
     // Poison table
-    input  logic [LINE_ADDR_W-1:0] s4_line,
-    output logic                   s4_poisoned,
-    input  logic                   poison_add_valid,
-    input  logic [LINE_ADDR_W-1:0] poison_add_line,
-    output logic                   poison_full,
+    input  logic [   LINE_ADDR_W-1:0]                  s4_line,
+    output logic                                       s4_poisoned,
+    input  logic                                       poison_clear_valid,
+    input  logic [   LINE_ADDR_W-1:0]                  poison_clear_line,
+    output logic                                       poison_full,
+    output logic [POISON_ENTRIES-1:0]                  poison_valid,
+    output logic [POISON_ENTRIES-1:0][LINE_ADDR_W-1:0] poison_line,
 
     // Fill reads and dirty victims from the MSHR file
     input logic                   fill_req_valid,
@@ -51,12 +53,16 @@ module mnd_writeback
     output logic       mem_r_valid,
     output mnd_mem_r_t mem_r,
 
-    // Lost data on a failed write
-    output mnd_err_evt_t err
+    // Lost data on a failed write, data errors of written lines, poison entries
+    output mnd_err_evt_t write_err,
+    output mnd_err_evt_t data_err,
+    output mnd_err_evt_t poison_err
 );
 
   localparam int unsigned ROW_W = $bits(mnd_wdata_t);
-  localparam int unsigned POISON_W = (POISON_ENTRIES > 1) ? $clog2(POISON_ENTRIES) : 1;
+  localparam int unsigned ROW_WORDS = ROW_W / WORD_W;
+  localparam int unsigned CHECK_W = ECC_WORD_W - WORD_W;
+  localparam int unsigned CODE_ROW_W = ROW_WORDS * ECC_WORD_W;
 
   // ==========================================================================
   // Slot state
@@ -66,7 +72,7 @@ module mnd_writeback
   // vector: the earlier writes of the same line.
   logic [  NUM_MSHRS-1:0]                read_pending_q;
   logic [  NUM_MSHRS-1:0][NUM_MSHRS-1:0] read_dep_q;
-  logic [LINE_ADDR_W-1:0]                read_line_q     [NUM_MSHRS];
+  logic [LINE_ADDR_W-1:0]                read_line_q           [NUM_MSHRS];
 
   logic [  NUM_MSHRS-1:0]                write_valid_q;
   logic [  NUM_MSHRS-1:0]                write_dep_ok_q;
@@ -74,10 +80,14 @@ module mnd_writeback
   logic [  NUM_MSHRS-1:0]                write_sent_q;
   logic [  NUM_MSHRS-1:0]                write_lost_q;
   logic [  NUM_MSHRS-1:0][NUM_MSHRS-1:0] write_dep_q;
-  logic [LINE_ADDR_W-1:0]                write_line_q    [NUM_MSHRS];
-  logic [      SET_W-1:0]                write_set_q     [NUM_MSHRS];
-  logic [      WAY_W-1:0]                write_way_q     [NUM_MSHRS];
-  logic [     PART_W-1:0]                write_part_q    [NUM_MSHRS];
+  logic [LINE_ADDR_W-1:0]                write_line_q          [NUM_MSHRS];
+  logic [      SET_W-1:0]                write_set_q           [NUM_MSHRS];
+  logic [      WAY_W-1:0]                write_way_q           [NUM_MSHRS];
+  logic [     PART_W-1:0]                write_part_q          [NUM_MSHRS];
+  logic [  NUM_MSHRS-1:0]                write_corrected_q;
+  logic [  NUM_MSHRS-1:0]                write_uncorrectable_q;
+  logic [  NUM_MSHRS-1:0]                write_cleared_q;
+  logic [  NUM_MSHRS-1:0]                read_poisoned_q;
 
   assign write_busy = write_valid_q;
 
@@ -101,6 +111,7 @@ module mnd_writeback
   logic [NUM_MSHRS-1:0] fill_same_line;
   logic [NUM_MSHRS-1:0] victim_same_line;
   logic [NUM_MSHRS-1:0] xfer_same_line;
+  logic [NUM_MSHRS-1:0] clear_same_line;
 
   for (genvar slot = 0; slot < NUM_MSHRS; slot++) begin : g_compare
     assign fill_same_line[slot] = write_valid_q[slot] & (write_line_q[slot] == fill_req_line);
@@ -108,6 +119,8 @@ module mnd_writeback
         (INDEX_W'(slot) != victim_reg_entry_q) &
         (write_line_q[slot] == write_line_q[victim_reg_entry_q]);
     assign xfer_same_line[slot] = write_valid_q[slot] & (write_line_q[slot] == xfer_line);
+    assign clear_same_line[slot] = poison_clear_valid & write_valid_q[slot] &
+        (write_line_q[slot] == poison_clear_line);
   end
 
   always_ff @(posedge clk) begin
@@ -141,17 +154,54 @@ module mnd_writeback
 '{data: darray.victim.data, be: '1}
       : xfer_data;
 
+  // Each 64-bit word of the row, byte enables included, carries SECDED
+  logic [CODE_ROW_W-1:0] buffer_code_wdata;
+  logic [CODE_ROW_W-1:0] buffer_code_rdata;
+  logic [ ROW_WORDS-1:0] buffer_single;
+  logic [ ROW_WORDS-1:0] buffer_double;
+
+  for (genvar word = 0; word < ROW_WORDS; word++) begin : g_buffer_code
+    logic [CHECK_W-1:0] write_check;
+    logic [CHECK_W-1:0] read_check;
+    logic [ WORD_W-1:0] read_data;
+
+    mnd_secded_enc #(
+        .DATA_W(WORD_W)
+    ) u_enc (
+        .data (buffer_wdata[word*WORD_W+:WORD_W]),
+        .check(write_check)
+    );
+
+    assign buffer_code_wdata[word*ECC_WORD_W+:ECC_WORD_W] = {
+      write_check, buffer_wdata[word*WORD_W+:WORD_W]
+    };
+    assign {read_check, read_data} = buffer_code_rdata[word*ECC_WORD_W+:ECC_WORD_W];
+
+    /* verilator lint_off PINCONNECTEMPTY */
+    mnd_secded_dec #(
+        .DATA_W(WORD_W)
+    ) u_dec (
+        .data        (read_data),
+        .check       (read_check),
+        .corrected   (buffer_rdata[word*WORD_W+:WORD_W]),
+        .single_error(buffer_single[word]),
+        .double_error(buffer_double[word]),
+        .syndrome    ()
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+  end
+
   mnd_ram_1r1w #(
       .DEPTH(NUM_MSHRS),
-      .WIDTH(ROW_W)
+      .WIDTH(CODE_ROW_W)
   ) u_victim_buffer (
       .clk  (clk),
       .ren  (buffer_ren),
       .raddr(buffer_raddr),
-      .rdata(buffer_rdata),
+      .rdata(buffer_code_rdata),
       .wen  (buffer_wen),
       .waddr(buffer_waddr),
-      .wdata(buffer_wdata)
+      .wdata(buffer_code_wdata)
   );
 
   // ==========================================================================
@@ -174,14 +224,17 @@ module mnd_writeback
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read_pending_q  <= '0;
-      read_dep_q      <= '0;
-      write_valid_q   <= '0;
-      write_dep_ok_q  <= '0;
-      write_data_ok_q <= '0;
-      write_sent_q    <= '0;
-      write_lost_q    <= '0;
-      write_dep_q     <= '0;
+      read_pending_q        <= '0;
+      read_dep_q            <= '0;
+      write_valid_q         <= '0;
+      write_dep_ok_q        <= '0;
+      write_data_ok_q       <= '0;
+      write_sent_q          <= '0;
+      write_lost_q          <= '0;
+      write_dep_q           <= '0;
+      write_corrected_q     <= '0;
+      write_uncorrectable_q <= '0;
+      write_cleared_q       <= '0;
     end else begin
       for (int unsigned slot = 0; slot < NUM_MSHRS; slot++) begin
         // Fill read
@@ -197,19 +250,25 @@ module mnd_writeback
 
         // Write
         if (victim_event[slot]) begin
-          write_valid_q[slot]   <= 1'b1;
-          write_dep_ok_q[slot]  <= 1'b0;
-          write_data_ok_q[slot] <= 1'b0;
-          write_sent_q[slot]    <= 1'b0;
-          write_lost_q[slot]    <= 1'b0;
-          write_dep_q[slot]     <= '0;
+          write_valid_q[slot]         <= 1'b1;
+          write_dep_ok_q[slot]        <= 1'b0;
+          write_data_ok_q[slot]       <= 1'b0;
+          write_sent_q[slot]          <= 1'b0;
+          write_lost_q[slot]          <= 1'b0;
+          write_dep_q[slot]           <= '0;
+          write_corrected_q[slot]     <= 1'b0;
+          write_uncorrectable_q[slot] <= 1'b0;
+          write_cleared_q[slot]       <= 1'b0;
         end else if (xfer_event[slot]) begin
-          write_valid_q[slot]   <= 1'b1;
-          write_dep_ok_q[slot]  <= 1'b1;
-          write_data_ok_q[slot] <= 1'b1;
-          write_sent_q[slot]    <= 1'b0;
-          write_lost_q[slot]    <= xfer_lost;
-          write_dep_q[slot]     <= xfer_same_line & ~response_clear;
+          write_valid_q[slot]         <= 1'b1;
+          write_dep_ok_q[slot]        <= 1'b1;
+          write_data_ok_q[slot]       <= 1'b1;
+          write_sent_q[slot]          <= 1'b0;
+          write_lost_q[slot]          <= xfer_lost;
+          write_dep_q[slot]           <= xfer_same_line & ~response_clear;
+          write_corrected_q[slot]     <= 1'b0;
+          write_uncorrectable_q[slot] <= 1'b0;
+          write_cleared_q[slot]       <= 1'b0;
         end else begin
           if (victim_dep_event[slot]) begin
             write_dep_ok_q[slot] <= 1'b1;
@@ -218,7 +277,12 @@ module mnd_writeback
             write_dep_q[slot] <= write_dep_q[slot] & ~response_clear;
           end
           if (victim_data_event[slot]) begin
-            write_data_ok_q[slot] <= 1'b1;
+            write_data_ok_q[slot]       <= 1'b1;
+            write_corrected_q[slot]     <= darray.victim.corrected;
+            write_uncorrectable_q[slot] <= darray.victim.uncorrectable;
+          end
+          if (clear_same_line[slot]) begin
+            write_cleared_q[slot] <= 1'b1;
           end
           if (write_issue[slot]) begin
             write_sent_q[slot] <= 1'b1;
@@ -382,20 +446,26 @@ module mnd_writeback
   // Read data to the MSHR file
   // ==========================================================================
   // Every fill has its line buffer reserved, so read data is always taken.
+  // A fill of a poisoned line answers SLVERR, so the MSHR file handles it as
+  // a failed fill and never allocates the line.
   assign mem.r_ready  = 1'b1;
   assign mem_r_valid  = mem.r_valid;
-  assign mem_r        = mem.r;
+
+  always_comb begin
+    mem_r = mem.r;
+    if (read_poisoned_q[INDEX_W'(mem.r.id)]) begin
+      mem_r.resp = RESP_SLVERR;
+    end
+  end
 
   // ==========================================================================
   // Write errors
   // ==========================================================================
-  mnd_err_evt_t err_q;
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      err_q <= '0;
+      write_err <= '0;
     end else begin
-      err_q <= mnd_err_evt_t'{
+      write_err <= mnd_err_evt_t'{
           valid: mem.b_valid & mem.b.resp[1],
           kind: write_lost_q[response_entry] ? ERR_MERGE_LOST : ERR_WB_RESP,
           part: write_part_q[response_entry],
@@ -406,46 +476,89 @@ module mnd_writeback
     end
   end
 
-  assign err = err_q;
-
   // ==========================================================================
   // Poison table
   // ==========================================================================
-  logic [POISON_ENTRIES-1:0]                  poison_valid_q;
-  logic [POISON_ENTRIES-1:0][LINE_ADDR_W-1:0] poison_line_q;
-  logic [POISON_ENTRIES-1:0]                  poison_free_onehot;
-  logic [      POISON_W-1:0]                  poison_free_index;
-  logic                                       poison_free_any;
-  logic [POISON_ENTRIES-1:0]                  poison_hit;
+  // A line is poisoned as its row leaves the victim buffer for memory, when
+  // the array read or the buffer read found an uncorrectable word. A fill
+  // read of the line waits for that write's response, so it is issued only
+  // after the entry exists and is checked against the table one cycle after
+  // its address is loaded.
+  logic               stage_corrected;
+  logic               stage_uncorrectable;
+  logic               poison_add;
+  logic               poison_entered;
+  logic               poison_dropped;
+  logic               check_valid_q;
+  logic [INDEX_W-1:0] check_entry_q;
+  logic               check_hit;
 
-  mnd_prio_enc #(
-      .N(POISON_ENTRIES)
-  ) u_poison_free (
-      .bits  (~poison_valid_q),
-      .onehot(poison_free_onehot),
-      .index (poison_free_index),
-      .valid (poison_free_any)
+  assign stage_corrected = write_corrected_q[stage_entry_q] | (|buffer_single);
+  assign stage_uncorrectable = write_uncorrectable_q[stage_entry_q] | (|buffer_double);
+  assign poison_add = stage_valid_q & stage_uncorrectable & ~write_cleared_q[stage_entry_q] &
+      ~clear_same_line[stage_entry_q];
+
+  mnd_poison_table #(
+      .ENTRIES(POISON_ENTRIES)
+  ) u_poison (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .add_valid  (poison_add),
+      .add_line   (write_line_q[stage_entry_q]),
+      .add_entered(poison_entered),
+      .add_full   (poison_dropped),
+      .clear_valid(poison_clear_valid),
+      .clear_line (poison_clear_line),
+      .lookup_line(s4_line),
+      .lookup_hit (s4_poisoned),
+      .check_line (ar_q.line),
+      .check_hit  (check_hit),
+      .full       (poison_full),
+      .entry_valid(poison_valid),
+      .entry_line (poison_line)
   );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      poison_valid_q <= '0;
-    end else if (poison_add_valid && poison_free_any) begin
-      poison_valid_q <= poison_valid_q | poison_free_onehot;
+      check_valid_q   <= 1'b0;
+      check_entry_q   <= '0;
+      read_poisoned_q <= '0;
+    end else begin
+      check_valid_q <= read_load;
+      check_entry_q <= read_pick_index;
+      if (check_valid_q) begin
+        read_poisoned_q[check_entry_q] <= check_hit;
+      end
     end
   end
 
+  // ==========================================================================
+  // Data and poison events
+  // ==========================================================================
+  // A written line reports its worst data error once, when its row leaves the
+  // buffer, together with the outcome of its poison entry.
   always_ff @(posedge clk) begin
-    if (poison_add_valid && poison_free_any) begin
-      poison_line_q[poison_free_index] <= poison_add_line;
+    if (!rst_n) begin
+      data_err   <= '0;
+      poison_err <= '0;
+    end else begin
+      data_err <= mnd_err_evt_t'{
+          valid: stage_valid_q & (stage_corrected | stage_uncorrectable),
+          kind: stage_uncorrectable ? ERR_DATA_UNCORR_DIRTY : ERR_DATA_CORR,
+          part: write_part_q[stage_entry_q],
+          line: write_line_q[stage_entry_q],
+          set: write_set_q[stage_entry_q],
+          way: write_way_q[stage_entry_q]
+      };
+      poison_err <= mnd_err_evt_t'{
+          valid: poison_entered | poison_dropped,
+          kind: poison_entered ? ERR_POISON_ENTER : ERR_POISON_FULL,
+          part: write_part_q[stage_entry_q],
+          line: write_line_q[stage_entry_q],
+          set: write_set_q[stage_entry_q],
+          way: write_way_q[stage_entry_q]
+      };
     end
   end
-
-  for (genvar entry = 0; entry < POISON_ENTRIES; entry++) begin : g_poison
-    assign poison_hit[entry] = poison_valid_q[entry] & (poison_line_q[entry] == s4_line);
-  end
-
-  assign s4_poisoned = |poison_hit;
-  assign poison_full = &poison_valid_q;
 
 endmodule

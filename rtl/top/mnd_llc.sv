@@ -307,14 +307,20 @@ module mnd_llc
   // Register file
   // ==========================================================================
 
-  mnd_count_evt_t [NUM_SLICES-1:0] count_evt;
-  mnd_err_evt_t   [NUM_SLICES-1:0] err_evt;
-  logic           [NUM_SLICES-1:0] slice_init_done;
-  logic           [NUM_SLICES-1:0] slice_poison_full;
+  mnd_count_evt_t [NUM_SLICES-1:0]                                      count_evt;
+  mnd_err_evt_t   [NUM_SLICES-1:0]                                      err_evt;
+  mnd_err_sum_t   [NUM_SLICES-1:0]                                      err_sum;
+  logic           [NUM_SLICES-1:0][POISON_ENTRIES-1:0]                  poison_valid;
+  logic           [NUM_SLICES-1:0][POISON_ENTRIES-1:0][LINE_ADDR_W-1:0] poison_line;
+  logic           [NUM_SLICES-1:0]                                      slice_init_done;
+  logic           [NUM_SLICES-1:0]                                      slice_poison_full;
 
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : evt_gen
     assign count_evt[slice]         = slice_evt[slice].count;
     assign err_evt[slice]           = slice_evt[slice].err;
+    assign err_sum[slice]           = slice_evt[slice].err_sum;
+    assign poison_valid[slice]      = slice_evt[slice].poison_valid;
+    assign poison_line[slice]       = slice_evt[slice].poison_line;
     assign slice_init_done[slice]   = slice_evt[slice].init_done;
     assign slice_poison_full[slice] = slice_evt[slice].poison_full;
   end
@@ -369,10 +375,11 @@ module mnd_llc
       .cfg              (cfg),
       .count_evt        (count_evt),
       .err_evt          (err_evt),
+      .err_sum          (err_sum),
       .slice_init_done  (slice_init_done),
       .slice_poison_full(slice_poison_full),
-      .poison_valid     ('0),
-      .poison_line      ('0),
+      .poison_valid     (poison_valid),
+      .poison_line      (poison_line),
       .old_gen_busy     (old_gen_busy),
       .maint_start      (maint_start),
       .maint_cmd        (maint_cmd),

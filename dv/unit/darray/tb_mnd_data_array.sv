@@ -27,14 +27,15 @@ module tb_mnd_data_array;
   localparam int unsigned ERROR_SINGLE = 1;
   localparam int unsigned ERROR_DOUBLE = 2;
 
-  logic         clk;
-  logic         rst_n;
-  int unsigned  cycle;
-  int unsigned  errors;
-  mnd_err_evt_t err_evt;
+  logic               clk;
+  logic               rst_n;
+  int unsigned        cycle;
+  int unsigned        errors;
+  mnd_err_evt_t [1:0] err_evt;
 
   mnd_darray_if darray ();
   mnd_rdata_if rdata ();
+  mnd_inject_if scrub ();
 
   mnd_data_array #(
       .NUM_SETS       (NUM_SETS),
@@ -45,10 +46,21 @@ module tb_mnd_data_array;
       .rst_n  (rst_n),
       .darray (darray.array),
       .rdata  (rdata.src),
+      .scrub  (scrub.src),
       .err_evt(err_evt)
   );
 
   assign rdata.ready = 1'b1;
+
+  // Scrub requests are taken at once unless a step holds them back
+  mnd_inject_t scrub_log  [$];
+  bit          scrub_hold;
+
+  assign scrub.ready = ~scrub_hold;
+
+  always @(posedge clk) begin
+    if (rst_n && scrub.valid && scrub.ready) scrub_log.push_back(scrub.op);
+  end
 
   initial begin
     clk = 1'b0;
@@ -290,6 +302,44 @@ module tb_mnd_data_array;
     #1 darray.hit_valid = 1'b0;
   endtask
 
+  // A scrub rewrites a row with its own bytes: single-bit errors go away and
+  // uncorrectable words stay uncorrectable
+  task automatic issue_scrub(input int unsigned set, input int unsigned way);
+    int unsigned     key;
+    int              entry;
+    mnd_darray_hit_t hit;
+
+    key = line_key(set, way);
+    line_busy[key] = 1'b1;
+    @(negedge clk);
+    entry = -1;
+    while (entry < 0) begin
+      for (int e = INFLIGHT_ENTRIES - 1; e >= 0; e--) begin
+        if (!inflight_busy[e]) entry = e;
+      end
+      if (entry < 0) @(negedge clk);
+    end
+    inflight_busy[entry] = 1'b1;
+    inflight_key[entry]  = key;
+
+    hit                  = '0;
+    hit.write            = 1'b1;
+    hit.scrub            = 1'b1;
+    hit.set              = SET_W'(set);
+    hit.way              = WAY_W'(way);
+    hit.line             = LINE_ADDR_W'(key) + 34'h100;
+    hit.inflight         = 3'(entry);
+    hit.wdata            = '{data: random_line(), be: '0};
+    for (int w = 0; w < BEATS * WORDS_PER_BEAT; w++) begin
+      if (model_error[key][w] == ERROR_SINGLE) model_error[key][w] = ERROR_NONE;
+    end
+
+    darray.hit       = hit;
+    darray.hit_valid = 1'b1;
+    @(posedge clk);
+    #1 darray.hit_valid = 1'b0;
+  endtask
+
   // A miss-path operation is held until accepted
   task automatic issue_miss(input bit fill, input int unsigned set, input int unsigned way,
                             input logic [LINE_W-1:0] data);
@@ -483,7 +533,9 @@ module tb_mnd_data_array;
   end
 
   always @(posedge clk) begin
-    if (rst_n && err_evt.valid) err_log.push_back(err_evt);
+    for (int p = 0; p < 2; p++) begin
+      if (rst_n && err_evt[p].valid) err_log.push_back(err_evt[p]);
+    end
   end
 
   // ==========================================================================
@@ -641,6 +693,8 @@ module tb_mnd_data_array;
     wait_idle();
 
     // Victim reads report and correct as well
+    wait_idle();
+    err_log.delete();
     key = line_key(10, 4);
     flip_word_bit(10, 4, 6, 70);
     model_error[key][6] = ERROR_SINGLE;
@@ -651,6 +705,12 @@ module tb_mnd_data_array;
     model_error[key][1] = ERROR_DOUBLE;
     issue_miss(1'b0, 11, 4, '0);
     wait_idle();
+    // Victim errors travel with the victim to the write-back unit, which
+    // reports them; the array raises no event of its own
+    if (err_log.size() != 0) begin
+      $error("victim reads raised %0d array error events, expected none", err_log.size());
+      errors++;
+    end
     err_log.delete();
 
     // Clean up with fills
@@ -658,6 +718,111 @@ module tb_mnd_data_array;
     issue_miss(1'b1, 10, 4, random_line());
     issue_miss(1'b1, 11, 4, random_line());
     wait_idle();
+  endtask
+
+  task automatic expect_scrubs(input int unsigned count, input int unsigned set,
+                               input int unsigned way, input string step);
+    if (scrub_log.size() != count) begin
+      $error("%s: %0d scrub requests, expected %0d", step, scrub_log.size(), count);
+      errors++;
+    end
+    foreach (scrub_log[i]) begin
+      if (scrub_log[i].op != OP_SCRUB || scrub_log[i].set != SET_W'(set) ||
+          scrub_log[i].way != WAY_W'(way) ||
+          scrub_log[i].line != LINE_ADDR_W'(line_key(
+              set, way
+          )) + 34'h100) begin
+        $error("%s: scrub request %p, expected set %0d way %0d", step, scrub_log[i], set, way);
+        errors++;
+      end
+    end
+    scrub_log.delete();
+  endtask
+
+  task automatic scrubs();
+    int unsigned key;
+    wait_idle();
+    scrub_log.delete();
+    err_log.delete();
+
+    // A corrected read asks for a scrub; the scrub rewrites the row without
+    // an event of its own, and the next read is clean
+    key = line_key(12, 5);
+    flip_word_bit(12, 5, 3, 21);
+    flip_word_bit(12, 5, 6, 66);
+    model_error[key][3] = ERROR_SINGLE;
+    model_error[key][6] = ERROR_SINGLE;
+    issue_hit(1'b0, 12, 5, 2'b01, '0, '0, 1'b1);
+    wait_idle();
+    check_event(ERR_DATA_CORR, 12, 5);
+    expect_scrubs(1, 12, 5, "corrected read");
+    issue_scrub(12, 5);
+    wait_idle();
+    if (err_log.size() != 0) begin
+      $error("scrub raised %0d error events", err_log.size());
+      errors++;
+    end
+    issue_hit(1'b0, 12, 5, 2'b11, '0, '0, 1'b1);
+    wait_idle();
+    if (err_log.size() != 0 || scrub_log.size() != 0) begin
+      $error("read after scrub: %0d events, %0d scrub requests", err_log.size(), scrub_log.size());
+      errors++;
+    end
+    err_log.delete();
+    scrub_log.delete();
+
+    // An uncorrectable word stays uncorrectable through a scrub, while the
+    // single-bit error beside it is repaired
+    key = line_key(13, 2);
+    flip_word_bit(13, 2, 1, 4);
+    flip_word_bit(13, 2, 5, 7);
+    flip_word_bit(13, 2, 5, 50);
+    model_error[key][1] = ERROR_SINGLE;
+    model_error[key][5] = ERROR_DOUBLE;
+    issue_scrub(13, 2);
+    wait_idle();
+    issue_hit(1'b0, 13, 2, 2'b11, '0, '0, 1'b1);
+    wait_idle();
+    check_event(ERR_DATA_UNCORR_DIRTY, 13, 2);
+    expect_scrubs(0, 13, 2, "read of a scrubbed uncorrectable word");
+
+    // A store before the scrub keeps its bytes
+    key = line_key(14, 7);
+    flip_word_bit(14, 7, 0, 9);
+    model_error[key][0] = ERROR_SINGLE;
+    // The pipeline never lets two operations of a line into the array at
+    // once, so each waits for the one before it
+    issue_hit(1'b1, 14, 7, 2'b01, random_line(), LINE_BE_W'(64'h00F0), 1'b1);
+    wait_idle();
+    issue_scrub(14, 7);
+    wait_idle();
+    issue_hit(1'b0, 14, 7, 2'b11, '0, '0, 1'b1);
+    wait_idle();
+    err_log.delete();
+    scrub_log.delete();
+
+    // Requests wait while the scheduler holds them, and the queue keeps four
+    @(negedge clk);
+    scrub_hold = 1'b1;
+    for (int i = 0; i < 6; i++) begin
+      flip_word_bit(15, i, 2, 11);
+      model_error[line_key(15, i)][2] = ERROR_SINGLE;
+      issue_hit(1'b0, 15, i, 2'b11, '0, '0, 1'b0);
+    end
+    wait_idle();
+    @(negedge clk);
+    scrub_hold = 1'b0;
+    repeat (8) @(posedge clk);
+    if (scrub_log.size() != 4) begin
+      $error("held scrub queue delivered %0d requests, expected 4", scrub_log.size());
+      errors++;
+    end
+    for (int i = 0; i < 6; i++) begin
+      issue_scrub(15, i);
+      wait_idle();
+    end
+    err_log.delete();
+    scrub_log.delete();
   endtask
 
   // Miss-path operations against a stream of hits on the same pair
@@ -754,6 +919,7 @@ module tb_mnd_data_array;
     fills_checked = 0;
     max_miss_wait = 0;
     expect_beat_one = 1'b0;
+    scrub_hold = 1'b0;
     foreach (inflight_busy[e]) inflight_busy[e] = 1'b0;
     foreach (line_busy[i]) line_busy[i] = 1'b0;
     rst_n = 1'b0;
@@ -766,6 +932,7 @@ module tb_mnd_data_array;
     partial_writes();
     bank_conflicts();
     ecc_errors();
+    scrubs();
     miss_under_load();
     random_traffic();
     read_all();

@@ -45,7 +45,7 @@ module tb_mnd_lookup_pipe;
   mnd_rdata_if rdata ();
   mnd_count_evt_t count_evt;
   mnd_err_evt_t tag_err;
-  mnd_err_evt_t data_err;
+  mnd_err_evt_t [1:0] data_err;
   logic init_done;
 
   mnd_slice_sched #(
@@ -89,6 +89,7 @@ module tb_mnd_lookup_pipe;
       .rst_n  (rst_n),
       .darray (darray.array),
       .rdata  (rdata.src),
+      .scrub  (scrub.src),
       .err_evt(data_err)
   );
 
@@ -622,8 +623,6 @@ module tb_mnd_lookup_pipe;
     fixup_mshr.op      = '0;
     fixup_darray.valid = 1'b0;
     fixup_darray.op    = '0;
-    scrub.valid        = 1'b0;
-    scrub.op           = '0;
     maint.valid        = 1'b0;
     maint.op           = '0;
     sweep.valid        = 1'b0;
@@ -1110,7 +1109,7 @@ module tb_mnd_lookup_pipe;
         end
       end
 
-      if (tag_err.valid || data_err.valid) begin
+      if (tag_err.valid || data_err[0].valid || data_err[1].valid) begin
         $error("error event without an injected error");
         errors++;
       end

@@ -17,6 +17,10 @@ rtl/slice/mnd_mshr_buffer.sv
 rtl/slice/mnd_mshr_targets.sv
 rtl/slice/mnd_mshr_lookup.sv
 rtl/slice/mnd_mshr_file.sv
+rtl/common/mnd_secded_pkg.sv
+rtl/common/mnd_secded_enc.sv
+rtl/common/mnd_secded_dec.sv
+rtl/slice/mnd_poison_table.sv
 rtl/slice/mnd_writeback.sv
 rtl/mem/mnd_mem_xbar.sv
 rtl/mem/mnd_mem_port.sv
@@ -27,6 +31,7 @@ rtl/chk/mnd_chk_mshr.sv
 rtl/chk/mnd_chk_mem_port.sv
 rtl/chk/mnd_chk_mem_xbar.sv
 rtl/chk/mnd_common_bind.sv
+rtl/chk/mnd_chk_poison.sv
 rtl/chk/mnd_miss_bind.sv
 dv/unit/mem_port/mnd_miss_tb_pkg.sv
 dv/unit/mem_port/mnd_miss_dram.sv

@@ -33,31 +33,35 @@ module tb_mnd_mshr;
   mnd_mem_if slice_mem[1] ();
   mnd_mem_if port_mem[1] ();
 
-  logic                           line_poisoned;
-  logic                           poison_full;
-  logic                           fill_req_valid;
-  logic         [    INDEX_W-1:0] fill_req_entry;
-  logic         [LINE_ADDR_W-1:0] fill_req_line;
-  logic                           victim_req_valid;
-  logic         [    INDEX_W-1:0] victim_req_entry;
-  logic         [LINE_ADDR_W-1:0] victim_req_line;
-  logic         [      SET_W-1:0] victim_req_set;
-  logic         [      WAY_W-1:0] victim_req_way;
-  logic         [     PART_W-1:0] victim_req_part;
-  logic                           xfer_valid;
-  logic                           xfer_ready;
-  logic         [    INDEX_W-1:0] xfer_entry;
-  logic         [LINE_ADDR_W-1:0] xfer_line;
-  logic         [      SET_W-1:0] xfer_set;
-  logic         [      WAY_W-1:0] xfer_way;
-  logic         [     PART_W-1:0] xfer_part;
-  logic                           xfer_lost;
-  mnd_wdata_t                     xfer_data;
-  logic         [  NUM_MSHRS-1:0] write_busy;
-  logic                           mem_r_valid;
-  mnd_mem_r_t                     mem_r;
-  mnd_err_evt_t                   mshr_err;
-  mnd_err_evt_t                   writeback_err;
+  logic                                               line_poisoned;
+  logic                                               poison_full;
+  logic                                               fill_req_valid;
+  logic         [       INDEX_W-1:0]                  fill_req_entry;
+  logic         [   LINE_ADDR_W-1:0]                  fill_req_line;
+  logic                                               victim_req_valid;
+  logic         [       INDEX_W-1:0]                  victim_req_entry;
+  logic         [   LINE_ADDR_W-1:0]                  victim_req_line;
+  logic         [         SET_W-1:0]                  victim_req_set;
+  logic         [         WAY_W-1:0]                  victim_req_way;
+  logic         [        PART_W-1:0]                  victim_req_part;
+  logic                                               xfer_valid;
+  logic                                               xfer_ready;
+  logic         [       INDEX_W-1:0]                  xfer_entry;
+  logic         [   LINE_ADDR_W-1:0]                  xfer_line;
+  logic         [         SET_W-1:0]                  xfer_set;
+  logic         [         WAY_W-1:0]                  xfer_way;
+  logic         [        PART_W-1:0]                  xfer_part;
+  logic                                               xfer_lost;
+  mnd_wdata_t                                         xfer_data;
+  logic         [     NUM_MSHRS-1:0]                  write_busy;
+  logic                                               mem_r_valid;
+  mnd_mem_r_t                                         mem_r;
+  mnd_err_evt_t                                       mshr_err;
+  mnd_err_evt_t                                       writeback_err;
+  mnd_err_evt_t                                       written_data_err;
+  mnd_err_evt_t                                       poison_err;
+  logic         [POISON_ENTRIES-1:0]                  poison_valid;
+  logic         [POISON_ENTRIES-1:0][LINE_ADDR_W-1:0] poison_line;
 
   mnd_mshr_file #(
       .NUM_MSHRS(NUM_MSHRS),
@@ -98,37 +102,41 @@ module tb_mnd_mshr;
       .NUM_MSHRS  (NUM_MSHRS),
       .SLICE_INDEX(0)
   ) dut_writeback (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .mem             (slice_mem[0]),
-      .darray          (darray),
-      .s4_line         (mshr.s4_line),
-      .s4_poisoned     (line_poisoned),
-      .poison_add_valid(1'b0),
-      .poison_add_line ('0),
-      .poison_full     (poison_full),
-      .fill_req_valid  (fill_req_valid),
-      .fill_req_entry  (fill_req_entry),
-      .fill_req_line   (fill_req_line),
-      .victim_req_valid(victim_req_valid),
-      .victim_req_entry(victim_req_entry),
-      .victim_req_line (victim_req_line),
-      .victim_req_set  (victim_req_set),
-      .victim_req_way  (victim_req_way),
-      .victim_req_part (victim_req_part),
-      .xfer_valid      (xfer_valid),
-      .xfer_ready      (xfer_ready),
-      .xfer_entry      (xfer_entry),
-      .xfer_line       (xfer_line),
-      .xfer_set        (xfer_set),
-      .xfer_way        (xfer_way),
-      .xfer_part       (xfer_part),
-      .xfer_lost       (xfer_lost),
-      .xfer_data       (xfer_data),
-      .write_busy      (write_busy),
-      .mem_r_valid     (mem_r_valid),
-      .mem_r           (mem_r),
-      .err             (writeback_err)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .mem               (slice_mem[0]),
+      .darray            (darray),
+      .s4_line           (mshr.s4_line),
+      .s4_poisoned       (line_poisoned),
+      .poison_clear_valid(1'b0),
+      .poison_clear_line ('0),
+      .poison_full       (poison_full),
+      .poison_valid      (poison_valid),
+      .poison_line       (poison_line),
+      .fill_req_valid    (fill_req_valid),
+      .fill_req_entry    (fill_req_entry),
+      .fill_req_line     (fill_req_line),
+      .victim_req_valid  (victim_req_valid),
+      .victim_req_entry  (victim_req_entry),
+      .victim_req_line   (victim_req_line),
+      .victim_req_set    (victim_req_set),
+      .victim_req_way    (victim_req_way),
+      .victim_req_part   (victim_req_part),
+      .xfer_valid        (xfer_valid),
+      .xfer_ready        (xfer_ready),
+      .xfer_entry        (xfer_entry),
+      .xfer_line         (xfer_line),
+      .xfer_set          (xfer_set),
+      .xfer_way          (xfer_way),
+      .xfer_part         (xfer_part),
+      .xfer_lost         (xfer_lost),
+      .xfer_data         (xfer_data),
+      .write_busy        (write_busy),
+      .mem_r_valid       (mem_r_valid),
+      .mem_r             (mem_r),
+      .write_err         (writeback_err),
+      .data_err          (written_data_err),
+      .poison_err        (poison_err)
   );
 
   mnd_mem_xbar #(

@@ -10,10 +10,15 @@ dv/models/mnd_model_sram_1r1w.sv
 dv/models/fakeregfile_128x64.sv
 dv/models/fakeregfile_64x64.sv
 dv/models/fakeregfile_32x46.sv
+rtl/common/mnd_secded_pkg.sv
+rtl/common/mnd_secded_enc.sv
+rtl/common/mnd_secded_dec.sv
+rtl/slice/mnd_poison_table.sv
 rtl/slice/mnd_writeback.sv
 rtl/chk/mnd_chk_valid_ready.sv
 rtl/chk/mnd_chk_fifo.sv
 rtl/chk/mnd_chk_onehot.sv
 rtl/chk/mnd_common_bind.sv
+rtl/chk/mnd_chk_poison.sv
 rtl/chk/mnd_miss_bind.sv
 dv/unit/mshr/tb_writeback_poison.sv

@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_writeback_poison.sv : write-back unit poison table lookups
+// tb_writeback_poison.sv : poison table adds, clears and lookups
 // ============================================================================
 
 module tb_writeback_poison;
@@ -13,88 +13,47 @@ module tb_writeback_poison;
   localparam int unsigned RANDOM_ROUNDS = 200;
   localparam int unsigned WATCHDOG_CYCLES = 100000;
 
-  logic        clk;
-  logic        rst_n;
-  int unsigned errors;
-  int unsigned checks;
+  logic                                             clk;
+  logic                                             rst_n;
+  int unsigned                                      errors;
+  int unsigned                                      checks;
 
   // ==========================================================================
-  // Write-back unit
+  // Poison table
   // ==========================================================================
-  // The memory side and the data array stay idle, so only the poison table
-  // moves.
-  mnd_mem_if mem ();
-  mnd_darray_if darray ();
+  logic                                             add_valid;
+  logic        [  LINE_ADDR_W-1:0]                  offer_line;
+  logic                                             add_entered;
+  logic                                             add_full;
+  logic                                             clear_valid;
+  logic        [  LINE_ADDR_W-1:0]                  clear_line;
+  logic        [  LINE_ADDR_W-1:0]                  s4_line;
+  logic                                             s4_poisoned;
+  logic        [  LINE_ADDR_W-1:0]                  fill_line;
+  logic                                             check_hit;
+  logic                                             poison_full;
+  logic        [TABLE_ENTRIES-1:0]                  entry_valid;
+  logic        [TABLE_ENTRIES-1:0][LINE_ADDR_W-1:0] entry_line;
 
-  logic         [LINE_ADDR_W-1:0] s4_line;
-  logic                           s4_poisoned;
-  logic                           poison_add_valid;
-  logic         [LINE_ADDR_W-1:0] poison_add_line;
-  logic                           poison_full;
-  logic                           xfer_ready;
-  logic         [  NUM_MSHRS-1:0] write_busy;
-  logic                           mem_r_valid;
-  mnd_mem_r_t                     mem_r;
-  mnd_err_evt_t                   err;
-
-  mnd_writeback #(
-      .NUM_MSHRS  (NUM_MSHRS),
-      .SLICE_INDEX(0)
-  ) u_writeback (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .mem             (mem.master),
-      .darray          (darray.mon),
-      .s4_line         (s4_line),
-      .s4_poisoned     (s4_poisoned),
-      .poison_add_valid(poison_add_valid),
-      .poison_add_line (poison_add_line),
-      .poison_full     (poison_full),
-      .fill_req_valid  (1'b0),
-      .fill_req_entry  ('0),
-      .fill_req_line   ('0),
-      .victim_req_valid(1'b0),
-      .victim_req_entry('0),
-      .victim_req_line ('0),
-      .victim_req_set  ('0),
-      .victim_req_way  ('0),
-      .victim_req_part ('0),
-      .xfer_valid      (1'b0),
-      .xfer_ready      (xfer_ready),
-      .xfer_entry      ('0),
-      .xfer_line       ('0),
-      .xfer_set        ('0),
-      .xfer_way        ('0),
-      .xfer_part       ('0),
-      .xfer_lost       (1'b0),
-      .xfer_data       ('0),
-      .write_busy      (write_busy),
-      .mem_r_valid     (mem_r_valid),
-      .mem_r           (mem_r),
-      .err             (err)
+  mnd_poison_table #(
+      .ENTRIES(TABLE_ENTRIES)
+  ) u_table (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .add_valid  (add_valid),
+      .add_line   (offer_line),
+      .add_entered(add_entered),
+      .add_full   (add_full),
+      .clear_valid(clear_valid),
+      .clear_line (clear_line),
+      .lookup_line(s4_line),
+      .lookup_hit (s4_poisoned),
+      .check_line (fill_line),
+      .check_hit  (check_hit),
+      .full       (poison_full),
+      .entry_valid(entry_valid),
+      .entry_line (entry_line)
   );
-
-  initial begin
-    mem.ar_ready          = 1'b1;
-    mem.aw_ready          = 1'b1;
-    mem.r_valid           = 1'b0;
-    mem.r                 = '0;
-    mem.r_slice           = '0;
-    mem.b_valid           = 1'b0;
-    mem.b                 = '0;
-    mem.b_slice           = '0;
-    darray.hit_valid      = 1'b0;
-    darray.hit            = '0;
-    darray.done_valid     = 1'b0;
-    darray.done_inflight  = '0;
-    darray.miss_valid     = 1'b0;
-    darray.miss           = '0;
-    darray.miss_ready     = 1'b0;
-    darray.fill_done      = 1'b0;
-    darray.fill_done_mshr = '0;
-    darray.victim_valid   = 1'b0;
-    darray.victim         = '0;
-  end
 
   initial begin
     clk = 1'b0;
@@ -133,22 +92,82 @@ module tb_writeback_poison;
   // ==========================================================================
   // Inputs change after the clock edge and outputs are sampled just before
   // the next one.
+  // The offer's outcome is checked in its cycle: a new line takes a free
+  // entry or is reported as dropped, a listed line does neither.
   task automatic add_line(input logic [LINE_ADDR_W-1:0] line);
-    poison_add_valid = 1'b1;
-    poison_add_line  = line;
+    bit expect_entered;
+    bit expect_full;
+    expect_entered = rst_n && !in_table(line) && table_lines.size() < TABLE_ENTRIES;
+    expect_full    = rst_n && !in_table(line) && table_lines.size() == TABLE_ENTRIES;
+    add_valid = 1'b1;
+    offer_line = line;
+    #1;
+    if (rst_n && (add_entered !== expect_entered || add_full !== expect_full)) begin
+      $error("add %h: entered %b full %b, expected %b %b", line, add_entered, add_full,
+             expect_entered, expect_full);
+      errors++;
+    end
     @(posedge clk);
     #1;
-    poison_add_valid = 1'b0;
-    poison_add_line  = '0;
-    if (rst_n && table_lines.size() < TABLE_ENTRIES) table_lines.push_back(line);
+    add_valid  = 1'b0;
+    offer_line = '0;
+    if (expect_entered) table_lines.push_back(line);
+  endtask
+
+  // A clear removes the line; a lookup of it in the clear's own cycle
+  // already misses
+  task automatic clear_entry(input logic [LINE_ADDR_W-1:0] line);
+    clear_valid = 1'b1;
+    clear_line  = line;
+    s4_line     = line;
+    #1;
+    checks++;
+    if (s4_poisoned !== 1'b0) begin
+      $error("lookup of %h in the cycle of its clear: poisoned %b", line, s4_poisoned);
+      errors++;
+    end
+    @(posedge clk);
+    #1;
+    clear_valid = 1'b0;
+    clear_line  = '0;
+    foreach (table_lines[i]) begin
+      if (table_lines[i] == line) begin
+        table_lines.delete(i);
+        break;
+      end
+    end
   endtask
 
   task automatic check_line(input logic [LINE_ADDR_W-1:0] line, input string step);
-    s4_line = line;
+    s4_line   = line;
+    fill_line = line;
     #1;
     checks++;
-    if (s4_poisoned !== in_table(line)) begin
-      $error("%s: line %h poisoned %b, expected %b", step, line, s4_poisoned, in_table(line));
+    if (s4_poisoned !== in_table(line) || check_hit !== in_table(line)) begin
+      $error("%s: line %h poisoned %b check %b, expected %b", step, line, s4_poisoned, check_hit,
+             in_table(line));
+      errors++;
+    end
+  endtask
+
+  // Readback: each listed line is valid in exactly one entry, others read zero
+  task automatic check_entries(input string step);
+    int unsigned listed;
+    listed = 0;
+    for (int entry = 0; entry < TABLE_ENTRIES; entry++) begin
+      if (entry_valid[entry]) begin
+        listed++;
+        if (!in_table(entry_line[entry])) begin
+          $error("%s: entry %0d holds %h, not in the table", step, entry, entry_line[entry]);
+          errors++;
+        end
+      end else if (entry_line[entry] !== '0) begin
+        $error("%s: free entry %0d reads %h", step, entry, entry_line[entry]);
+        errors++;
+      end
+    end
+    if (listed != table_lines.size()) begin
+      $error("%s: %0d valid entries, expected %0d", step, listed, table_lines.size());
       errors++;
     end
   endtask
@@ -164,6 +183,7 @@ module tb_writeback_poison;
   // Every recorded line, every line one bit away from one, and random lines
   task automatic check_table(input string step);
     check_full(step);
+    check_entries(step);
     foreach (table_lines[i]) begin
       check_line(table_lines[i], step);
       for (int bit_index = 0; bit_index < LINE_ADDR_W; bit_index++) begin
@@ -182,11 +202,14 @@ module tb_writeback_poison;
   endtask
 
   initial begin
-    errors           = 0;
-    checks           = 0;
-    s4_line          = '0;
-    poison_add_valid = 1'b0;
-    poison_add_line  = '0;
+    errors      = 0;
+    checks      = 0;
+    s4_line     = '0;
+    fill_line   = '0;
+    add_valid   = 1'b0;
+    offer_line  = '0;
+    clear_valid = 1'b0;
+    clear_line  = '0;
 
     // Empty after reset
     apply_reset(4);
@@ -218,6 +241,48 @@ module tb_writeback_poison;
     table_lines.delete();
     check_table("add during reset");
 
+    // A listed line offered again takes no second entry
+    apply_reset(1);
+    begin
+      logic [LINE_ADDR_W-1:0] line;
+      line = fresh_line();
+      add_line(line);
+      add_line(line);
+      check_table("line offered twice");
+    end
+
+    // Clears free their entry for a new line, and a clear of an unlisted
+    // line changes nothing
+    apply_reset(1);
+    for (int i = 0; i < TABLE_ENTRIES; i++) add_line(fresh_line());
+    clear_entry(table_lines[1]);
+    check_table("one entry cleared");
+    clear_entry(fresh_line());
+    check_table("unlisted line cleared");
+    add_line(fresh_line());
+    check_table("cleared entry reused");
+
+    // An offer and a clear of the same line in one cycle: the clear wins
+    apply_reset(1);
+    begin
+      logic [LINE_ADDR_W-1:0] line;
+      line        = fresh_line();
+      add_valid   = 1'b1;
+      offer_line  = line;
+      clear_valid = 1'b1;
+      clear_line  = line;
+      #1;
+      if (add_entered !== 1'b0 || add_full !== 1'b0) begin
+        $error("offer beside its own clear: entered %b full %b", add_entered, add_full);
+        errors++;
+      end
+      @(posedge clk);
+      #1;
+      add_valid   = 1'b0;
+      clear_valid = 1'b0;
+      check_table("offer beside its clear");
+    end
+
     // Neighbouring addresses and random rounds
     for (int round = 0; round < RANDOM_ROUNDS; round++) begin
       logic [LINE_ADDR_W-1:0] base;
@@ -226,7 +291,11 @@ module tb_writeback_poison;
       for (int i = 0; i < $urandom_range(1, TABLE_ENTRIES + 1); i++) begin
         logic [LINE_ADDR_W-1:0] line;
         line = base ^ LINE_ADDR_W'($urandom_range(0, 15));
-        if (!in_table(line)) add_line(line);
+        if ($urandom_range(3) == 0 && table_lines.size() != 0) begin
+          clear_entry(table_lines[$urandom_range(table_lines.size()-1)]);
+        end else begin
+          add_line(line);
+        end
         check_line(base ^ LINE_ADDR_W'($urandom_range(0, 15)), "random round");
       end
       check_table("random round");

@@ -209,6 +209,7 @@ module tb_regfile
 
   mnd_count_evt_t [NUM_SLICES-1:0]                                      count_evt;
   mnd_err_evt_t   [NUM_SLICES-1:0]                                      err_evt;
+  mnd_err_sum_t   [NUM_SLICES-1:0]                                      err_sum;
   logic           [NUM_SLICES-1:0]                                      slice_init_done;
   logic           [NUM_SLICES-1:0]                                      slice_poison_full;
   logic           [NUM_SLICES-1:0][POISON_ENTRIES-1:0]                  poison_valid;
@@ -256,6 +257,7 @@ module tb_regfile
       .cfg              (cfg_bus.regfile),
       .count_evt        (count_evt),
       .err_evt          (err_evt),
+      .err_sum          (err_sum),
       .slice_init_done  (slice_init_done),
       .slice_poison_full(slice_poison_full),
       .poison_valid     (poison_valid),
@@ -310,8 +312,52 @@ module tb_regfile
   logic                            noise_maint_done;
   logic                            noise_clean_done;
 
+  // Each slice reports up to ERR_SOURCES records a cycle. Source 0 is the
+  // one the steps drive; the others stay idle unless a step or the random
+  // generator fills them.
+  mnd_err_evt_t                    err_extra_manual     [NUM_SLICES][ERR_SOURCES-1];
+  mnd_err_evt_t                    err_extra_random     [NUM_SLICES][ERR_SOURCES-1];
+  mnd_err_evt_t                    err_source           [NUM_SLICES][  ERR_SOURCES];
+
   assign count_evt = random_events ? count_random : count_manual;
-  assign err_evt   = random_events ? err_random : err_manual;
+
+  always_comb begin
+    for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
+      err_source[slice][0] = random_events ? err_random[slice] : err_manual[slice];
+      for (int unsigned source = 1; source < ERR_SOURCES; source++) begin
+        err_source[slice][source] = random_events ? err_extra_random[slice][source-1] :
+            err_extra_manual[slice][source-1];
+      end
+    end
+  end
+
+  // The slice's side of the interface, as the specification states it: the
+  // first record for the log, and every record counted by partition and kind
+  always_comb begin
+    for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
+      int unsigned seen;
+      err_evt[slice] = '0;
+      err_sum[slice] = '0;
+      seen           = 0;
+      for (int unsigned source = 0; source < ERR_SOURCES; source++) begin
+        mnd_err_evt_t record;
+        record = err_source[slice][source];
+        if (record.valid) begin
+          if (seen == 0) err_evt[slice] = record;
+          else err_sum[slice].several = 1'b1;
+          seen++;
+          err_sum[slice].kinds[record.kind] = 1'b1;
+          if (record.kind == ERR_DATA_CORR || record.kind == ERR_TAG_CORR) begin
+            err_sum[slice].corrected[record.part] += 1'b1;
+          end
+          if (record.kind == ERR_DATA_UNCORR_CLEAN || record.kind == ERR_DATA_UNCORR_DIRTY ||
+              record.kind == ERR_TAG_UNCORR) begin
+            err_sum[slice].uncorrectable[record.part] += 1'b1;
+          end
+        end
+      end
+    end
+  end
 
   function automatic mnd_count_evt_t random_count();
     mnd_count_evt_t record;
@@ -340,6 +386,9 @@ module tb_regfile
       for (int slice = 0; slice < NUM_SLICES; slice++) begin
         count_random[slice] <= random_count();
         err_random[slice]   <= random_error(random_error_percent);
+        for (int source = 0; source < ERR_SOURCES - 1; source++) begin
+          err_extra_random[slice][source] <= random_error(random_error_percent / 4);
+        end
       end
       noise_busy       <= NUM_PORTS'($urandom());
       noise_maint_busy <= 1'($urandom_range(1));
@@ -1391,34 +1440,38 @@ module tb_regfile
     end
 
     for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
-      if (err_evt[slice].valid) begin
-        last_event = cycle;
-        case (err_evt[slice].kind)
-          ERR_DATA_CORR, ERR_TAG_CORR: begin
-            model_counter[err_evt[slice].part][COUNT_ERR_CORR] =
-                saturate(model_counter[err_evt[slice].part][COUNT_ERR_CORR], 1);
+      for (int unsigned source = 0; source < ERR_SOURCES; source++) begin
+        mnd_err_evt_t record;
+        record = err_source[slice][source];
+        if (record.valid) begin
+          last_event = cycle;
+          case (record.kind)
+            ERR_DATA_CORR, ERR_TAG_CORR: begin
+              model_counter[record.part][COUNT_ERR_CORR] =
+                  saturate(model_counter[record.part][COUNT_ERR_CORR], 1);
+            end
+            ERR_DATA_UNCORR_CLEAN, ERR_DATA_UNCORR_DIRTY, ERR_TAG_UNCORR: begin
+              model_counter[record.part][COUNT_ERR_UNCORR] =
+                  saturate(model_counter[record.part][COUNT_ERR_UNCORR], 1);
+            end
+            default: ;
+          endcase
+          case (record.kind)
+            ERR_DATA_UNCORR_DIRTY, ERR_TAG_UNCORR, ERR_POISON_ENTER: begin
+              model_irq_status |= 4'(h("MND_IRQ_ERR_UNCORR"));
+            end
+            ERR_WB_RESP, ERR_MERGE_LOST: model_irq_status |= 4'(h("MND_IRQ_LOST_DATA"));
+            ERR_POISON_FULL: model_irq_status |= 4'(h("MND_IRQ_POISON_FULL"));
+            default: ;
+          endcase
+          if (model_err_valid) begin
+            model_err_overflow = 1'b1;
+          end else begin
+            model_err_valid  = 1'b1;
+            model_err_ever   = 1'b1;
+            model_err_record = record;
+            model_err_slice  = SLICE_W'(slice);
           end
-          ERR_DATA_UNCORR_CLEAN, ERR_DATA_UNCORR_DIRTY, ERR_TAG_UNCORR: begin
-            model_counter[err_evt[slice].part][COUNT_ERR_UNCORR] =
-                saturate(model_counter[err_evt[slice].part][COUNT_ERR_UNCORR], 1);
-          end
-          default: ;
-        endcase
-        case (err_evt[slice].kind)
-          ERR_DATA_UNCORR_DIRTY, ERR_TAG_UNCORR, ERR_POISON_ENTER: begin
-            model_irq_status |= 4'(h("MND_IRQ_ERR_UNCORR"));
-          end
-          ERR_WB_RESP, ERR_MERGE_LOST: model_irq_status |= 4'(h("MND_IRQ_LOST_DATA"));
-          ERR_POISON_FULL: model_irq_status |= 4'(h("MND_IRQ_POISON_FULL"));
-          default: ;
-        endcase
-        if (model_err_valid) begin
-          model_err_overflow = 1'b1;
-        end else begin
-          model_err_valid  = 1'b1;
-          model_err_ever   = 1'b1;
-          model_err_record = err_evt[slice];
-          model_err_slice  = SLICE_W'(slice);
         end
       end
     end
@@ -1901,6 +1954,9 @@ module tb_regfile
     for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
       count_manual[slice] <= '0;
       err_manual[slice]   <= '0;
+      for (int unsigned source = 0; source < ERR_SOURCES - 1; source++) begin
+        err_extra_manual[slice][source] <= '0;
+      end
     end
   endtask
 
@@ -2558,6 +2614,36 @@ module tb_regfile
       clear_events();
       read_log();
     end
+
+    // Every source of several slices in one cycle: each record counts, the
+    // log keeps the first and sets OVERFLOW even when it was empty
+    repeat (4) begin
+      write(h("MND_ERRLOG_STATUS"), h("MND_ERRLOG_VALID"));
+      write(h("MND_IRQ_STATUS"), irq_mask());
+      repeat (2) begin
+        @(posedge clk);
+        for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
+          err_manual[slice] <= random_error(80);
+          for (int unsigned source = 0; source < ERR_SOURCES - 1; source++) begin
+            err_extra_manual[slice][source] <= random_error(80);
+          end
+        end
+      end
+      @(posedge clk);
+      clear_events();
+      read_log();
+      read_all();
+    end
+
+    // One slice alone with two records: OVERFLOW from a single slice
+    write(h("MND_ERRLOG_STATUS"), h("MND_ERRLOG_VALID"));
+    @(posedge clk);
+    err_manual[0]                      <= random_error(100);
+    err_extra_manual[0][ERR_SOURCES-2] <= random_error(100);
+    @(posedge clk);
+    clear_events();
+    read_log();
+    read_all();
 
     // A full poison table sets its bit every cycle until it empties
     write(h("MND_IRQ_ENABLE"), irq_mask());

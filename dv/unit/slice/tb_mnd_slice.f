@@ -36,8 +36,10 @@ rtl/slice/mnd_mshr_buffer.sv
 rtl/slice/mnd_mshr_targets.sv
 rtl/slice/mnd_mshr_lookup.sv
 rtl/slice/mnd_mshr_file.sv
+rtl/slice/mnd_poison_table.sv
 rtl/slice/mnd_writeback.sv
 rtl/slice/mnd_slice_rsp.sv
+rtl/slice/mnd_err_merge.sv
 rtl/slice/mnd_slice.sv
 rtl/mem/mnd_mem_xbar.sv
 rtl/mem/mnd_mem_port.sv
@@ -52,6 +54,7 @@ rtl/chk/mnd_chk_mem_port.sv
 rtl/chk/mnd_chk_mem_xbar.sv
 rtl/chk/mnd_common_bind.sv
 rtl/chk/mnd_slice_core_bind.sv
+rtl/chk/mnd_chk_poison.sv
 rtl/chk/mnd_miss_bind.sv
 dv/unit/mem_port/mnd_miss_tb_pkg.sv
 dv/unit/mem_port/mnd_miss_dram.sv

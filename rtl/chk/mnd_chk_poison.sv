@@ -1,0 +1,196 @@
+// ============================================================================
+// mnd_chk_poison.sv : poison table, poisoned fills and slice error events
+// ============================================================================
+
+module mnd_chk_poison
+  import mnd_pkg::*;
+#(
+    parameter int unsigned NUM_MSHRS = DEF_MSHRS
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Poison table
+    input logic                                       add_valid,
+    input logic                                       add_entered,
+    input logic                                       add_full,
+    input logic                                       clear_valid,
+    input logic [   LINE_ADDR_W-1:0]                  clear_line,
+    input logic                                       full,
+    input logic [POISON_ENTRIES-1:0]                  entry_valid,
+    input logic [POISON_ENTRIES-1:0][LINE_ADDR_W-1:0] entry_line,
+
+    // Fill reads and their beats
+    input logic                        ar_valid,
+    input logic                        ar_ready,
+    input logic      [LINE_ADDR_W-1:0] ar_line,
+    input logic      [     MSHR_W-1:0] ar_id,
+    input logic                        r_valid,
+    input logic      [     MSHR_W-1:0] r_id,
+    input mnd_resp_e                   r_resp,
+    input mnd_resp_e                   r_resp_in,
+
+    // Slice error records and their merge
+    input mnd_err_evt_t [ERR_SOURCES-1:0] err_in,
+    input mnd_err_evt_t                   err,
+    input mnd_err_sum_t                   err_sum
+);
+
+  // ==========================================================================
+  // Table
+  // ==========================================================================
+  logic duplicate;
+
+  always_comb begin
+    duplicate = 1'b0;
+    for (int first = 0; first < POISON_ENTRIES; first++) begin
+      for (int second = first + 1; second < POISON_ENTRIES; second++) begin
+        if (entry_valid[first] && entry_valid[second] &&
+            entry_line[first] == entry_line[second]) begin
+          duplicate = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_no_duplicate :
+  assert property (@(posedge clk) disable iff (!rst_n) !duplicate)
+  else $error("poison table holds a line twice");
+
+  a_full :
+  assert property (@(posedge clk) disable iff (!rst_n) full == &entry_valid)
+  else $error("poison full flag disagrees with the entries");
+
+  a_offer_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n) add_entered || add_full |-> add_valid)
+  else $error("poison offer outcome without an offer");
+
+  a_offer_single_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n) !(add_entered && add_full))
+  else $error("poison offer both entered and dropped");
+
+  a_dropped_only_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n) add_full |-> full)
+  else $error("poison offer dropped while the table had room");
+
+  logic [POISON_ENTRIES-1:0] clear_match;
+
+  for (genvar entry = 0; entry < POISON_ENTRIES; entry++) begin : g_clear
+    assign clear_match[entry] = entry_valid[entry] & (entry_line[entry] == clear_line);
+  end
+
+  a_clear_removes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clear_valid && |clear_match |=> !(|(entry_valid & $past(
+      clear_match
+  ))))
+  else $error("cleared poison entry still valid");
+
+  // ==========================================================================
+  // Poisoned fills
+  // ==========================================================================
+  // A fill read whose line was in the table in the first cycle its address
+  // was presented must see every beat answered SLVERR, and no other fill may
+  // see its responses changed.
+  logic [NUM_MSHRS-1:0] issued_poisoned_q;
+  logic                 ar_poisoned;
+  logic                 ar_waiting_q;
+  logic                 ar_new;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ar_waiting_q <= 1'b0;
+    end else begin
+      ar_waiting_q <= ar_valid & ~ar_ready;
+    end
+  end
+
+  assign ar_new = ar_valid & ~ar_waiting_q;
+
+  always_comb begin
+    ar_poisoned = 1'b0;
+    for (int entry = 0; entry < POISON_ENTRIES; entry++) begin
+      if (entry_valid[entry] && entry_line[entry] == ar_line) begin
+        ar_poisoned = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issued_poisoned_q <= '0;
+    end else if (ar_new) begin
+      issued_poisoned_q[ar_id[$clog2(NUM_MSHRS)-1:0]] <= ar_poisoned;
+    end
+  end
+
+  a_poisoned_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) r_valid && issued_poisoned_q[r_id[$clog2(
+      NUM_MSHRS
+  )-1:0]] |-> r_resp == RESP_SLVERR)
+  else $error("beat of a poisoned fill for MSHR %0d answered %s", r_id, r_resp.name());
+
+  a_clean_fill_untouched :
+  assert property (@(posedge clk) disable iff (!rst_n) r_valid && !issued_poisoned_q[r_id[$clog2(
+      NUM_MSHRS
+  )-1:0]] |-> r_resp == r_resp_in)
+  else $error("beat of an unpoisoned fill for MSHR %0d changed its response", r_id);
+
+  // ==========================================================================
+  // Event merge
+  // ==========================================================================
+  // Every record of a cycle appears in the next cycle's counts and kinds, and
+  // the several-flag is up exactly when more than one record arrived.
+  int unsigned records;
+  int unsigned corrected_total;
+  int unsigned uncorrectable_total;
+  int unsigned counted_corrected;
+  int unsigned counted_uncorrectable;
+
+  always_comb begin
+    records             = 0;
+    corrected_total     = 0;
+    uncorrectable_total = 0;
+    for (int source = 0; source < ERR_SOURCES; source++) begin
+      if (err_in[source].valid) begin
+        records++;
+        if (err_is_corrected(err_in[source].kind)) corrected_total++;
+        if (err_is_uncorrectable(err_in[source].kind)) uncorrectable_total++;
+      end
+    end
+    counted_corrected     = 0;
+    counted_uncorrectable = 0;
+    for (int part = 0; part < NUM_PARTS; part++) begin
+      counted_corrected += err_sum.corrected[part];
+      counted_uncorrectable += err_sum.uncorrectable[part];
+    end
+  end
+
+  a_every_record_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 (counted_corrected == $past(
+      corrected_total
+  ) && counted_uncorrectable == $past(
+      uncorrectable_total
+  )))
+  else
+    $error(
+        "slice error counts %0d/%0d, records carried %0d/%0d",
+        counted_corrected,
+        counted_uncorrectable,
+        $past(
+            corrected_total
+        ),
+        $past(
+            uncorrectable_total
+        )
+    );
+
+  a_several :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 (err_sum.several == ($past(
+      records
+  ) > 1) && err.valid == ($past(
+      records
+  ) != 0)))
+  else $error("slice error log record or several-flag disagrees with %0d records", $past(records));
+
+endmodule
