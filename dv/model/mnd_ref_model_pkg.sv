@@ -516,6 +516,15 @@ package mnd_ref_model_pkg;
       ways[key].owner = int'(rec.part);
     endfunction
 
+    // Way of a slice whose last allocation record took the line, or -1
+    function int way_of(int slice, line_addr_t line);
+      for (int way = 0; way < MAX_WAYS; way++) begin
+        int unsigned key = (slice * MAX_SETS + set_of(line)) * MAX_WAYS + way;
+        if (ways.exists(key) && ways[key].line == line) return way;
+      end
+      return -1;
+    endfunction
+
     // ========================================================================
     // Responses
     // ========================================================================

@@ -25,4 +25,13 @@ module fakeram7_128x64 (
       .rd_out (rd_out)
   );
 
+  // Error injection
+  function automatic void flip_bits(input logic [6:0] row, input logic [63:0] mask);
+    u_core.flip_bits(row, mask);
+  endfunction
+
+  function automatic logic [63:0] peek_row(input logic [6:0] row);
+    return u_core.peek_row(row);
+  endfunction
+
 endmodule

@@ -25,4 +25,13 @@ module fakeram7_2048x39 (
       .rd_out (rd_out)
   );
 
+  // Error injection
+  function automatic void flip_bits(input logic [10:0] row, input logic [38:0] mask);
+    u_core.flip_bits(row, mask);
+  endfunction
+
+  function automatic logic [38:0] peek_row(input logic [10:0] row);
+    return u_core.peek_row(row);
+  endfunction
+
 endmodule

@@ -31,4 +31,13 @@ module fakeregfile_32x46 (
       .wmask_in (wmask_in)
   );
 
+  // Error injection
+  function automatic void flip_bits(input logic [4:0] row, input logic [45:0] mask);
+    u_core.flip_bits(row, mask);
+  endfunction
+
+  function automatic logic [45:0] peek_row(input logic [4:0] row);
+    return u_core.peek_row(row);
+  endfunction
+
 endmodule

@@ -31,4 +31,13 @@ module fakeregfile_64x64 (
       .wmask_in (wmask_in)
   );
 
+  // Error injection
+  function automatic void flip_bits(input logic [5:0] row, input logic [63:0] mask);
+    u_core.flip_bits(row, mask);
+  endfunction
+
+  function automatic logic [63:0] peek_row(input logic [5:0] row);
+    return u_core.peek_row(row);
+  endfunction
+
 endmodule

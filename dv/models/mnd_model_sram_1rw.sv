@@ -35,4 +35,15 @@ module mnd_model_sram_1rw #(
     end
   end
 
+  // Error injection
+  // Stored bits flip at once, as an upset in the cell array would. The
+  // testbench reaches this through a bound tap, not through a product port.
+  function automatic void flip_bits(input logic [ADDR_W-1:0] row, input logic [WIDTH-1:0] mask);
+    memory[row] = memory[row] ^ mask;
+  endfunction
+
+  function automatic logic [WIDTH-1:0] peek_row(input logic [ADDR_W-1:0] row);
+    return memory[row];
+  endfunction
+
 endmodule

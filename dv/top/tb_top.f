@@ -4,6 +4,10 @@
 +libext+.sv
 +incdir+dv/top
 dv/bfm/mnd_tb_pkg.sv
+dv/inject/mnd_inject_pkg.sv
+dv/inject/mnd_macro_tap_1rw.sv
+dv/inject/mnd_macro_tap_1r1w.sv
+dv/inject/mnd_macro_bind.sv
 dv/model/mnd_ref_model_pkg.sv
 dv/bfm/mnd_axi_master_bfm.sv
 dv/bfm/mnd_axi_mem_model.sv

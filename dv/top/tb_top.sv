@@ -639,6 +639,7 @@ module tb_top
   `include "tests/mnd_test_latency.svh"
   `include "tests/mnd_test_classes.svh"
   `include "tests/mnd_test_remap.svh"
+  `include "tests/mnd_test_ecc_inject.svh"
 
   initial begin
     string test_name;
@@ -664,7 +665,11 @@ module tb_top
       "class_queues":  test_class_queues();
       "sched_wait":    test_sched_wait();
       "remap_hold":    test_remap_hold();
-      default:         $fatal(1, "unknown test %s", test_name);
+      default: begin
+        bit known;
+        run_ecc_test(test_name, known);
+        if (!known) $fatal(1, "unknown test %s", test_name);
+      end
     endcase
     finish_test(test_name);
   end
