@@ -25,6 +25,9 @@ package mnd_ref_model_pkg;
     line_data_t       snapshot;
     mnd_resp_e        expect_resp;
     longint           ser_cycle;
+    mnd_resp_e        ecc_resp;
+    bit               data_unknown;
+    bit               write_lost;
 
     function new(line_addr_t line_address, int beat);
       line        = line_address;
@@ -38,6 +41,9 @@ package mnd_ref_model_pkg;
       snapshot    = '0;
       expect_resp = RESP_OKAY;
       ser_cycle   = -1;
+      ecc_resp    = RESP_OKAY;
+      data_unknown = 1'b0;
+      write_lost  = 1'b0;
     endfunction
   endclass
 
@@ -218,7 +224,10 @@ package mnd_ref_model_pkg;
         for (int i = 0; i < QOS_MAP_ENTRIES; i++) qos_map[p][i] = -1;
       end
       foreach (regions[r]) regions[r] = '0;
+      ecc_reset();
     endfunction
+
+    `include "dv/model/mnd_ref_model_ecc.svh"
 
     // ========================================================================
     // Memory image
@@ -379,6 +388,7 @@ package mnd_ref_model_pkg;
 
       if (rec.op != OP_READ && rec.op != OP_WRITE) begin
         other_records++;
+        ecc_other_record(slice, rec, cycle);
         return;
       end
 
@@ -458,6 +468,7 @@ package mnd_ref_model_pkg;
       visit.outcome    = mnd_ser_outcome_e'(rec.outcome);
       visit.ser_cycle  = cycle;
       count_slice_outcome(slice, visit.outcome);
+      ecc_request(slice, rec, visit, cycle);
 
       if (rec.op == OP_WRITE) begin
         if (txn.w_beats <= visit.last_beat) begin
@@ -477,12 +488,13 @@ package mnd_ref_model_pkg;
                    visit.wbe
                    ));
         end
-        write_line(rec.line, visit.wdata, visit.wbe);
+        if (!visit.write_lost) write_line(rec.line, visit.wdata, visit.wbe);
         write_outcomes[visit.outcome] = write_outcomes.exists(visit.outcome) ?
             write_outcomes[visit.outcome] + 1 : 1;
       end else begin
         visit.snapshot = read_line(rec.line);
         visit.expect_resp = expected_read_resp(rec.line, visit.outcome);
+        if (visit.ecc_resp != RESP_OKAY) visit.expect_resp = visit.ecc_resp;
         read_outcomes[visit.outcome] = read_outcomes.exists(visit.outcome) ?
             read_outcomes[visit.outcome] + 1 : 1;
       end
@@ -584,7 +596,7 @@ package mnd_ref_model_pkg;
                    cycle
                    ));
         end
-        if (visit.expect_resp == RESP_OKAY) begin
+        if (visit.expect_resp == RESP_OKAY && !visit.data_unknown) begin
           expected = visit.snapshot[address[LINE_OFFSET_W-1]*DATA_W+:DATA_W];
           for (int lane = 0; lane < STRB_W; lane++) mask[lane*8+:8] = {8{lanes[lane]}};
           if (((data ^ expected) & mask) != '0) begin
@@ -746,6 +758,7 @@ package mnd_ref_model_pkg;
       end
       foreach (regions[r]) regions[r] = '0;
       part_en = 1'b0;
+      ecc_reset();
     endfunction
 
     function void final_check();

@@ -640,6 +640,7 @@ module tb_top
   `include "tests/mnd_test_classes.svh"
   `include "tests/mnd_test_remap.svh"
   `include "tests/mnd_test_ecc_inject.svh"
+  `include "tests/mnd_test_ecc.svh"
 
   initial begin
     string test_name;

@@ -28,9 +28,11 @@ typedef struct {
 // Paths
 // ============================================================================
 
+localparam string SCOPE_FUNCTION = ".tb_scope";
+
 function automatic string tb_scope();
   string path = $sformatf("%m");
-  return path.substr(0, path.len() - 1 - ".tb_scope".len());
+  return path.substr(0, path.len() - 1 - SCOPE_FUNCTION.len());
 endfunction
 
 function automatic string slice_scope(int slice);
@@ -233,6 +235,6 @@ task automatic run_ecc_test(string name, output bit known);
   known = 1'b1;
   case (name)
     "ecc_inject_paths": test_ecc_inject_paths();
-    default: known = 1'b0;
+    default: run_ecc_case(name, known);
   endcase
 endtask

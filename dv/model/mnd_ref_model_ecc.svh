@@ -1,0 +1,400 @@
+// ============================================================================
+// mnd_ref_model_ecc.svh : error handling, poison tables, counters and log
+// ============================================================================
+
+// Included in the body of mnd_ref_model. The tests tell the model which
+// stored bits they flipped, and the model follows the cached copy of each
+// line through the serialization records to predict responses, error
+// events, the poison tables and the interrupt status.
+
+typedef struct {
+  line_addr_t line;
+  int         owner;
+  bit         dirty;
+} cached_line_t;
+
+typedef struct {
+  mnd_err_e   kind;
+  int         slice;
+  int         part;
+  line_addr_t line;
+  int         set;
+  int         way;
+  longint     cycle;
+} err_event_t;
+
+// Fault in the data of a cached line: the beat that holds the flipped word
+typedef struct {
+  int beat;
+  bit uncorrectable;
+  bit found;
+} data_fault_t;
+
+typedef struct {
+  int way;
+  bit uncorrectable;
+} tag_fault_t;
+
+// ============================================================================
+// State
+// ============================================================================
+
+cached_line_t cached            [int unsigned];
+data_fault_t  data_faults       [ line_addr_t];
+tag_fault_t   tag_faults        [int unsigned] [$];
+line_addr_t   poison_tables     [  MAX_SLICES] [$];
+bit           data_unknown      [ line_addr_t];
+bit           scrub_due         [ line_addr_t];
+int unsigned  scrub_records     [ line_addr_t];
+err_event_t   err_events        [           $];
+int unsigned  err_log_start;
+int unsigned  expect_err_corr   [   NUM_PARTS];
+int unsigned  expect_err_uncorr [   NUM_PARTS];
+bit           expect_irq_uncorr;
+bit           expect_irq_lost;
+bit           expect_irq_poison_full;
+
+// A dirty victim with an uncorrectable word logs DATA_UNCORR_DIRTY, counted
+// in ERR_UNCORR, ahead of its POISON_ENTER or POISON_FULL
+bit           victim_uncorr_logged = 1'b1;
+
+// The partition of a TAG_UNCORR event when the entry's owner field cannot be
+// trusted: 1 takes the requester's partition, 0 the owner the model knows
+bit           tag_uncorr_requester = 1'b1;
+
+function void ecc_reset();
+  cached.delete();
+  data_faults.delete();
+  tag_faults.delete();
+  foreach (poison_tables[s]) poison_tables[s].delete();
+  data_unknown.delete();
+  scrub_due.delete();
+  scrub_records.delete();
+  err_events.delete();
+  err_log_start = 0;
+  foreach (expect_err_corr[p]) expect_err_corr[p] = 0;
+  foreach (expect_err_uncorr[p]) expect_err_uncorr[p] = 0;
+  expect_irq_uncorr      = 1'b0;
+  expect_irq_lost        = 1'b0;
+  expect_irq_poison_full = 1'b0;
+endfunction
+
+// ============================================================================
+// Cached copies
+// ============================================================================
+
+function int unsigned cache_key(int slice, int set, int way);
+  return (slice * MAX_SETS + set) * MAX_WAYS + way;
+endfunction
+
+// Key of the way that holds the line in its slice, or -1
+function longint find_cached(int slice, line_addr_t line);
+  for (int way = 0; way < MAX_WAYS; way++) begin
+    int unsigned key = cache_key(slice, set_of(line), way);
+    if (cached.exists(key) && cached[key].line == line) return key;
+  end
+  return -1;
+endfunction
+
+function int cached_way(line_addr_t line);
+  longint key = find_cached(slice_of(line), line);
+  return key < 0 ? -1 : int'(key % MAX_WAYS);
+endfunction
+
+function bit cached_dirty(line_addr_t line);
+  longint key = find_cached(slice_of(line), line);
+  return key >= 0 && cached[int'(key)].dirty;
+endfunction
+
+// The cache's copy of a dirty line is gone, so the line is what memory holds
+function void lose_line(line_addr_t line);
+  mem[line] = get_memory(memory_port_of(line)).peek(line);
+endfunction
+
+// ============================================================================
+// Events
+// ============================================================================
+
+function void log_event(mnd_err_e kind, int slice, int part, line_addr_t line, int set, int way,
+                        longint cycle);
+  err_event_t event_record;
+  event_record.kind  = kind;
+  event_record.slice = slice;
+  event_record.part  = part;
+  event_record.line  = line;
+  event_record.set   = set;
+  event_record.way   = way;
+  event_record.cycle = cycle;
+  err_events.push_back(event_record);
+  if (part < 0 || part >= NUM_PARTS) begin
+    tb_error($sformatf("model: %s event of line %09h has no known partition", kind.name(), line));
+    return;
+  end
+  case (kind)
+    ERR_DATA_CORR, ERR_TAG_CORR: expect_err_corr[part]++;
+    ERR_DATA_UNCORR_CLEAN: expect_err_uncorr[part]++;
+    ERR_DATA_UNCORR_DIRTY, ERR_TAG_UNCORR: begin
+      expect_err_uncorr[part]++;
+      expect_irq_uncorr = 1'b1;
+    end
+    ERR_POISON_ENTER: expect_irq_uncorr = 1'b1;
+    ERR_POISON_FULL: expect_irq_poison_full = 1'b1;
+    ERR_WB_RESP, ERR_MERGE_LOST: expect_irq_lost = 1'b1;
+    default: ;
+  endcase
+endfunction
+
+function int unsigned events_since_clear();
+  return err_events.size() - err_log_start;
+endfunction
+
+// Event the error log must hold: the first since the last clear, and of
+// several in that cycle the one of the lowest slice
+function bit expected_log_event(output err_event_t first);
+  if (events_since_clear() == 0) return 1'b0;
+  first = err_events[err_log_start];
+  for (int i = err_log_start + 1; i < err_events.size(); i++) begin
+    if (err_events[i].cycle == first.cycle && err_events[i].slice < first.slice) begin
+      first = err_events[i];
+    end
+  end
+  return 1'b1;
+endfunction
+
+function void clear_err_log();
+  err_log_start = err_events.size();
+endfunction
+
+function void clear_err_counters();
+  foreach (expect_err_corr[p]) expect_err_corr[p] = 0;
+  foreach (expect_err_uncorr[p]) expect_err_uncorr[p] = 0;
+endfunction
+
+function bit poison_table_full();
+  for (int s = 0; s < num_slices; s++) if (poison_tables[s].size() >= POISON_ENTRIES) return 1'b1;
+  return 1'b0;
+endfunction
+
+// IRQ_STATUS cleared by software; a full poison table sets its bit again
+function void clear_irq_expect();
+  expect_irq_uncorr      = 1'b0;
+  expect_irq_lost        = 1'b0;
+  expect_irq_poison_full = poison_table_full();
+endfunction
+
+function bit is_poisoned(int slice, line_addr_t line);
+  for (int i = 0; i < poison_tables[slice].size(); i++) begin
+    if (poison_tables[slice][i] == line) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+// ============================================================================
+// Faults the tests inject
+// ============================================================================
+
+function void inject_data_fault(line_addr_t line, int beat, bit uncorrectable);
+  data_fault_t fault;
+  if (find_cached(slice_of(line), line) < 0) begin
+    tb_error($sformatf("model: data fault injected into line %09h, which is not cached", line));
+    return;
+  end
+  if (data_faults.exists(line) && data_faults[line].beat != beat) begin
+    tb_error($sformatf("model: line %09h already holds a fault in beat %0d", line,
+                       data_faults[line].beat));
+  end
+  fault.beat          = beat;
+  fault.uncorrectable = uncorrectable ||
+      (data_faults.exists(line) && data_faults[line].uncorrectable);
+  fault.found         = 1'b0;
+  data_faults[line]   = fault;
+endfunction
+
+function void inject_tag_fault(int slice, int set, int way, bit uncorrectable);
+  tag_fault_t fault;
+  fault.way           = way;
+  fault.uncorrectable = uncorrectable;
+  tag_faults[slice*MAX_SETS+set].push_back(fault);
+endfunction
+
+// ============================================================================
+// Serialization
+// ============================================================================
+
+// Every lookup of a set checks all its tag and state entries
+function void find_tag_faults(int slice, int set, int requester, longint cycle);
+  int unsigned set_key = slice * MAX_SETS + set;
+  tag_fault_t  faults[$];
+  if (!tag_faults.exists(set_key)) return;
+  faults = tag_faults[set_key];
+  tag_faults.delete(set_key);
+  foreach (faults[i]) begin
+    int unsigned key = cache_key(slice, set, faults[i].way);
+    int owner = cached.exists(key) ? cached[key].owner : -1;
+    line_addr_t line = cached.exists(key) ? cached[key].line : '0;
+    if (!faults[i].uncorrectable) begin
+      log_event(ERR_TAG_CORR, slice, owner, line, set, faults[i].way, cycle);
+    end else begin
+      log_event(ERR_TAG_UNCORR, slice, tag_uncorr_requester ? requester : owner, line, set,
+                faults[i].way, cycle);
+      if (cached.exists(key)) begin
+        if (cached[key].dirty) lose_line(line);
+        data_faults.delete(line);
+        cached.delete(key);
+      end
+    end
+  end
+endfunction
+
+// A line leaves the array: dirty data is read out for its write-back
+function void evict(int slice, int set, int way, line_addr_t incoming, longint cycle);
+  int unsigned  key = cache_key(slice, set, way);
+  cached_line_t victim;
+  if (!cached.exists(key)) return;
+  victim = cached[key];
+  cached.delete(key);
+  if (victim.line == incoming) return;
+  if (victim.dirty && data_faults.exists(victim.line)) begin
+    if (data_faults[victim.line].uncorrectable) begin
+      if (victim_uncorr_logged) begin
+        log_event(ERR_DATA_UNCORR_DIRTY, slice, victim.owner, victim.line, set, way, cycle);
+      end
+      if (poison_tables[slice].size() < POISON_ENTRIES) begin
+        poison_tables[slice].push_back(victim.line);
+        log_event(ERR_POISON_ENTER, slice, victim.owner, victim.line, set, way, cycle);
+        if (poison_tables[slice].size() == POISON_ENTRIES) expect_irq_poison_full = 1'b1;
+      end else begin
+        log_event(ERR_POISON_FULL, slice, victim.owner, victim.line, set, way, cycle);
+      end
+      data_unknown[victim.line] = 1'b1;
+    end else begin
+      log_event(ERR_DATA_CORR, slice, victim.owner, victim.line, set, way, cycle);
+    end
+  end
+  if (victim.dirty && get_memory(memory_port_of(victim.line)).write_error.exists(victim.line)) begin
+    log_event(ERR_WB_RESP, slice, victim.owner, victim.line, set, way, cycle);
+    lose_line(victim.line);
+  end
+  data_faults.delete(victim.line);
+endfunction
+
+// Coverage of one beat by a write: 0 none, 1 part, 2 whole
+function int beat_coverage(line_be_t enables, int beat);
+  logic [BEAT_BYTES-1:0] lanes = enables[beat*BEAT_BYTES+:BEAT_BYTES];
+  if (lanes == '0) return 0;
+  if (&lanes) return 2;
+  return 1;
+endfunction
+
+// A hit that meets a data fault of its line
+function void hit_data_fault(int slice, int key, mnd_ser_t rec, mnd_model_visit visit,
+                             longint cycle);
+  data_fault_t fault = data_faults[rec.line];
+  cached_line_t copy = cached[key];
+  int set = set_of(rec.line);
+  int way = key % MAX_WAYS;
+  int coverage = rec.write ? beat_coverage(visit.wbe, fault.beat) : 1;
+  if (coverage == 0) return;
+  if (coverage == 2) begin
+    data_faults.delete(rec.line);
+    return;
+  end
+  if (!fault.uncorrectable) begin
+    log_event(ERR_DATA_CORR, slice, copy.owner, rec.line, set, way, cycle);
+    data_faults[rec.line].found = 1'b1;
+    if (rec.write) data_faults.delete(rec.line);
+    else scrub_due[rec.line] = 1'b1;
+  end else if (copy.dirty) begin
+    log_event(ERR_DATA_UNCORR_DIRTY, slice, copy.owner, rec.line, set, way, cycle);
+    if (!rec.write) visit.ecc_resp = RESP_SLVERR;
+  end else begin
+    // A clean line is invalidated and the request refetches it
+    log_event(ERR_DATA_UNCORR_CLEAN, slice, copy.owner, rec.line, set, way, cycle);
+    data_faults.delete(rec.line);
+    cached.delete(key);
+  end
+endfunction
+
+// Called for each read and write record ahead of the model's own handling
+function void ecc_request(int slice, mnd_ser_t rec, mnd_model_visit visit, longint cycle);
+  int set = set_of(rec.line);
+  bit poisoned;
+  longint key;
+  mnd_mem_state memory = get_memory(memory_port_of(rec.line));
+
+  find_tag_faults(slice, set, int'(rec.part), cycle);
+  poisoned = is_poisoned(slice, rec.line);
+
+  if (!rec.write) begin
+    if (poisoned) visit.ecc_resp = RESP_SLVERR;
+    else if (rec.outcome == SER_POISONED) begin
+      tb_error($sformatf(
+               "model: read of line %09h serialized as poisoned in slice %0d at cycle %0d, which the model has not poisoned",
+               rec.line,
+               slice,
+               cycle
+               ));
+    end
+    visit.data_unknown = data_unknown.exists(rec.line);
+  end else if (rec.full) begin
+    for (int i = 0; i < poison_tables[slice].size(); i++) begin
+      if (poison_tables[slice][i] == rec.line) begin
+        poison_tables[slice].delete(i);
+        break;
+      end
+    end
+    data_unknown.delete(rec.line);
+  end
+
+  key = find_cached(slice, rec.line);
+  case (rec.outcome)
+    SER_HIT: begin
+      if (key < 0) begin
+        // Brought back by a refetch that no request record shows
+        cached_line_t copy;
+        copy.line  = rec.line;
+        copy.owner = int'(rec.part);
+        copy.dirty = 1'b0;
+        key = cache_key(slice, set, int'(rec.way));
+        evict(slice, set, int'(rec.way), rec.line, cycle);
+        cached[int'(key)] = copy;
+      end
+      if (data_faults.exists(rec.line)) hit_data_fault(slice, int'(key), rec, visit, cycle);
+      if (rec.write && cached.exists(int'(key))) cached[int'(key)].dirty = 1'b1;
+    end
+    SER_MISS_ALLOC: begin
+      cached_line_t copy;
+      evict(slice, set, int'(rec.way), rec.line, cycle);
+      copy.line  = rec.line;
+      copy.owner = int'(rec.part);
+      copy.dirty = rec.write;
+      cached[cache_key(slice, set, int'(rec.way))] = copy;
+      data_faults.delete(rec.line);
+    end
+    SER_MISS_MERGE: begin
+      if (rec.write && key >= 0) cached[int'(key)].dirty = 1'b1;
+    end
+    SER_BYPASS: begin
+      if (rec.write && memory.write_error.exists(rec.line)) begin
+        log_event(ERR_WB_RESP, slice, int'(rec.part), rec.line, set, -1, cycle);
+        visit.write_lost = 1'b1;
+      end
+    end
+    default: ;
+  endcase
+endfunction
+
+// Injected operations: a scrub writes the corrected row back
+function void ecc_other_record(int slice, mnd_ser_t rec, longint cycle);
+  if (rec.op == OP_SCRUB || rec.op == OP_FIXUP) begin
+    find_tag_faults(slice, set_of(rec.line), int'(rec.part), cycle);
+  end
+  if (rec.op == OP_SCRUB) begin
+    scrub_due.delete(rec.line);
+    scrub_records[rec.line] = scrub_records.exists(rec.line) ? scrub_records[rec.line] + 1 : 1;
+  end
+  if (rec.op == OP_SCRUB && data_faults.exists(rec.line) && !data_faults[rec.line].uncorrectable &&
+      data_faults[rec.line].found) begin
+    data_faults.delete(rec.line);
+  end
+endfunction
