@@ -58,9 +58,8 @@ bit           expect_irq_poison_full;
 // in ERR_UNCORR, ahead of its POISON_ENTER or POISON_FULL
 bit           victim_uncorr_logged = 1'b1;
 
-// The partition of a TAG_UNCORR event when the entry's owner field cannot be
-// trusted: 1 takes the requester's partition, 0 the owner the model knows
-bit           tag_uncorr_requester = 1'b1;
+// Tag and state errors go to the partition of the operation that found
+// them, since an uncorrectable entry holds no owner to trust
 
 function void ecc_reset();
   cached.delete();
@@ -230,13 +229,11 @@ function void find_tag_faults(int slice, int set, int requester, longint cycle);
   tag_faults.delete(set_key);
   foreach (faults[i]) begin
     int unsigned key = cache_key(slice, set, faults[i].way);
-    int owner = cached.exists(key) ? cached[key].owner : -1;
     line_addr_t line = cached.exists(key) ? cached[key].line : '0;
     if (!faults[i].uncorrectable) begin
-      log_event(ERR_TAG_CORR, slice, owner, line, set, faults[i].way, cycle);
+      log_event(ERR_TAG_CORR, slice, requester, line, set, faults[i].way, cycle);
     end else begin
-      log_event(ERR_TAG_UNCORR, slice, tag_uncorr_requester ? requester : owner, line, set,
-                faults[i].way, cycle);
+      log_event(ERR_TAG_UNCORR, slice, requester, line, set, faults[i].way, cycle);
       if (cached.exists(key)) begin
         if (cached[key].dirty) lose_line(line);
         data_faults.delete(line);

@@ -64,10 +64,11 @@ function automatic int unsigned log_field(int unsigned status, string field);
   return (status >> regs({"MND_ERRLOG_", field, "_SHIFT"})) & regs({"MND_ERRLOG_", field, "_MASK"});
 endfunction
 
-// Kinds that name a way of the data array or the tag store
+// Kinds found in the data array or the tag store name their partition, set
+// and way; the others only their slice and line
 function automatic bit kind_has_way(int unsigned kind);
   return kind inside {ERR_DATA_CORR, ERR_TAG_CORR, ERR_DATA_UNCORR_CLEAN, ERR_DATA_UNCORR_DIRTY,
-                      ERR_TAG_UNCORR, ERR_POISON_ENTER};
+                      ERR_TAG_UNCORR};
 endfunction
 
 function automatic string event_text(int unsigned kind, int slice, int part, int set, int way,
@@ -200,6 +201,11 @@ task automatic store_now(int port, addr_t address, int size, int partition, int 
   settle();
 endtask
 
+function automatic int unsigned memory_reads_of(line_addr_t line);
+  mnd_mem_state memory = get_memory(model.memory_port_of(line));
+  return memory.reads_seen.exists(line) ? memory.reads_seen[line] : 0;
+endfunction
+
 // Lines of one slice and set that nobody has touched
 function automatic void fresh_set_lines(int slice, int set, int count, ref line_addr_t lines[$]);
   lines_of_slice_set(slice, set, count, addr_of(fresh_line()) + addr_t'(64'h10_0000_0000),
@@ -274,10 +280,12 @@ task automatic test_ecc_clean_read();
     line_addr_t line;
     string      where = $sformatf("clean_read round %0d", round);
     int         spacing = round / 3;
+    int unsigned memory_reads;
     fresh_set_lines(round % NUM_SLICES, 3 + 5 * round, 1, lines);
     line = lines[0];
     place_in_way0(line, 1'b0, where);
     inject_double(line, 0, round % BEATS, (round / 2) % WORDS_PER_BEAT);
+    memory_reads = memory_reads_of(line);
     case (round % 3)
       0: read_line_now(1, line, ANY_WAY_PART, RESP_OKAY, where);
       1: begin
@@ -309,6 +317,15 @@ task automatic test_ecc_clean_read();
         end
       end
     endcase
+    settle();
+    if (round % 3 == 2) begin
+      require(memory_reads_of(line) <= memory_reads + 1, $sformatf(
+              "%s: %0d memory reads of the line", where, memory_reads_of(line) - memory_reads));
+    end else begin
+      require(memory_reads_of(line) == memory_reads + 1, $sformatf(
+              "%s: %0d memory reads of the line, one refetch expected", where,
+              memory_reads_of(line) - memory_reads));
+    end
     read_line_now(3, line, ANY_WAY_PART, RESP_OKAY, {where, " reread"});
     check_err_state(where);
     require(model.expect_irq_uncorr == 1'b0, $sformatf("%s: a clean-line error raised ERR_UNCORR",
@@ -328,10 +345,12 @@ task automatic test_ecc_clean_store();
     int         codeword = (round / 2) % WORDS_PER_BEAT;
     int         store_word = round % 3 == 0 ? codeword : (codeword + 1) % WORDS_PER_BEAT;
     addr_t      address;
+    int unsigned memory_reads;
     fresh_set_lines(round % NUM_SLICES, 2 + 5 * round, 1, lines);
     line = lines[0];
     place_in_way0(line, 1'b0, where);
     inject_double(line, 0, beat, codeword);
+    memory_reads = memory_reads_of(line);
     address = addr_of(line) + addr_t'(beat * BEAT_BYTES + store_word * 8);
     case (round % 4)
       0: store_now(1 % NUM_PORTS, address, 3, ANY_WAY_PART);
@@ -339,6 +358,9 @@ task automatic test_ecc_clean_store();
       2: store_now(1 % NUM_PORTS, address + 4, 2, ONE_WAY_PART);
       default: store_now(1 % NUM_PORTS, address + 2, 1, ANY_WAY_PART);
     endcase
+    require(memory_reads_of(line) == memory_reads + 1, $sformatf(
+            "%s: %0d memory reads of the line, one refetch expected", where,
+            memory_reads_of(line) - memory_reads));
     read_line_now(2 % NUM_PORTS, line, ANY_WAY_PART, RESP_OKAY, where);
     check_err_state(where);
     require(model.poison_tables[model.slice_of(line)].size() == 0, $sformatf(
@@ -619,6 +641,7 @@ task automatic test_ecc_tag();
                                    uncorrectable ? "double" : "single",
                                    state_entry ? "state" : "tag", dirty ? "dirty" : "clean");
     ram_row_t    row_before;
+    int unsigned memory_reads;
     fresh_set_lines(round % NUM_SLICES, 30 + round, 1, lines);
     line = lines[0];
     place_in_way0(line, dirty, where);
@@ -628,7 +651,11 @@ task automatic test_ecc_tag();
     if (state_entry) flip_state(place.slice, place.set, 0, 2 + round, uncorrectable ? 12 : -1);
     else flip_tag(place.slice, place.set, 0, 1 + round, uncorrectable ? 20 + round : -1);
     model.inject_tag_fault(place.slice, place.set, 0, uncorrectable);
+    memory_reads = memory_reads_of(line);
     read_line_now(1, line, ANY_WAY_PART, RESP_OKAY, where);
+    require(memory_reads_of(line) == memory_reads + (uncorrectable ? 1 : 0), $sformatf(
+            "%s: %0d memory reads of the line for the read that found the error", where,
+            memory_reads_of(line) - memory_reads));
     read_line_now(2, line, ONE_WAY_PART, RESP_OKAY, {where, " again"});
     check_err_state(where);
     if (!uncorrectable) begin
