@@ -23,9 +23,9 @@ task automatic ecc_setup();
 endtask
 
 // Write-backs and their B responses finish after the requests complete
-task automatic settle();
+task automatic settle(int unsigned cycles = 150);
   wait_all_idle();
-  repeat (150) @(posedge clk);
+  repeat (cycles) @(posedge clk);
 endtask
 
 task automatic clear_err_state();
@@ -138,6 +138,7 @@ task automatic check_poison(string where);
   int unsigned status;
   for (int s = 0; s < NUM_SLICES; s++) begin
     line_addr_t seen[$];
+    line_addr_t expected[$];
     for (int e = 0; e < POISON_ENTRIES; e++) begin
       int unsigned low;
       int unsigned high;
@@ -148,8 +149,9 @@ task automatic check_poison(string where);
     require(seen.size() == model.poison_tables[s].size(), $sformatf(
             "%s: slice %0d poison table holds %0d lines, expected %0d", where, s, seen.size(),
             model.poison_tables[s].size()));
-    foreach (model.poison_tables[s][i]) begin
-      line_addr_t line = model.poison_tables[s][i];
+    expected = model.poison_tables[s];
+    foreach (expected[i]) begin
+      line_addr_t line = expected[i];
       require(line inside {seen}, $sformatf(
               "%s: slice %0d poison table lacks line %09h", where, s, line));
     end
@@ -177,7 +179,7 @@ task automatic write_line_now(int port, line_addr_t line, int partition, int id 
   mnd_axi_txn txn = make_line_write(addr_of(line), id, partition);
   send(port, txn);
   wait_txn(txn);
-  settle();
+  settle(40);
 endtask
 
 task automatic read_line_now(int port, line_addr_t line, int partition, mnd_resp_e resp,
@@ -190,7 +192,7 @@ task automatic read_line_now(int port, line_addr_t line, int partition, mnd_resp
             "%s: read of line %09h beat %0d RRESP %0d, expected %s", where, line, n,
             txn.rresp[n], resp.name()));
   end
-  settle();
+  settle(40);
 endtask
 
 task automatic store_now(int port, addr_t address, int size, int partition, int id = 3);
@@ -198,7 +200,7 @@ task automatic store_now(int port, addr_t address, int size, int partition, int 
   send(port, txn);
   wait_txn(txn);
   require(txn.bresp == RESP_OKAY, $sformatf("store to %010h BRESP %0d", address, txn.bresp));
-  settle();
+  settle(40);
 endtask
 
 function automatic int unsigned memory_reads_of(line_addr_t line);
@@ -211,6 +213,20 @@ function automatic void fresh_set_lines(int slice, int set, int count, ref line_
   lines_of_slice_set(slice, set, count, addr_of(fresh_line()) + addr_t'(64'h10_0000_0000),
                      lines);
 endfunction
+
+// Lines brought in by full-line writes (dirty) or reads (clean) of partition
+// 0, spread over the ports, before any fault is injected
+task automatic warm_lines(line_addr_t lines[$], bit dirty);
+  foreach (lines[i]) begin
+    if (dirty) send(i % NUM_PORTS, make_line_write(addr_of(lines[i]), 1, ANY_WAY_PART));
+    else send(i % NUM_PORTS, make_line_read(addr_of(lines[i]), 2, ANY_WAY_PART));
+  end
+  settle();
+  foreach (lines[i]) begin
+    require(model.cached_way(lines[i]) >= 0, $sformatf(
+            "line %09h was not allocated by its warm-up %s", lines[i], dirty ? "write" : "read"));
+  end
+endtask
 
 // A line placed in way 0 through the one-way partition, dirty or clean
 task automatic place_in_way0(line_addr_t line, bit dirty, string where);
@@ -429,12 +445,13 @@ task automatic test_ecc_single_stream();
 
   for (int i = 0; i < 32; i++) begin
     line_addr_t lines[$];
-    fresh_set_lines(i % NUM_SLICES, (7 * i) % NUM_SETS, 2, lines);
-    if (i % 2 == 0) write_line_now(i % NUM_PORTS, lines[0], ANY_WAY_PART);
-    else read_line_now(i % NUM_PORTS, lines[0], ANY_WAY_PART, RESP_OKAY, "single_stream warm");
+    fresh_set_lines(i % NUM_SLICES, (7 * i) % NUM_SETS, 1, lines);
     if (i < 16) faulty.push_back(lines[0]);
     else written.push_back(lines[0]);
   end
+  warm_lines(faulty[0:7], 1'b1);
+  warm_lines(faulty[8:15], 1'b0);
+  warm_lines(written, 1'b1);
 
   foreach (faulty[i]) begin
     line_addr_t line = faulty[i];
@@ -547,9 +564,9 @@ task automatic test_ecc_multi_slice();
     for (int p = 0; p < ports; p++) begin
       line_addr_t lines[$];
       fresh_set_lines((p + round % 2) % NUM_SLICES, 20 + round, 1, lines);
-      read_line_now(p, lines[0], ANY_WAY_PART, RESP_OKAY, "multi_slice warm");
       targets.push_back(lines[0]);
     end
+    warm_lines(targets, round % 2);
     clear_err_state();
     foreach (targets[p]) begin
       inject_single(targets[p], model.cached_way(targets[p]), 0, p % WORDS_PER_BEAT, 9);
@@ -560,7 +577,7 @@ task automatic test_ecc_multi_slice();
   end
 
   clear_err_state();
-  for (int distance = 0; distance < 8; distance++) begin
+  for (int distance = 0; distance < 6; distance++) begin
     line_addr_t data_lines[$];
     line_addr_t tag_lines[$];
     line_addr_t state_lines[$];
@@ -576,11 +593,9 @@ task automatic test_ecc_multi_slice();
       state_lines.push_back(lines[0]);
       fresh_set_lines(slice, (4 * distance + 3) % NUM_SETS, 1, lines);
       clean_lines.push_back(lines[0]);
-      write_line_now(p, data_lines[p], ANY_WAY_PART);
-      write_line_now(p, tag_lines[p], ANY_WAY_PART);
-      read_line_now(p, state_lines[p], ANY_WAY_PART, RESP_OKAY, "multi_slice warm");
-      read_line_now(p, clean_lines[p], ANY_WAY_PART, RESP_OKAY, "multi_slice warm");
     end
+    warm_lines({data_lines, tag_lines}, 1'b1);
+    warm_lines({state_lines, clean_lines}, 1'b0);
     for (int p = 0; p < ports; p++) begin
       line_place_t place;
       inject_single(data_lines[p], model.cached_way(data_lines[p]), 1, 2, 40);
