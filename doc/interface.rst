@@ -848,8 +848,9 @@ already in the table takes no second entry.
 
 While a line is in the table, all reads of it return SLVERR. A read that finds
 the line in the table at its serialization point has the outcome SER_POISONED
-and counts as MISS. It is served as a miss whose fill answers SLVERR, so the
-line is never allocated from memory while it is poisoned. The fill read of a
+and counts as MISS. If the line is cached (a cleaned line), the hit answers
+SLVERR. Otherwise the read is served as a miss whose fill answers SLVERR, so
+the line is never allocated from memory while it is poisoned. The fill read of a
 line always waits for the write-back of that line and is checked against the
 table when it is issued, so a read serialized after the eviction but before
 the entry also returns SLVERR.

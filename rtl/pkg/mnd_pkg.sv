@@ -348,6 +348,7 @@ package mnd_pkg;
   typedef struct packed {
     logic                   write;
     logic                   scrub;
+    logic                   poisoned;
     logic [SET_W-1:0]       set;
     logic [WAY_W-1:0]       way;
     logic [BEATS-1:0]       beats;

@@ -67,6 +67,7 @@ module mnd_data_array
     logic [WAY_W-1:0]                                  way;
     logic                                              dirty;
     logic                                              scrub;
+    logic                                              poisoned;
   } bank_op_t;
 
   // Bank row {set >> 1, way}; set and way bits above the geometry are zero
@@ -191,6 +192,7 @@ module mnd_data_array
     hit_op.way        = hit_candidate.way;
     hit_op.dirty      = hit_candidate.dirty;
     hit_op.scrub      = hit_candidate.scrub;
+    hit_op.poisoned   = hit_candidate.poisoned;
     if (hit_candidate.scrub) begin
       // Read, correct and write back both beats with no bytes of its own
       hit_op.kind       = BANK_HIT_WRITE;
@@ -375,8 +377,9 @@ module mnd_data_array
   always_ff @(posedge clk) begin
     if (out_load) begin
       out_data_q <= read_corrected[out_pair];
-      out_resp_q <= |(beat_uncorrectable[out_pair] & ret_q[out_pair].beats) ? RESP_SLVERR :
-          RESP_OKAY;
+      // A read hit of a line in the poison table answers SLVERR as a miss would
+      out_resp_q <= (|(beat_uncorrectable[out_pair] & ret_q[out_pair].beats) ||
+                     ret_q[out_pair].poisoned) ? RESP_SLVERR : RESP_OKAY;
       out_port_q <= ret_q[out_pair].port;
       out_tag_q <= ret_q[out_pair].tag;
       out_first_q <= ret_q[out_pair].first_beat;

@@ -423,6 +423,7 @@ module mnd_lookup_pipe
   logic             [LINE_ADDR_W-1:0] s5_line;
   logic                               s5_hit;
   logic                               s5_scrub;
+  logic                               s5_poisoned;
   mnd_ser_outcome_e                   s5_outcome;
   logic             [      WAY_W-1:0] s5_way;
   logic                               s5_line_dirty;
@@ -492,6 +493,7 @@ module mnd_lookup_pipe
     s5_victim_line  <= s4_victim_line;
     s5_victim_owner <= s4_victim_owner;
     s5_owner        <= s4_owner;
+    s5_poisoned     <= mshr.s4_poisoned & s4_request & ~s4_req.write;
   end
 
   // Data errors of a hit count for the owner of the line
@@ -508,6 +510,7 @@ module mnd_lookup_pipe
   assign darray.hit_valid = s5_hit;
   assign darray.hit.write = s5_req.write | s5_scrub;
   assign darray.hit.scrub = s5_scrub;
+  assign darray.hit.poisoned = s5_poisoned;
   assign darray.hit.set = s5_set;
   assign darray.hit.way = s5_way;
   assign darray.hit.beats = s5_req.beats;

@@ -416,7 +416,7 @@ module mnd_lookup_s4
   // A merge into a bypass MSHR is served without allocating, so it counts
   // as a bypass
   assign count_valid         = go & is_request;
-  assign count_hit           = hit;
+  assign count_hit           = hit & ~poisoned_read;
   assign count_miss          = (merge & ~mshr_match_bypass) | allocate | poisoned_read;
   assign count_bypass        = ((merge & mshr_match_bypass) | bypass) & ~poisoned_read;
   assign count_prot_overflow = (hit & hit_overflow) | (allocate & alloc_overflow);

@@ -52,6 +52,9 @@ module tb_mnd_data_array;
 
   assign rdata.ready = 1'b1;
 
+  // Hits issued while poison_next is set carry the poisoned flag
+  bit          poison_next;
+
   // Scrub requests are taken at once unless a step holds them back
   mnd_inject_t scrub_log  [$];
   bit          scrub_hold;
@@ -275,6 +278,7 @@ module tb_mnd_data_array;
     hit.inflight         = 3'(entry);
     hit.wdata.data       = data;
     hit.wdata.be         = be;
+    hit.poisoned         = poison_next & ~write;
     next_tag++;
 
     if (write) begin
@@ -293,6 +297,7 @@ module tb_mnd_data_array;
           expect_read.resp = RESP_SLVERR;
         end
       end
+      if (hit.poisoned) expect_read.resp = RESP_SLVERR;
       read_queue.push_back(expect_read);
     end
 
@@ -801,6 +806,19 @@ module tb_mnd_data_array;
     err_log.delete();
     scrub_log.delete();
 
+    // A poisoned read hit answers SLVERR on clean data, with no event
+    poison_next = 1'b1;
+    issue_hit(1'b0, 2, 9, 2'b11, '0, '0, 1'b0);
+    issue_hit(1'b0, 3, 9, 2'b10, '0, '0, 1'b1);
+    wait_idle();
+    poison_next = 1'b0;
+    issue_hit(1'b0, 2, 9, 2'b11, '0, '0, 1'b0);
+    wait_idle();
+    if (err_log.size() != 0 || scrub_log.size() != 0) begin
+      $error("poisoned reads: %0d events, %0d scrub requests", err_log.size(), scrub_log.size());
+      errors++;
+    end
+
     // Requests wait while the scheduler holds them, and the queue keeps four
     @(negedge clk);
     scrub_hold = 1'b1;
@@ -812,6 +830,7 @@ module tb_mnd_data_array;
     wait_idle();
     @(negedge clk);
     scrub_hold = 1'b0;
+    poison_next = 1'b0;
     repeat (8) @(posedge clk);
     if (scrub_log.size() != 4) begin
       $error("held scrub queue delivered %0d requests, expected 4", scrub_log.size());
