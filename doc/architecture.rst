@@ -433,6 +433,14 @@ is executed as a read-modify-write of both beats with no bytes of its own.
 Victim reads report no event here. Their flags travel with the victim to the
 write-back unit.
 
+A clean-line hit read whose requested beats hold an uncorrectable word sends
+no beat and keeps its in-flight entry. The array queues a FIXUP_REFETCH that
+names the entry, in a queue as deep as the in-flight table. In S4 the fix-up
+replays until an MSHR is free. In S5 it sets the way's fill pending, sends
+MSHR_REFETCH with the read's target (kept by the pipeline per in-flight
+entry), gives back the read's response space and releases the entry. The
+refetch then completes as a fill into the same way.
+
 5.6 MSHR file
 -------------
 

@@ -94,7 +94,7 @@ and the test or run that covers it.
      - Data corruption or order broken
      - The in-flight entry keeps the line busy, and a fix-up operation turns
        the read into a refetch in its original place.
-     - top_ecc_clean_read (fails, the refetch fix-up is not built)
+     - top_ecc_clean_read, core_darray
    * - 9
      - The victim rule let a partition evict lines of a partition whose mask
        no longer held the way. After partitioning is turned on or a mask

@@ -917,7 +917,13 @@ errors are counted (section 8.1).
      - None
    * - Double-bit error in a data word of a clean line, read hit
      - The line is invalidated and the read is refetched in its own place.
-       The read completes with OKAY and the memory's data.
+       The read completes with OKAY and the memory's data. Its in-flight
+       entry holds the line until a refetch fix-up has passed S5, which
+       gives the way to an MSHR with the fill pending, so every later request
+       of the line merges into the refetch or waits for it. The fix-up waits
+       in the replay queue while no MSHR is free. DATA_UNCORR_CLEAN is
+       reported. An error only in a beat that the read does not request is
+       reported and the read is answered OKAY.
      - None
    * - Double-bit error in a data word of a clean line, partial store hit
      - The line is invalidated and the store becomes an allocating miss that

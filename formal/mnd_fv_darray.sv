@@ -29,6 +29,7 @@ module mnd_fv_darray
   mnd_darray_if darray ();
   mnd_rdata_if rdata ();
   mnd_inject_if scrub ();
+  mnd_inject_if fixup ();
   mnd_err_evt_t [1:0] err_evt;
 
   assign darray.hit_valid  = hit_valid;
@@ -37,6 +38,7 @@ module mnd_fv_darray
   assign darray.miss       = miss;
   assign rdata.ready       = 1'b1;
   assign scrub.ready       = 1'b1;
+  assign fixup.ready       = 1'b1;
 
   mnd_data_array #(
       .NUM_SETS       (NUM_SETS),
@@ -48,6 +50,7 @@ module mnd_fv_darray
       .darray (darray),
       .rdata  (rdata),
       .scrub  (scrub),
+      .fixup  (fixup),
       .err_evt(err_evt)
   );
 
@@ -134,6 +137,10 @@ module mnd_fv_darray
         assume (!miss_valid);
         assume (!hit_valid || lowest_free[hit.inflight]);
         assume (hit.write ? (hit.wdata.be == '1) : (hit.beats == 2'b01));
+        // A clean-line read that meets an uncorrectable word leaves through
+        // the refetch fix-up and is released by S5, outside this unit, so
+        // reads are taken as dirty here
+        assume (hit.write || hit.dirty);
         assume (32'(hit.set) < NUM_SETS);
         assume (32'(hit.way) < NUM_WAYS);
       end

@@ -30,6 +30,9 @@ module mnd_chk_data_array
     // Release
     input logic                  done_valid,
     input logic [INFLIGHT_W-1:0] done_inflight,
+    // Reads handed to the refetch fix-up, released later by S5
+    input logic                  refetch_valid,
+    input logic [INFLIGHT_W-1:0] refetch_inflight,
     // Merge write
     input logic [           1:0] merge_due,
     input logic [           1:0] merge_issued
@@ -93,7 +96,8 @@ module mnd_chk_data_array
       for (int e = 0; e < INFLIGHT_ENTRIES; e++) begin
         if (hit_valid && hit_inflight == INFLIGHT_W'(e)) begin
           outstanding_q[e] <= 1'b1;
-        end else if (done_valid && done_inflight == INFLIGHT_W'(e)) begin
+        end else if ((done_valid && done_inflight == INFLIGHT_W'(e)) ||
+                     (refetch_valid && refetch_inflight == INFLIGHT_W'(e))) begin
           outstanding_q[e] <= 1'b0;
         end
       end
@@ -103,6 +107,12 @@ module mnd_chk_data_array
   a_hit_entry_free :
   assert property (@(posedge clk) disable iff (!rst_n) hit_valid |-> !outstanding_q[hit_inflight])
   else $error("hit arrived on in-flight entry %0d already outstanding", hit_inflight);
+
+  a_refetch_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      refetch_valid |-> outstanding_q[refetch_inflight] &&
+      !(done_valid && done_inflight == refetch_inflight))
+  else $error("refetch of entry %0d without an outstanding read", refetch_inflight);
 
   a_done_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> outstanding_q[done_inflight])

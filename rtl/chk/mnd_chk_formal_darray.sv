@@ -15,6 +15,9 @@ module mnd_chk_formal_darray #(
     input logic [INDEX_W-1:0] hit_inflight,
     input logic               done_valid,
     input logic [INDEX_W-1:0] done_inflight,
+    // A read handed to the refetch fix-up leaves the array's care
+    input logic               refetch_valid,
+    input logic [INDEX_W-1:0] refetch_inflight,
     input logic               miss_valid,
     input logic               miss_ready,
 
@@ -43,7 +46,8 @@ module mnd_chk_formal_darray #(
         if (hit_valid && hit_inflight == INDEX_W'(entry)) begin
           held_q[entry] <= 1'b1;
           age_q[entry]  <= 1;
-        end else if (done_valid && done_inflight == INDEX_W'(entry)) begin
+        end else if ((done_valid && done_inflight == INDEX_W'(entry)) ||
+                     (refetch_valid && refetch_inflight == INDEX_W'(entry))) begin
           held_q[entry] <= 1'b0;
           age_q[entry]  <= 0;
         end else if (held_q[entry]) begin

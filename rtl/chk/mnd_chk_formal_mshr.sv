@@ -75,11 +75,14 @@ module mnd_chk_formal_mshr
   logic [  KEY_W-1:0] rdata_key;
   logic [INDEX_W-1:0] cmd_entry;
 
+  // A refetch allocates like a fill of its own way, with no victim
   assign alloc = cmd_valid & (cmd_kind inside {MSHR_ALLOC_FILL, MSHR_ALLOC_NOFILL,
-                                              MSHR_BYPASS_READ, MSHR_BYPASS_WRITE});
-  assign alloc_kind = cmd_kind inside {MSHR_ALLOC_FILL, MSHR_ALLOC_NOFILL};
-  assign alloc_fill_read = alloc & (cmd_kind inside {MSHR_ALLOC_FILL, MSHR_BYPASS_READ});
-  assign alloc_write = alloc & ((alloc_kind & cmd_victim_dirty) | (cmd_kind == MSHR_BYPASS_WRITE));
+                                              MSHR_BYPASS_READ, MSHR_BYPASS_WRITE, MSHR_REFETCH});
+  assign alloc_kind = cmd_kind inside {MSHR_ALLOC_FILL, MSHR_ALLOC_NOFILL, MSHR_REFETCH};
+  assign alloc_fill_read = alloc & (cmd_kind inside {MSHR_ALLOC_FILL, MSHR_BYPASS_READ,
+                                                     MSHR_REFETCH});
+  assign alloc_write = alloc & ((alloc_kind & cmd_victim_dirty & (cmd_kind != MSHR_REFETCH)) |
+                                (cmd_kind == MSHR_BYPASS_WRITE));
   assign merge = cmd_valid & (cmd_kind == MSHR_MERGE);
   assign retire = cmd_valid & (cmd_kind == MSHR_RETIRE);
   assign read_target = ~cmd_write & (alloc_fill_read | merge);

@@ -112,13 +112,15 @@ bind mnd_lookup_pipe mnd_chk_formal_victim #(
 bind mnd_data_array mnd_chk_formal_darray #(
     .MISS_WAIT_LIMIT(MISS_WAIT_LIMIT)
 ) u_chk_formal_darray (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .hit_valid      (darray.hit_valid),
-    .hit_inflight   (darray.hit.inflight),
-    .done_valid     (darray.done_valid),
-    .done_inflight  (darray.done_inflight),
-    .miss_valid     (darray.miss_valid),
-    .miss_ready     (darray.miss_ready),
-    .release_pending(done_pending_q)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .hit_valid       (darray.hit_valid),
+    .hit_inflight    (darray.hit.inflight),
+    .done_valid      (darray.done_valid),
+    .done_inflight   (darray.done_inflight),
+    .refetch_valid   (refetch_wanted_q),
+    .refetch_inflight(INFLIGHT_W'(refetch_request_q.mshr)),
+    .miss_valid      (darray.miss_valid),
+    .miss_ready      (darray.miss_ready),
+    .release_pending (done_pending_q)
 );

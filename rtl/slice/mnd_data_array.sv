@@ -16,6 +16,7 @@ module mnd_data_array
            mnd_darray_if.array       darray,
            mnd_rdata_if.src          rdata,
            mnd_inject_if.src         scrub,
+           mnd_inject_if.src         fixup,
     // One record per bank pair, for hit reads and read-modify-writes
     output mnd_err_evt_t       [1:0] err_evt
 );
@@ -355,6 +356,16 @@ module mnd_data_array
   logic                               out_beat;
   logic                               out_last;
 
+  // A clean line whose requested beats hold an uncorrectable word is not
+  // answered here. The read becomes a refetch from memory, and its in-flight
+  // entry stays taken until the refetch fix-up passes S5.
+  logic      [ PAIRS-1:0]             refetch;
+
+  for (genvar p = 0; p < PAIRS; p++) begin : g_refetch
+    assign refetch[p] = (ret_kind_q[p] == BANK_HIT_READ) & ~ret_q[p].dirty & ~ret_q[p].poisoned &
+        |(beat_uncorrectable[p] & ret_q[p].beats);
+  end
+
   assign out_load = (ret_kind_q[0] == BANK_HIT_READ) | (ret_kind_q[1] == BANK_HIT_READ);
   assign out_pair = (ret_kind_q[1] == BANK_HIT_READ);
   assign out_beat = (&out_beats_q) ? out_first_q : out_beats_q[1];
@@ -366,7 +377,7 @@ module mnd_data_array
       out_valid_q <= 1'b0;
       out_beats_q <= '0;
     end else if (out_load) begin
-      out_valid_q <= |ret_q[out_pair].beats;
+      out_valid_q <= |ret_q[out_pair].beats & ~refetch[out_pair];
       out_beats_q <= ret_q[out_pair].beats;
     end else if (out_send) begin
       out_valid_q <= ~out_last;
@@ -409,7 +420,7 @@ module mnd_data_array
   always_comb begin
     done_set = '0;
     for (int p = 0; p < PAIRS; p++) begin
-      if (ret_kind_q[p] == BANK_HIT_READ) begin
+      if (ret_kind_q[p] == BANK_HIT_READ && !refetch[p]) begin
         done_set[ret_q[p].inflight] = 1'b1;
       end
       if ((iss_kind_q[p] == BANK_HIT_WRITE && !(|iss_q[p].merge_bank)) ||
@@ -502,7 +513,7 @@ module mnd_data_array
     if (!rst_n) begin
       scrub_wanted_q <= 1'b0;
     end else begin
-      scrub_wanted_q <= out_load & |beat_corrected[out_pair];
+      scrub_wanted_q <= out_load & |beat_corrected[out_pair] & ~refetch[out_pair];
     end
   end
 
@@ -535,6 +546,54 @@ module mnd_data_array
       .count     (),
       .empty     (),
       .full      (scrub_full)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // ==========================================================================
+  // Refetch fix-ups
+  // ==========================================================================
+  // One per read turned into a refetch. Each holds an in-flight entry, so the
+  // queue, as deep as the in-flight table, never refuses one.
+  logic        refetch_wanted_q;
+  mnd_inject_t refetch_request_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      refetch_wanted_q <= 1'b0;
+    end else begin
+      refetch_wanted_q <= |refetch;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_load) begin
+      refetch_request_q       <= '0;
+      refetch_request_q.op    <= OP_FIXUP;
+      refetch_request_q.fixup <= FIXUP_REFETCH;
+      refetch_request_q.line  <= ret_q[out_pair].line;
+      refetch_request_q.set   <= ret_q[out_pair].set;
+      refetch_request_q.way   <= ret_q[out_pair].way;
+      refetch_request_q.part  <= ret_q[out_pair].part;
+      refetch_request_q.mshr  <= MSHR_W'(ret_q[out_pair].inflight);
+    end
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  mnd_fifo #(
+      .WIDTH($bits(mnd_inject_t)),
+      .DEPTH(INFLIGHT_ENTRIES)
+  ) u_fixup_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(refetch_wanted_q),
+      .push_ready(),
+      .push_data (refetch_request_q),
+      .pop_valid (fixup.valid),
+      .pop_ready (fixup.ready),
+      .pop_data  (fixup.op),
+      .count     (),
+      .empty     (),
+      .full      ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 

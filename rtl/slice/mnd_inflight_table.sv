@@ -24,7 +24,10 @@ module mnd_inflight_table
     input  logic [      WAY_W-1:0] alloc_way,
     // Entry released by the data array
     input  logic                   release_valid,
-    input  logic [    INDEX_W-1:0] release_index
+    input  logic [    INDEX_W-1:0] release_index,
+    // Entry of a read turned into a refetch, released by its fix-up in S5
+    input  logic                   refetch_release_valid,
+    input  logic [    INDEX_W-1:0] refetch_release_index
 );
 
   logic [ENTRIES-1:0]                  valid_q;
@@ -74,7 +77,8 @@ module mnd_inflight_table
     logic drop;
 
     assign take = alloc_valid & free_onehot[e];
-    assign drop = release_valid & (release_index == INDEX_W'(e));
+    assign drop = (release_valid & (release_index == INDEX_W'(e))) |
+        (refetch_release_valid & (refetch_release_index == INDEX_W'(e)));
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin

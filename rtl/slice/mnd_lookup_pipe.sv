@@ -301,6 +301,11 @@ module mnd_lookup_pipe
   assign s4_owned_protected = s4_forward ? s5_owned_protected_count : s4_owned_protected_count;
 
   // In-flight table
+  logic                               s4_refetch;
+  logic             [ INFLIGHT_W-1:0] s4_refetch_index;
+  mnd_req_t                           s4_refetch_req;
+  logic                               s5_refetch;
+  logic             [ INFLIGHT_W-1:0] s5_refetch_index;
   logic                               inflight_line_busy;
   logic             [   MAX_WAYS-1:0] inflight_busy_ways;
   logic                               inflight_full;
@@ -334,20 +339,22 @@ module mnd_lookup_pipe
   mnd_inflight_table #(
       .ENTRIES(INFLIGHT_ENTRIES)
   ) u_inflight (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .lookup_line  (s4_line),
-      .lookup_set   (s4_set),
-      .line_busy    (inflight_line_busy),
-      .busy_ways    (inflight_busy_ways),
-      .full         (inflight_full),
-      .free_index   (inflight_free),
-      .alloc_valid  (s4_go & s4_hit),
-      .alloc_line   (s4_line),
-      .alloc_set    (s4_set),
-      .alloc_way    (s4_way),
-      .release_valid(darray.done_valid),
-      .release_index(darray.done_inflight)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .lookup_line          (s4_line),
+      .lookup_set           (s4_set),
+      .line_busy            (inflight_line_busy),
+      .busy_ways            (inflight_busy_ways),
+      .full                 (inflight_full),
+      .free_index           (inflight_free),
+      .alloc_valid          (s4_go & s4_hit),
+      .alloc_line           (s4_line),
+      .alloc_set            (s4_set),
+      .alloc_way            (s4_way),
+      .release_valid        (darray.done_valid),
+      .release_index        (darray.done_inflight),
+      .refetch_release_valid(s5_refetch),
+      .refetch_release_index(s5_refetch_index)
   );
 
   // MSHR lookup
@@ -455,6 +462,7 @@ module mnd_lookup_pipe
       s5_valid     <= 1'b0;
       s5_hit       <= 1'b0;
       s5_scrub     <= 1'b0;
+      s5_refetch   <= 1'b0;
       s5_cmd_valid <= 1'b0;
       s5_give      <= 1'b0;
       s5_wack      <= 1'b0;
@@ -463,6 +471,7 @@ module mnd_lookup_pipe
       s5_valid               <= s4_go;
       s5_hit                 <= s4_go & s4_hit;
       s5_scrub               <= s4_go & s4_hit & (s4_op == OP_SCRUB);
+      s5_refetch             <= s4_go & s4_refetch;
       s5_cmd_valid           <= s4_cmd_valid;
       s5_give                <= s4_give;
       s5_wack                <= s4_wack;
@@ -476,24 +485,59 @@ module mnd_lookup_pipe
   end
 
   always_ff @(posedge clk) begin
-    s5_op           <= s4_op;
-    s5_req          <= s4_req;
-    s5_inject_part  <= s4_inject.part;
-    s5_line         <= s4_line;
-    s5_set          <= s4_set;
-    s5_tags         <= s4_next_tags;
-    s5_states       <= s4_next_states;
-    s5_outcome      <= s4_outcome;
-    s5_way          <= s4_way;
-    s5_line_dirty   <= s4_line_dirty;
-    s5_inflight     <= inflight_free;
-    s5_cmd          <= s4_cmd;
-    s5_cmd_id       <= s4_cmd_id;
-    s5_victim_dirty <= s4_victim_dirty;
-    s5_victim_line  <= s4_victim_line;
-    s5_victim_owner <= s4_victim_owner;
-    s5_owner        <= s4_owner;
-    s5_poisoned     <= mshr.s4_poisoned & s4_request & ~s4_req.write;
+    s5_op            <= s4_op;
+    s5_req           <= s4_refetch ? s4_refetch_req : s4_req;
+    s5_refetch_index <= s4_refetch_index;
+    s5_inject_part   <= s4_inject.part;
+    s5_line          <= s4_line;
+    s5_set           <= s4_set;
+    s5_tags          <= s4_next_tags;
+    s5_states        <= s4_next_states;
+    s5_outcome       <= s4_outcome;
+    s5_way           <= s4_way;
+    s5_line_dirty    <= s4_line_dirty;
+    s5_inflight      <= inflight_free;
+    s5_cmd           <= s4_cmd;
+    s5_cmd_id        <= s4_cmd_id;
+    s5_victim_dirty  <= s4_victim_dirty;
+    s5_victim_line   <= s4_victim_line;
+    s5_victim_owner  <= s4_victim_owner;
+    s5_owner         <= s4_owner;
+    s5_poisoned      <= mshr.s4_poisoned & s4_request & ~s4_req.write;
+  end
+
+  // Read targets of hits in flight
+  // A clean-line read hit that finds an uncorrectable word becomes a refetch.
+  // Its fix-up names the read's in-flight entry, and the read's target is
+  // taken from here into the MSHR command, so the read keeps its place.
+  logic [PORT_W-1:0] target_port_q  [INFLIGHT_ENTRIES];
+  logic [ ROB_W-1:0] target_tag_q   [INFLIGHT_ENTRIES];
+  logic [ BEATS-1:0] target_beats_q [INFLIGHT_ENTRIES];
+  logic              target_first_q [INFLIGHT_ENTRIES];
+  logic [S_ID_W-1:0] target_axi_id_q[INFLIGHT_ENTRIES];
+
+  always_ff @(posedge clk) begin
+    if (s5_hit) begin
+      target_port_q[s5_inflight]   <= s5_req.port;
+      target_tag_q[s5_inflight]    <= s5_req.tag;
+      target_beats_q[s5_inflight]  <= s5_req.beats;
+      target_first_q[s5_inflight]  <= s5_req.first_beat;
+      target_axi_id_q[s5_inflight] <= s5_req.axi_id;
+    end
+  end
+
+  assign s4_refetch = (s4_op == OP_FIXUP) && (s4_inject.fixup == FIXUP_REFETCH);
+  assign s4_refetch_index = s4_inject.mshr[INFLIGHT_W-1:0];
+
+  always_comb begin
+    s4_refetch_req            = '0;
+    s4_refetch_req.line       = s4_inject.line;
+    s4_refetch_req.beats      = target_beats_q[s4_refetch_index];
+    s4_refetch_req.first_beat = target_first_q[s4_refetch_index];
+    s4_refetch_req.port       = target_port_q[s4_refetch_index];
+    s4_refetch_req.tag        = target_tag_q[s4_refetch_index];
+    s4_refetch_req.axi_id     = target_axi_id_q[s4_refetch_index];
+    s4_refetch_req.stamp.part = s4_inject.part;
   end
 
   // Data errors of a hit count for the owner of the line

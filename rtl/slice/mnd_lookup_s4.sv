@@ -200,6 +200,8 @@ module mnd_lookup_s4
   logic bypass;
   logic poisoned_read;
   logic scrub_go;
+  logic refetch_fixup;
+  logic refetch_wait;
 
   assign allocate_policy = is_write ? (req.stamp.cfg.write_alloc |
                                        (req.stash & req.stamp.cfg.stash_en)) :
@@ -213,8 +215,15 @@ module mnd_lookup_s4
   assign park_request = ~replay_request & (park_marker | (mshr_match & ~mshr_merge_ok) |
                                            (new_miss & (~mshr_alloc_ok | mshr_waiter)));
 
-  assign go = valid & (~is_request | (~replay_request & ~park_request));
-  assign replay = valid & is_request & replay_request;
+  // A refetch fix-up needs an MSHR for the line and waits in the replay
+  // queue until one is free. The in-flight entry of its read keeps every
+  // other request of the line behind it meanwhile.
+  assign refetch_fixup = (op == OP_FIXUP) & (inject.fixup == FIXUP_REFETCH);
+  assign refetch_wait = refetch_fixup & ~mshr_alloc_ok;
+
+  assign go = valid & ((~is_request & ~refetch_wait) | (is_request & ~replay_request &
+                                                        ~park_request));
+  assign replay = valid & ((is_request & replay_request) | refetch_wait);
   assign park = valid & is_request & park_request;
   assign park_mshr = park & ~park_marker & new_miss;
 
@@ -263,10 +272,10 @@ module mnd_lookup_s4
       (inject.fixup == FIXUP_FILL_DONE || inject.fixup == FIXUP_FILL_ERROR);
 
   always_comb begin
-    mshr_cmd_valid = go & ((is_request & ~hit) | fill_fixup);
+    mshr_cmd_valid = go & ((is_request & ~hit) | fill_fixup | refetch_fixup);
     mshr_id        = '0;
     if (!is_request) begin
-      mshr_cmd = MSHR_RETIRE;
+      mshr_cmd = refetch_fixup ? MSHR_REFETCH : MSHR_RETIRE;
       mshr_id  = inject.mshr;
     end else if (merge) begin
       mshr_cmd = MSHR_MERGE;
@@ -280,8 +289,9 @@ module mnd_lookup_s4
 
   // Reads that do not hit get their data from the MSHR file, so their
   // response space goes back; a write keeps it for its acknowledgement.
-  assign rsp_give = (replay | park | (go & is_request & ~is_write & ~hit));
-  assign wack     = go & is_request & is_write;
+  assign rsp_give = (replay & is_request) | park | (go & is_request & ~is_write & ~hit) |
+      (go & refetch_fixup);
+  assign wack = go & is_request & is_write;
 
   // ==========================================================================
   // Row updates
@@ -363,6 +373,12 @@ module mnd_lookup_s4
               FIXUP_FILL_DONE: begin
                 inject_states[w].pending = 1'b0;
                 inject_tags[w].dirty     = tags[w].dirty | inject.dirty;
+              end
+              // The way keeps its line with the fill pending, so requests of
+              // the line merge into the refetch's MSHR
+              FIXUP_REFETCH: begin
+                inject_tags[w].dirty     = 1'b0;
+                inject_states[w].pending = 1'b1;
               end
               FIXUP_FILL_ERROR, FIXUP_INVALIDATE: begin
                 inject_tags[w].valid     = 1'b0;

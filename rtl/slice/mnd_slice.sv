@@ -44,8 +44,6 @@ module mnd_slice
 
   // Injectors that the error handling, maintenance walker and stash sweep
   // will drive stay idle until those units exist.
-  assign fixup_darray.valid = 1'b0;
-  assign fixup_darray.op    = '0;
   assign maint_inject.valid = 1'b0;
   assign maint_inject.op    = '0;
   assign sweep.valid        = 1'b0;
@@ -109,6 +107,7 @@ module mnd_slice
       .darray (darray),
       .rdata  (hit_rdata),
       .scrub  (scrub),
+      .fixup  (fixup_darray),
       .err_evt(array_err)
   );
 

@@ -36,6 +36,7 @@ module tb_mnd_data_array;
   mnd_darray_if darray ();
   mnd_rdata_if rdata ();
   mnd_inject_if scrub ();
+  mnd_inject_if fixup ();
 
   mnd_data_array #(
       .NUM_SETS       (NUM_SETS),
@@ -47,17 +48,29 @@ module tb_mnd_data_array;
       .darray (darray.array),
       .rdata  (rdata.src),
       .scrub  (scrub.src),
+      .fixup  (fixup.src),
       .err_evt(err_evt)
   );
 
   assign rdata.ready = 1'b1;
 
+  // Refetch fix-ups stand for the pipeline's S5, which releases the read's
+  // in-flight entry when the fix-up passes
+  typedef struct {
+    int unsigned set;
+    int unsigned way;
+    int unsigned entry;
+  } refetch_expect_t;
+
+  refetch_expect_t refetch_queue     [$];
+  int unsigned     refetches_checked;
+
   // Hits issued while poison_next is set carry the poisoned flag
-  bit          poison_next;
+  bit              poison_next;
 
   // Scrub requests are taken at once unless a step holds them back
-  mnd_inject_t scrub_log  [$];
-  bit          scrub_hold;
+  mnd_inject_t     scrub_log         [$];
+  bit              scrub_hold;
 
   assign scrub.ready = ~scrub_hold;
 
@@ -298,7 +311,13 @@ module tb_mnd_data_array;
         end
       end
       if (hit.poisoned) expect_read.resp = RESP_SLVERR;
-      read_queue.push_back(expect_read);
+      // A clean line with an uncorrectable word in a requested beat is
+      // refetched instead of answered
+      if (expect_read.resp == RESP_SLVERR && !dirty && !hit.poisoned) begin
+        refetch_queue.push_back('{set: set, way: way, entry: entry});
+      end else begin
+        read_queue.push_back(expect_read);
+      end
     end
 
     darray.hit       = hit;
@@ -422,6 +441,38 @@ module tb_mnd_data_array;
     end
     repeat (2) @(posedge clk);
   endtask
+
+  // Refetch fix-ups
+  assign fixup.ready = 1'b1;
+
+  always @(posedge clk) begin
+    if (rst_n && fixup.valid) begin
+      refetch_expect_t expected;
+      if (refetch_queue.size() == 0) begin
+        $error("refetch fix-up %p with none expected", fixup.op);
+        errors++;
+      end else begin
+        expected = refetch_queue.pop_front();
+        if (fixup.op.op != OP_FIXUP || fixup.op.fixup != FIXUP_REFETCH ||
+            fixup.op.set != SET_W'(expected.set) || fixup.op.way != WAY_W'(expected.way) ||
+            fixup.op.mshr != MSHR_W'(expected.entry) ||
+            fixup.op.line != LINE_ADDR_W'(line_key(
+                expected.set, expected.way
+            )) + 34'h100) begin
+          $error("refetch fix-up %p, expected set %0d way %0d entry %0d", fixup.op, expected.set,
+                 expected.way, expected.entry);
+          errors++;
+        end
+        if (!inflight_busy[expected.entry]) begin
+          $error("refetch of in-flight entry %0d that is not in use", expected.entry);
+          errors++;
+        end
+        inflight_busy[expected.entry] = 1'b0;
+        line_busy[inflight_key[expected.entry]] = 1'b0;
+        refetches_checked++;
+      end
+    end
+  end
 
   // ==========================================================================
   // Monitors
@@ -806,6 +857,31 @@ module tb_mnd_data_array;
     err_log.delete();
     scrub_log.delete();
 
+    // A clean-line read with an uncorrectable word in a requested beat asks
+    // for a refetch and sends no beat; a dirty one answers SLVERR, and so does
+    // a poisoned clean line
+    key = line_key(4, 11);
+    flip_word_bit(4, 11, 6, 2);
+    flip_word_bit(4, 11, 6, 70);
+    model_error[key][6] = ERROR_DOUBLE;
+    err_log.delete();
+    issue_hit(1'b0, 4, 11, 2'b11, '0, '0, 1'b0);
+    wait_idle();
+    check_event(ERR_DATA_UNCORR_CLEAN, 4, 11);
+    issue_hit(1'b0, 4, 11, 2'b10, '0, '0, 1'b0);
+    issue_hit(1'b0, 4, 11, 2'b01, '0, '0, 1'b0);
+    issue_hit(1'b0, 4, 11, 2'b10, '0, '0, 1'b1);
+    poison_next = 1'b1;
+    issue_hit(1'b0, 4, 11, 2'b10, '0, '0, 1'b0);
+    poison_next = 1'b0;
+    wait_idle();
+    if (refetches_checked != 2 || refetch_queue.size() != 0 || fixup.valid) begin
+      $error("%0d refetches seen, expected 2", refetches_checked);
+      errors++;
+    end
+    err_log.delete();
+    scrub_log.delete();
+
     // A poisoned read hit answers SLVERR on clean data, with no event
     poison_next = 1'b1;
     issue_hit(1'b0, 2, 9, 2'b11, '0, '0, 1'b0);
@@ -829,7 +905,7 @@ module tb_mnd_data_array;
     end
     wait_idle();
     @(negedge clk);
-    scrub_hold = 1'b0;
+    scrub_hold  = 1'b0;
     poison_next = 1'b0;
     repeat (8) @(posedge clk);
     if (scrub_log.size() != 4) begin

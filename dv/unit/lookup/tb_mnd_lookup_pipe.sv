@@ -90,6 +90,7 @@ module tb_mnd_lookup_pipe;
       .darray (darray.array),
       .rdata  (rdata.src),
       .scrub  (scrub.src),
+      .fixup  (fixup_darray.src),
       .err_evt(data_err)
   );
 
@@ -619,16 +620,14 @@ module tb_mnd_lookup_pipe;
   mnd_inject_t sweep_queue[$];
 
   initial begin
-    fixup_mshr.valid   = 1'b0;
-    fixup_mshr.op      = '0;
-    fixup_darray.valid = 1'b0;
-    fixup_darray.op    = '0;
-    maint.valid        = 1'b0;
-    maint.op           = '0;
-    sweep.valid        = 1'b0;
-    sweep.op           = '0;
-    darray.miss_valid  = 1'b0;
-    darray.miss        = '0;
+    fixup_mshr.valid  = 1'b0;
+    fixup_mshr.op     = '0;
+    maint.valid       = 1'b0;
+    maint.op          = '0;
+    sweep.valid       = 1'b0;
+    sweep.op          = '0;
+    darray.miss_valid = 1'b0;
+    darray.miss       = '0;
   end
 
   always @(negedge clk) begin
