@@ -77,7 +77,7 @@ and the test or run that covers it.
      - Silent data corruption
      - Each slice keeps a poison table of uncorrectable dirty lines that left
        the array. Their reads return SLVERR until a full-line write.
-     - mshr_poison, top_ecc_dirty_victim, top_ecc_poison_full
+     - writeback_ecc, mshr_poison, top_ecc_dirty_victim, top_ecc_poison_full
    * - 7
      - A 4-byte store hits a clean line whose word has a double-bit error.
        Poisoning the word and marking the line dirty destroys data that

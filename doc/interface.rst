@@ -859,8 +859,10 @@ A write that covers the whole line clears the entry in its serialization
 cycle, whether it hits, allocates, merges or bypasses, and reads serialized
 after it return its data. If such a write is serialized while the poisoned
 write-back of its line is still waiting, no entry is made for that write-back.
-Partial writes are performed and leave the entry. Their bytes are merged with
-the memory's copy as for a failed fill (section 9).
+Partial writes are performed and leave the entry. A partial write of a line
+that is not cached is served as a miss whose fill answers SLVERR, so its bytes
+are written to memory with their byte enables as for a failed fill (section
+9). Each fill answered SLVERR this way is also reported as FILL_RESP.
 
 When the table is full, the line is written back without an entry,
 ERR_POISON_FULL is logged and IRQ_STATUS.POISON_FULL is set. The next

@@ -32,7 +32,7 @@ module mnd_chk_poison
 
     // Slice error records and their merge
     input mnd_err_evt_t [ERR_SOURCES-1:0] err_in,
-    input mnd_err_evt_t                   err,
+    input logic                           err_valid,
     input mnd_err_sum_t                   err_sum
 );
 
@@ -141,19 +141,26 @@ module mnd_chk_poison
   // ==========================================================================
   // Every record of a cycle appears in the next cycle's counts and kinds, and
   // the several-flag is up exactly when more than one record arrived.
-  int unsigned records;
-  int unsigned corrected_total;
-  int unsigned uncorrectable_total;
-  int unsigned counted_corrected;
-  int unsigned counted_uncorrectable;
+  int unsigned                 records;
+  int unsigned                 corrected_total;
+  int unsigned                 uncorrectable_total;
+  logic        [ERR_KINDS-1:0] kinds;
+  int unsigned                 records_q;
+  int unsigned                 corrected_total_q;
+  int unsigned                 uncorrectable_total_q;
+  logic        [ERR_KINDS-1:0] kinds_q;
+  int unsigned                 counted_corrected;
+  int unsigned                 counted_uncorrectable;
 
   always_comb begin
     records             = 0;
     corrected_total     = 0;
     uncorrectable_total = 0;
+    kinds               = '0;
     for (int source = 0; source < ERR_SOURCES; source++) begin
       if (err_in[source].valid) begin
         records++;
+        kinds[err_in[source].kind] = 1'b1;
         if (err_is_corrected(err_in[source].kind)) corrected_total++;
         if (err_is_uncorrectable(err_in[source].kind)) uncorrectable_total++;
       end
@@ -161,36 +168,35 @@ module mnd_chk_poison
     counted_corrected     = 0;
     counted_uncorrectable = 0;
     for (int part = 0; part < NUM_PARTS; part++) begin
-      counted_corrected += err_sum.corrected[part];
-      counted_uncorrectable += err_sum.uncorrectable[part];
+      counted_corrected += 32'(err_sum.corrected[part]);
+      counted_uncorrectable += 32'(err_sum.uncorrectable[part]);
     end
   end
 
+  always_ff @(posedge clk) begin
+    records_q             <= records;
+    corrected_total_q     <= corrected_total;
+    uncorrectable_total_q <= uncorrectable_total;
+    kinds_q               <= kinds;
+  end
+
   a_every_record_counted :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 (counted_corrected == $past(
-      corrected_total
-  ) && counted_uncorrectable == $past(
-      uncorrectable_total
-  )))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ##1 (counted_corrected == corrected_total_q &&
+           counted_uncorrectable == uncorrectable_total_q))
   else
     $error(
         "slice error counts %0d/%0d, records carried %0d/%0d",
         counted_corrected,
         counted_uncorrectable,
-        $past(
-            corrected_total
-        ),
-        $past(
-            uncorrectable_total
-        )
+        corrected_total_q,
+        uncorrectable_total_q
     );
 
-  a_several :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 (err_sum.several == ($past(
-      records
-  ) > 1) && err.valid == ($past(
-      records
-  ) != 0)))
-  else $error("slice error log record or several-flag disagrees with %0d records", $past(records));
+  a_log_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ##1 (err_sum.several == (records_q > 1) && err_valid == (records_q != 0) &&
+           err_sum.kinds == kinds_q))
+  else $error("slice log record, kinds or several-flag disagree with %0d records", records_q);
 
 endmodule

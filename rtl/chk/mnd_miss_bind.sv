@@ -206,6 +206,6 @@ bind mnd_slice mnd_chk_poison #(
     .r_resp     (mem_r.resp),
     .r_resp_in  (mem.r.resp),
     .err_in     (err_in),
-    .err        (evt.err),
+    .err_valid  (evt.err.valid),
     .err_sum    (evt.err_sum)
 );

@@ -40,7 +40,7 @@ module tb_lookup_reset;
   mnd_rdata_if rdata ();
   mnd_count_evt_t count_evt;
   mnd_err_evt_t tag_err;
-  mnd_err_evt_t data_err;
+  mnd_err_evt_t [1:0] data_err;
   logic init_done;
 
   mnd_slice_sched #(
@@ -84,6 +84,8 @@ module tb_lookup_reset;
       .rst_n  (rst_n),
       .darray (darray.array),
       .rdata  (rdata.src),
+      .scrub  (scrub.src),
+      .fixup  (fixup_darray.src),
       .err_evt(data_err)
   );
 
@@ -127,10 +129,6 @@ module tb_lookup_reset;
 
     fixup_mshr.valid     = 1'b0;
     fixup_mshr.op        = '0;
-    fixup_darray.valid   = 1'b0;
-    fixup_darray.op      = '0;
-    scrub.valid          = 1'b0;
-    scrub.op             = '0;
     maint.valid          = 1'b0;
     maint.op             = '0;
     sweep.valid          = 1'b0;
