@@ -18,7 +18,6 @@ module mnd_err_merge
     output mnd_err_sum_t sum
 );
 
-  localparam int unsigned SOURCE_W = (SOURCES > 1) ? $clog2(SOURCES) : 1;
 
   if (SOURCES >= (1 << ERR_COUNT_W)) begin : g_bad_sources
     $error("error sources exceed the per-slice count width");
@@ -27,23 +26,34 @@ module mnd_err_merge
   // ==========================================================================
   // First event
   // ==========================================================================
-  logic [ SOURCES-1:0] valid;
-  logic [ SOURCES-1:0] first_onehot;
-  logic [SOURCE_W-1:0] first_index;
-  logic                any;
+  logic [SOURCES-1:0] valid;
+  logic [SOURCES-1:0] first_onehot;
+  logic               any;
 
   for (genvar source = 0; source < SOURCES; source++) begin : g_valid
     assign valid[source] = err_in[source].valid;
   end
 
+  /* verilator lint_off PINCONNECTEMPTY */
   mnd_prio_enc #(
       .N(SOURCES)
   ) u_first (
       .bits  (valid),
       .onehot(first_onehot),
-      .index (first_index),
+      .index (),
       .valid (any)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // An AND-OR select, since SOURCES need not be a power of two
+  mnd_err_evt_t first_record;
+
+  always_comb begin
+    first_record = '0;
+    for (int unsigned source = 0; source < SOURCES; source++) begin
+      first_record |= {$bits(mnd_err_evt_t) {first_onehot[source]}} & err_in[source];
+    end
+  end
 
   // ==========================================================================
   // Counts and kinds
@@ -77,7 +87,7 @@ module mnd_err_merge
       err <= '0;
       sum <= '0;
     end else begin
-      err       <= err_in[first_index];
+      err       <= first_record;
       err.valid <= any;
       sum       <= sum_next;
     end
