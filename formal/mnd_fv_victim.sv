@@ -26,8 +26,9 @@ module mnd_fv_victim
     input logic        [            MSHR_W-1:0] mshr_match_id,
     input logic                                 mshr_merge_ok,
     input logic                                 mshr_alloc_ok,
-    input logic        [$clog2(NUM_WAYS+1)-1:0] owned_protected,
-    input logic        [             AGE_W-1:0] sweep_max_age
+    input logic                                 cap_room,
+    input logic                                 cap_room_held,
+    input logic        [             AGE_W-1:0] max_age           [NUM_PARTS]
 );
 
   // ==========================================================================
@@ -78,8 +79,9 @@ module mnd_fv_victim
       .mshr_match_id      (mshr_match_id),
       .mshr_merge_ok      (mshr_merge_ok),
       .mshr_alloc_ok      (mshr_alloc_ok),
-      .owned_protected    (owned_protected),
-      .sweep_max_age      (sweep_max_age),
+      .cap_room           (cap_room),
+      .cap_room_held      (cap_room_held),
+      .max_age            (max_age),
       .go                 (go),
       .replay             (replay),
       .park               (park),

@@ -39,6 +39,7 @@ rtl/slice/mnd_mshr_lookup.sv
 rtl/slice/mnd_mshr_file.sv
 rtl/slice/mnd_writeback.sv
 rtl/slice/mnd_slice_rsp.sv
+rtl/slice/mnd_stash_sweep.sv
 rtl/slice/mnd_slice.sv
 rtl/mem/mnd_mem_xbar.sv
 rtl/mem/mnd_mem_port.sv

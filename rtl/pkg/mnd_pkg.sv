@@ -86,6 +86,7 @@ package mnd_pkg;
   localparam int unsigned PROT_CAP_W    = 4;
   localparam int unsigned MAX_PROT_CAP  = 8;
   localparam int unsigned EPOCH_W       = 16;
+  localparam int unsigned MERGE_COUNT_W = 3;
 
   // Tag entry: tag is sized for the layout build's 64 sets. Unit tests with
   // fewer sets keep their addresses below 2^(34 + log2(sets)) so that tags
@@ -328,6 +329,10 @@ package mnd_pkg;
     logic [MSHR_W-1:0]     mshr;
     logic                  dirty;
     logic [PART_W-1:0]     part;
+    // Aging sweep: partitions whose protected lines age by one
+    logic [NUM_PARTS-1:0]  sweep_parts;
+    // Fill done: reads of other partitions merged after the owner's stash
+    logic [MERGE_COUNT_W-1:0] merged_reads;
   } mnd_inject_t;
 
   // S5 command to the MSHR file

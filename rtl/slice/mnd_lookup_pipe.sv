@@ -211,6 +211,33 @@ module mnd_lookup_pipe
   assign s3_match   = row_match(s3_tags, line_tag(s3_line, SET_BITS));
   assign s3_request = (s3_op == OP_READ) | (s3_op == OP_WRITE);
 
+  // Protected lines of the requester's partition against its cap, on the
+  // row this op compared. The cap is above 8 never.
+  localparam int unsigned PROT_COUNT_W = $clog2(NUM_WAYS + 1);
+
+  function automatic logic [PROT_COUNT_W-1:0] cap_of(input logic [PROT_CAP_W-1:0] prot_cap);
+    return (32'(prot_cap) > MAX_PROT_CAP) ? PROT_COUNT_W'(MAX_PROT_CAP) :
+        PROT_COUNT_W'(prot_cap);
+  endfunction
+
+  logic [    NUM_WAYS-1:0] s3_owned_protected_bits;
+  logic [PROT_COUNT_W-1:0] s3_owned_protected;
+  logic [PROT_COUNT_W-1:0] s3_cap;
+
+  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_s3_owned_protected
+    assign s3_owned_protected_bits[w] = s3_tags[w].valid & s3_states[w].prot &
+        (s3_tags[w].owner == s3_req.stamp.part);
+  end
+
+  mnd_popcount #(
+      .N(NUM_WAYS)
+  ) u_s3_owned_protected (
+      .bits (s3_owned_protected_bits),
+      .count(s3_owned_protected)
+  );
+
+  assign s3_cap = cap_of(s3_req.stamp.cfg.prot_cap);
+
   // Slot pool probe for the replay and park markers
   assign sched.probe_valid = s3_valid & s3_request;
   assign sched.probe_slot  = s3_slot;
@@ -230,6 +257,8 @@ module mnd_lookup_pipe
   mnd_tag_t    [   NUM_WAYS-1:0] s4_tags_q;
   mnd_state_t  [   NUM_WAYS-1:0] s4_states_q;
   logic        [   NUM_WAYS-1:0] s4_match_q;
+  logic                          s4_cap_room_q;
+  logic                          s4_cap_room_held_q;
   logic                          s4_forward;
   logic                          s4_forward_q;
   mnd_tag_t    [   NUM_WAYS-1:0] s4_tags;
@@ -255,6 +284,8 @@ module mnd_lookup_pipe
     s4_tags_q   <= s3_tags;
     s4_states_q <= s3_states;
     s4_match_q  <= s3_match;
+    s4_cap_room_q      <= (s3_owned_protected < s3_cap);
+    s4_cap_room_held_q <= (s3_owned_protected <= s3_cap);
   end
 
   // The op in S5 wrote its rows after this op's compare, so the compare is
@@ -266,38 +297,29 @@ module mnd_lookup_pipe
   assign s4_match   = s4_forward ? row_match(s5_tags, line_tag(s4_line, SET_BITS)) : s4_match_q;
   assign s4_request = (s4_op == OP_READ) | (s4_op == OP_WRITE);
 
-  // Protected lines of the requester's partition, counted on both candidate
-  // rows so that the forward select comes after the adders
-  localparam int unsigned PROT_COUNT_W = $clog2(NUM_WAYS + 1);
-
-  logic [    NUM_WAYS-1:0] s4_owned_protected_bits;
+  // The cap check comes from S3, except when S5 rewrites the set: then it
+  // is redone on the S5 row, which starts at flops.
   logic [    NUM_WAYS-1:0] s5_owned_protected_bits;
-  logic [PROT_COUNT_W-1:0] s4_owned_protected_count;
-  logic [PROT_COUNT_W-1:0] s5_owned_protected_count;
-  logic [PROT_COUNT_W-1:0] s4_owned_protected;
+  logic [PROT_COUNT_W-1:0] s5_owned_protected;
+  logic [PROT_COUNT_W-1:0] s4_cap;
+  logic                    s4_cap_room;
+  logic                    s4_cap_room_held;
 
-  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_owned_protected
-    assign s4_owned_protected_bits[w] = s4_tags_q[w].valid & s4_states_q[w].prot &
-        (s4_tags_q[w].owner == s4_req.stamp.part);
+  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_s5_owned_protected
     assign s5_owned_protected_bits[w] = s5_tags[w].valid & s5_states[w].prot &
         (s5_tags[w].owner == s4_req.stamp.part);
   end
 
   mnd_popcount #(
       .N(NUM_WAYS)
-  ) u_s4_owned_protected (
-      .bits (s4_owned_protected_bits),
-      .count(s4_owned_protected_count)
-  );
-
-  mnd_popcount #(
-      .N(NUM_WAYS)
   ) u_s5_owned_protected (
       .bits (s5_owned_protected_bits),
-      .count(s5_owned_protected_count)
+      .count(s5_owned_protected)
   );
 
-  assign s4_owned_protected = s4_forward ? s5_owned_protected_count : s4_owned_protected_count;
+  assign s4_cap           = cap_of(s4_req.stamp.cfg.prot_cap);
+  assign s4_cap_room      = s4_forward ? (s5_owned_protected < s4_cap) : s4_cap_room_q;
+  assign s4_cap_room_held = s4_forward ? (s5_owned_protected <= s4_cap) : s4_cap_room_held_q;
 
   // In-flight table
   logic                               inflight_line_busy;
@@ -377,8 +399,9 @@ module mnd_lookup_pipe
       .mshr_match_bypass  (mshr.s4_match_bypass),
       .mshr_merge_ok      (mshr.s4_merge_ok),
       .mshr_alloc_ok      (mshr.s4_alloc_ok),
-      .owned_protected    (s4_owned_protected),
-      .sweep_max_age      (cfg.max_age[s4_inject.part]),
+      .cap_room           (s4_cap_room),
+      .cap_room_held      (s4_cap_room_held),
+      .max_age            (cfg.max_age),
       .go                 (s4_go),
       .replay             (s4_replay),
       .park               (s4_park),
@@ -527,7 +550,7 @@ module mnd_lookup_pipe
   assign ser.rec.line = s5_line;
   assign ser.rec.write = s5_req.write;
   assign ser.rec.full = s5_req.full;
-  assign ser.rec.stash = s5_req.stash;
+  assign ser.rec.stash = s5_req.write & s5_req.stash & s5_req.stamp.cfg.stash_en;
   assign ser.rec.port = s5_req.port;
   assign ser.rec.axi_id = s5_req.axi_id;
   assign ser.rec.tag = s5_req.tag;

@@ -34,10 +34,12 @@ module mnd_lookup_s4
     input  logic                                      mshr_match_bypass,
     input  logic                                      mshr_merge_ok,
     input  logic                                      mshr_alloc_ok,
-    // Protected lines of the requester's partition in the set
-    input  logic             [$clog2(NUM_WAYS+1)-1:0] owned_protected,
-    // Protection age limit of the swept partition
-    input  logic             [             AGE_W-1:0] sweep_max_age,
+    // Protected lines of the requester's partition in the set are below
+    // the cap, and at most at the cap
+    input  logic                                      cap_room,
+    input  logic                                      cap_room_held,
+    // Protection age limit per partition, for the aging sweep
+    input  logic             [             AGE_W-1:0] max_age         [NUM_PARTS],
     // Outcome
     output logic                                      go,
     output logic                                      replay,
@@ -68,7 +70,6 @@ module mnd_lookup_s4
 
   localparam int unsigned SET_BITS = $clog2(NUM_SETS);
   localparam int unsigned INDEX_W = (NUM_WAYS > 1) ? $clog2(NUM_WAYS) : 1;
-  localparam int unsigned PROT_COUNT_W = $clog2(NUM_WAYS + 1);
   localparam logic [RRPV_W-1:0] INSERT_RRPV = RRPV_W'(2);
   localparam logic [RRPV_W-1:0] MAX_RRPV = '1;
   localparam logic [AGE_W-1:0] MAX_AGE = '1;
@@ -165,21 +166,22 @@ module mnd_lookup_s4
   // ==========================================================================
   // Protection
   // ==========================================================================
-  logic                    stash_protect;
-  logic [PROT_COUNT_W-1:0] owned_protected_others;
-  logic                    alloc_protect_fits;
-  logic                    hit_protect_fits;
-  logic                    hit_owned;
+  // A stash by the owner of the matched way, whether it hits or merges into
+  // the owner's fill, sets the line's protection as an allocation would.
+  logic stash;
+  logic stash_protect;
+  logic match_owned;
+  logic match_held;
+  logic restash_fits;
 
-  assign stash_protect = is_write & req.stash & req.stamp.cfg.stash_en & (req.readers != '0);
-  assign hit_owned = |(hit_onehot & owned_ways);
+  assign stash = is_write & req.stash & req.stamp.cfg.stash_en;
+  assign stash_protect = stash & (req.readers != '0) & (req.stamp.cfg.max_age != '0);
+  assign match_owned = |(hit_onehot & owned_ways);
 
-  // The hit way itself does not count against the cap when it is protected
-  assign owned_protected_others = owned_protected -
-      PROT_COUNT_W'(|(hit_onehot & valid_ways & protected_ways & owned_ways));
-
-  assign alloc_protect_fits = (32'(owned_protected) < 32'(req.stamp.cfg.prot_cap));
-  assign hit_protect_fits = (32'(owned_protected_others) < 32'(req.stamp.cfg.prot_cap));
+  // The matched way itself does not count against the cap when it is
+  // already protected
+  assign match_held = |(hit_onehot & protected_ways & owned_ways);
+  assign restash_fits = match_held ? cap_room_held : cap_room;
 
   // ==========================================================================
   // Decision
@@ -269,20 +271,23 @@ module mnd_lookup_s4
   // ==========================================================================
   mnd_tag_t   [NUM_WAYS-1:0] hit_tags;
   mnd_state_t [NUM_WAYS-1:0] hit_states;
+  mnd_state_t [NUM_WAYS-1:0] merge_states;
   mnd_tag_t   [NUM_WAYS-1:0] alloc_tags;
   mnd_state_t [NUM_WAYS-1:0] alloc_states;
   mnd_tag_t   [NUM_WAYS-1:0] inject_tags;
   mnd_state_t [NUM_WAYS-1:0] inject_states;
-  logic                      hit_protect;
-  logic                      hit_overflow;
+  logic                      restash;
+  logic                      restash_protect;
+  logic                      restash_overflow;
   logic                      alloc_protect;
   logic                      alloc_overflow;
 
   // A stash protects its line unless the partition already holds the cap
-  assign hit_protect    = stash_protect & hit_owned & hit_protect_fits;
-  assign hit_overflow   = stash_protect & hit_owned & ~hit_protect_fits;
-  assign alloc_protect  = stash_protect & alloc_protect_fits;
-  assign alloc_overflow = stash_protect & ~alloc_protect_fits;
+  assign restash          = stash & match_owned;
+  assign restash_protect  = stash_protect & match_owned & restash_fits;
+  assign restash_overflow = stash_protect & match_owned & ~restash_fits;
+  assign alloc_protect    = stash_protect & cap_room;
+  assign alloc_overflow   = stash_protect & ~cap_room;
 
   // Hit: RRPV to zero, dirty on a write, reader count on another partition's
   // read, protection on a stash write by the owner
@@ -294,9 +299,9 @@ module mnd_lookup_s4
         hit_states[w].rrpv = '0;
         if (is_write) begin
           hit_tags[w].dirty = 1'b1;
-          if (hit_protect) begin
-            hit_states[w].prot    = 1'b1;
-            hit_states[w].readers = req.readers;
+          if (restash) begin
+            hit_states[w].prot    = restash_protect;
+            hit_states[w].readers = restash_protect ? req.readers : '0;
             hit_states[w].age     = '0;
           end
         end else if (states[w].prot && !owned_ways[w] && states[w].readers != '0) begin
@@ -305,6 +310,19 @@ module mnd_lookup_s4
             hit_states[w].prot = 1'b0;
           end
         end
+      end
+    end
+  end
+
+  // Merge: a stash by the owner protects the pending way. Reads merged after
+  // it are counted by the MSHR file and applied by the fill-done fix-up.
+  always_comb begin
+    merge_states = states;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (hit_onehot[w] && restash) begin
+        merge_states[w].prot    = restash_protect;
+        merge_states[w].readers = restash_protect ? req.readers : '0;
+        merge_states[w].age     = '0;
       end
     end
   end
@@ -344,6 +362,12 @@ module mnd_lookup_s4
               FIXUP_FILL_DONE: begin
                 inject_states[w].pending = 1'b0;
                 inject_tags[w].dirty     = tags[w].dirty | inject.dirty;
+                if (MERGE_COUNT_W'(states[w].readers) <= inject.merged_reads) begin
+                  inject_states[w].prot    = 1'b0;
+                  inject_states[w].readers = '0;
+                end else begin
+                  inject_states[w].readers = states[w].readers - READERS_W'(inject.merged_reads);
+                end
               end
               FIXUP_FILL_ERROR, FIXUP_INVALIDATE: begin
                 inject_tags[w].valid     = 1'b0;
@@ -358,11 +382,11 @@ module mnd_lookup_s4
           end
         end
         OP_SWEEP: begin
-          if (valid_ways[w] && states[w].prot && tags[w].owner == inject.part) begin
+          if (valid_ways[w] && states[w].prot && inject.sweep_parts[tags[w].owner]) begin
             logic [AGE_W-1:0] next_age;
             next_age = (states[w].age == MAX_AGE) ? MAX_AGE : states[w].age + 1'b1;
             inject_states[w].age = next_age;
-            if (next_age >= sweep_max_age) begin
+            if (next_age >= max_age[tags[w].owner]) begin
               inject_states[w].prot    = 1'b0;
               inject_states[w].readers = '0;
             end
@@ -382,6 +406,9 @@ module mnd_lookup_s4
     end else if (hit) begin
       next_tags   = hit_tags;
       next_states = hit_states;
+    end else if (merge) begin
+      next_tags   = tags;
+      next_states = merge_states;
     end else if (allocate) begin
       next_tags   = alloc_tags;
       next_states = alloc_states;
@@ -400,6 +427,6 @@ module mnd_lookup_s4
   assign count_hit           = hit;
   assign count_miss          = (merge & ~mshr_match_bypass) | allocate;
   assign count_bypass        = (merge & mshr_match_bypass) | bypass;
-  assign count_prot_overflow = (hit & hit_overflow) | (allocate & alloc_overflow);
+  assign count_prot_overflow = ((hit | merge) & restash_overflow) | (allocate & alloc_overflow);
 
 endmodule

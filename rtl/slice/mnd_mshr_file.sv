@@ -88,6 +88,8 @@ module mnd_mshr_file
   logic         [  NUM_MSHRS-1:0]              injected_q;
   logic         [  NUM_MSHRS-1:0]              send_started_q;
   logic         [  NUM_MSHRS-1:0]              send_done_q;
+  logic         [  NUM_MSHRS-1:0]              stash_q;
+  logic         [MERGE_COUNT_W-1:0]            merged_reads_q     [NUM_MSHRS];
 
   logic         [  NUM_MSHRS-1:0]              active;
   logic         [  NUM_MSHRS-1:0]              retired;
@@ -128,6 +130,7 @@ module mnd_mshr_file
   logic                          command_merge;
   logic                          command_retire;
   logic                          command_write;
+  logic                          command_stash;
   logic          [  INDEX_W-1:0] command_entry;
   logic          [NUM_MSHRS-1:0] command_onehot;
 
@@ -141,6 +144,7 @@ module mnd_mshr_file
   assign command_merge = mshr.cmd_valid & (command.cmd == MSHR_MERGE);
   assign command_retire = mshr.cmd_valid & (command.cmd == MSHR_RETIRE);
   assign command_write = command.req.write;
+  assign command_stash = command_write & command.req.stash & command.req.stamp.cfg.stash_en;
   assign command_entry = INDEX_W'(command.id);
   assign command_onehot = NUM_MSHRS'(1) << command_entry;
 
@@ -531,7 +535,9 @@ module mnd_mshr_file
           way: way_q[inject_entry],
           mshr: MSHR_W'(inject_entry),
           dirty: has_write_q[inject_entry] & ~fill_error[inject_entry],
-          part: part_q[inject_entry]
+          part: part_q[inject_entry],
+          sweep_parts: '0,
+          merged_reads: merged_reads_q[inject_entry]
       };
     end
   end
@@ -647,6 +653,39 @@ module mnd_mshr_file
           end
           if (xfer_done[entry]) begin
             send_done_q[entry] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Reads of other partitions merged after the owner's last stash, applied
+  // to the line's reader count by the fill-done fix-up. A stash of another
+  // partition does not protect the line, so only the owner's counts.
+  logic [NUM_MSHRS-1:0] merge_owner;
+
+  for (genvar entry = 0; entry < NUM_MSHRS; entry++) begin : g_merge_owner
+    assign merge_owner[entry] = (command.req.stamp.part == part_q[entry]);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stash_q <= '0;
+      for (int unsigned entry = 0; entry < NUM_MSHRS; entry++) begin
+        merged_reads_q[entry] <= '0;
+      end
+    end else begin
+      for (int unsigned entry = 0; entry < NUM_MSHRS; entry++) begin
+        if (alloc_event[entry]) begin
+          stash_q[entry]        <= command_stash;
+          merged_reads_q[entry] <= '0;
+        end else if (merge_event[entry]) begin
+          if (command_stash && merge_owner[entry]) begin
+            stash_q[entry]        <= 1'b1;
+            merged_reads_q[entry] <= '0;
+          end else if (!command_write && stash_q[entry] && !merge_owner[entry] &&
+                       merged_reads_q[entry] != '1) begin
+            merged_reads_q[entry] <= merged_reads_q[entry] + 1'b1;
           end
         end
       end

@@ -42,16 +42,14 @@ module mnd_slice
   mnd_inject_if maint_inject ();
   mnd_inject_if sweep ();
 
-  // Injectors that the error handling, maintenance walker and stash sweep
-  // will drive stay idle until those units exist.
+  // Injectors that the error handling and maintenance walker will drive
+  // stay idle until those units exist.
   assign fixup_darray.valid = 1'b0;
   assign fixup_darray.op    = '0;
   assign scrub.valid        = 1'b0;
   assign scrub.op           = '0;
   assign maint_inject.valid = 1'b0;
   assign maint_inject.op    = '0;
-  assign sweep.valid        = 1'b0;
-  assign sweep.op           = '0;
 
   // No maintenance walker yet: commands are never taken.
   assign maint.ready        = 1'b0;
@@ -95,6 +93,23 @@ module mnd_slice
       .count_evt (pipe_count),
       .err_evt   (pipe_err),
       .init_done (init_done)
+  );
+
+  // ==========================================================================
+  // Aging sweep
+  // ==========================================================================
+  logic sweep_issued;
+
+  assign sweep_issued = sched_pipe.issue_valid & (sched_pipe.issue_op == OP_SWEEP);
+
+  mnd_stash_sweep #(
+      .NUM_SETS(NUM_SETS)
+  ) u_sweep (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .epoch_pulse(cfg.epoch_pulse),
+      .inject     (sweep),
+      .issued     (sweep_issued)
   );
 
   // ==========================================================================

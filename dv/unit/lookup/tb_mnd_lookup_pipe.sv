@@ -424,6 +424,31 @@ module tb_mnd_lookup_pipe;
     return count;
   endfunction
 
+  // Stash rules: the hint counts only with STASH_EN, protection needs a
+  // reader count and a MAX_AGE above zero, and the cap is at most 8
+  function automatic bit stash_of(input int id);
+    return req_write[id] && req_stash[id] && req_stamp[id].cfg.stash_en;
+  endfunction
+
+  function automatic bit protects(input int id);
+    return stash_of(id) && req_readers[id] != 0 && req_stamp[id].cfg.max_age != 0;
+  endfunction
+
+  function automatic int cap_of(input int id);
+    return (req_stamp[id].cfg.prot_cap > 8) ? 8 : int'(req_stamp[id].cfg.prot_cap);
+  endfunction
+
+  // Protection of a line stashed by its owner, by hit, merge or allocation.
+  // Returns whether the cap refused it.
+  function automatic bit stash_line(input int id, input int set, input int way, input int skip);
+    bit room;
+    room = owned_protected(set, req_part[id], skip) < cap_of(id);
+    rows[set][way].prot    = protects(id) && room;
+    rows[set][way].readers = rows[set][way].prot ? req_readers[id] : 0;
+    rows[set][way].age     = 0;
+    return protects(id) && !room;
+  endfunction
+
   // Victim per the replacement rules: candidates in the way mask, owned or
   // invalid with partitioning on, not pending, protected or in flight;
   // invalid first, else the highest RRPV, lowest way on ties
@@ -484,6 +509,9 @@ module tb_mnd_lookup_pipe;
   bit                              m_fill_done       [MSHRS];
   bit                              m_fixup_sent      [MSHRS];
   bit                              m_reads_sent      [MSHRS];
+  int                              m_owner           [MSHRS];
+  bit                              m_stash           [MSHRS];
+  int                              m_merged_reads    [MSHRS];
   int                              m_latency_extra;
   bit                              memory_hold;
   int                              mshr_allocs;
@@ -655,11 +683,25 @@ module tb_mnd_lookup_pipe;
     end
   end
 
+  mnd_inject_t sweep_sent[$];
+
   always @(posedge clk) begin
     if (rst_n) begin
-      if (sweep.valid && sweep.ready) #1 sweep.valid = 1'b0;
+      if (sweep.valid && sweep.ready) begin
+        sweep_sent.push_back(sweep.op);
+        #1 sweep.valid = 1'b0;
+      end
     end
   end
+
+  function automatic mnd_inject_t sweep_op(input int set, input logic [NUM_PARTS-1:0] parts);
+    mnd_inject_t op;
+    op             = '0;
+    op.op          = OP_SWEEP;
+    op.set         = SET_W'(set);
+    op.sweep_parts = parts;
+    return op;
+  endfunction
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -672,6 +714,10 @@ module tb_mnd_lookup_pipe;
   // ==========================================================================
   int     serialized;
   int     outcome_count [6];
+  bit     expect_overflow;
+  int     overflows;
+  int     merged_unprotects;
+  int     aged_out;
   int     last_s5_cycle;
   longint rows_checked;
 
@@ -766,6 +812,7 @@ module tb_mnd_lookup_pipe;
     end
     req_outcome[id] = rec.outcome;
     outcome_count[int'(rec.outcome)]++;
+    expect_overflow = 1'b0;
 
     // Reference memory in serialization order
     if (req_write[id]) begin
@@ -780,13 +827,8 @@ module tb_mnd_lookup_pipe;
         rows[set][way].rrpv = 0;
         if (req_write[id]) begin
           rows[set][way].dirty = 1'b1;
-          if (req_stash[id] && req_stamp[id].cfg.stash_en && req_readers[id] != 0 &&
-              rows[set][way].owner == req_part[id]) begin
-            if (owned_protected(set, req_part[id], way) < int'(req_stamp[id].cfg.prot_cap)) begin
-              rows[set][way].prot    = 1'b1;
-              rows[set][way].readers = req_readers[id];
-              rows[set][way].age     = 0;
-            end
+          if (stash_of(id) && rows[set][way].owner == req_part[id]) begin
+            expect_overflow = stash_line(id, set, way, way);
           end
         end else if (rows[set][way].prot && rows[set][way].owner != req_part[id] &&
                      rows[set][way].readers > 0) begin
@@ -795,19 +837,22 @@ module tb_mnd_lookup_pipe;
         end
       end
       SER_MISS_ALLOC: begin
-        bit protect;
-        protect = req_write[id] && req_stash[id] && req_stamp[id].cfg.stash_en &&
-            req_readers[id] != 0 &&
-            owned_protected(set, req_part[id], -1) < int'(req_stamp[id].cfg.prot_cap);
         rows[set][victim].valid = 1'b1;
         rows[set][victim].dirty = 1'b0;
         rows[set][victim].owner = req_part[id];
         rows[set][victim].tag = tag_of(req_line[id]);
         rows[set][victim].rrpv = INSERT_RRPV;
         rows[set][victim].pending = 1'b1;
-        rows[set][victim].prot = protect;
-        rows[set][victim].readers = protect ? req_readers[id] : 0;
+        rows[set][victim].prot = 1'b0;
+        rows[set][victim].readers = 0;
+        if (stash_of(id)) expect_overflow = stash_line(id, set, victim, -1);
         rows[set][victim].age = 0;
+      end
+      SER_MISS_MERGE: begin
+        // A stash merged into its own partition's fill protects the line
+        if (way >= 0 && stash_of(id) && rows[set][way].owner == req_part[id]) begin
+          expect_overflow = stash_line(id, set, way, way);
+        end
       end
       default: begin
       end
@@ -844,6 +889,9 @@ module tb_mnd_lookup_pipe;
         m_reads_sent[e]       = 1'b0;
         m_victim_wait[e]      = 1'b0;
         m_data_at[e]          = 32'h7FFF_FFFF;
+        m_owner[e]            = req_part[id];
+        m_stash[e]            = stash_of(id);
+        m_merged_reads[e]     = 0;
         mshr_allocs++;
         if (cmd.cmd inside {MSHR_BYPASS_READ, MSHR_BYPASS_WRITE}) bypasses++;
         if (cmd.cmd inside {MSHR_ALLOC_FILL, MSHR_ALLOC_NOFILL} && cmd.victim_dirty) begin
@@ -884,6 +932,13 @@ module tb_mnd_lookup_pipe;
         end
         m_targets[e].push_back(id);
         merges++;
+        // Reads of other partitions after the owner's stash count at fill done
+        if (stash_of(id) && req_part[id] == m_owner[e]) begin
+          m_stash[e]        = 1'b1;
+          m_merged_reads[e] = 0;
+        end else if (!req_write[id] && m_stash[e] && req_part[id] != m_owner[e]) begin
+          m_merged_reads[e]++;
+        end
         if (req_write[id]) begin
           if (m_read_after_write[e] || !(m_kind[e] inside {MSHR_ALLOC_FILL, MSHR_ALLOC_NOFILL})) begin
             $error("write %0d merged against the merge order", id);
@@ -1020,10 +1075,12 @@ module tb_mnd_lookup_pipe;
                                  (ser.rec.outcome == SER_MISS_MERGE && !merged_bypass)) ||
               count_evt.bypass != (ser.rec.outcome == SER_BYPASS ||
                                    (ser.rec.outcome == SER_MISS_MERGE && merged_bypass)) ||
+              count_evt.prot_overflow != expect_overflow ||
               count_evt.part != PART_W'(req_part[id])) begin
             $error("request %0d: counter event does not match its outcome", id);
             errors++;
           end
+          if (expect_overflow) overflows++;
         end else begin
           // Injected operations
           int set;
@@ -1039,16 +1096,40 @@ module tb_mnd_lookup_pipe;
               if (m_seen_write[e] || m_kind[e] == MSHR_ALLOC_NOFILL) begin
                 rows[m_set[e]][m_way[e]].dirty = 1'b1;
               end
+              if (rows[m_set[e]][m_way[e]].prot) begin
+                if (rows[m_set[e]][m_way[e]].readers <= m_merged_reads[e]) begin
+                  rows[m_set[e]][m_way[e]].prot    = 1'b0;
+                  rows[m_set[e]][m_way[e]].readers = 0;
+                  if (m_merged_reads[e] != 0) merged_unprotects++;
+                end else begin
+                  rows[m_set[e]][m_way[e]].readers -= m_merged_reads[e];
+                end
+              end
               m_state[e] = M_FREE;
               wake_next  = 1'b1;
             end
           end else if (ser.rec.op == OP_SWEEP) begin
+            mnd_inject_t op;
+            if (sweep_sent.size() == 0) begin
+              $error("sweep serialized that was never accepted");
+              errors++;
+              op = '0;
+            end else begin
+              op = sweep_sent.pop_front();
+            end
+            if (int'(op.set) != set) begin
+              $error("sweep of set %0d serialized in set %0d", op.set, set);
+              errors++;
+            end
             for (int w = 0; w < NUM_WAYS; w++) begin
-              if (rows[set][w].valid && rows[set][w].prot && rows[set][w].owner == int'(ser.rec.part)) begin
+              int owner;
+              owner = rows[set][w].owner;
+              if (rows[set][w].valid && rows[set][w].prot && op.sweep_parts[owner]) begin
                 if (rows[set][w].age < 15) rows[set][w].age++;
-                if (rows[set][w].age >= int'(part_cfg[ser.rec.part].max_age)) begin
+                if (rows[set][w].age >= int'(part_cfg[owner].max_age)) begin
                   rows[set][w].prot    = 1'b0;
                   rows[set][w].readers = 0;
+                  aged_out++;
                 end
               end
             end
@@ -1186,6 +1267,7 @@ module tb_mnd_lookup_pipe;
         op.way   = WAY_W'(m_way[e]);
         op.mshr  = MSHR_W'(e);
         op.dirty = m_seen_write[e] || m_kind[e] == MSHR_ALLOC_NOFILL;
+        op.merged_reads = MERGE_COUNT_W'(m_merged_reads[e]);
         fixup_queue.push_back(op);
       end
     end
@@ -1393,9 +1475,7 @@ module tb_mnd_lookup_pipe;
     expect_outcome(id, SER_BYPASS, "miss while the only way is protected");
     // The sweep ages it out, then the miss allocates
     for (int s = 0; s < 4; s++) begin
-      sweep_queue.push_back('{op: OP_SWEEP, fixup: FIXUP_FILL_DONE, maint_op: MAINT_CLEAN,
-                            line: '0, set: SET_W'(7), way: '0, mshr: '0, dirty: 1'b0,
-                            part: PART_W'(4)});
+      sweep_queue.push_back(sweep_op(7, NUM_PARTS'(1) << 4));
     end
     wait_quiet(4000);
     id = new_request(4, 1, 1'b0, make_line(7, 902), '0, 1'b0, 0);
@@ -1507,9 +1587,7 @@ module tb_mnd_lookup_pipe;
         ));
       end
       if ($urandom_range(0, 15) == 0 && sweep_queue.size() < 2) begin
-        sweep_queue.push_back('{op: OP_SWEEP, fixup: FIXUP_FILL_DONE, maint_op: MAINT_CLEAN,
-                              line: '0, set: SET_W'($urandom_range(0, 7)), way: '0, mshr: '0,
-                              dirty: 1'b0, part: PART_W'($urandom_range(0, 7))});
+        sweep_queue.push_back(sweep_op($urandom_range(0, 7), NUM_PARTS'($urandom_range(1, 255))));
       end
       @(posedge clk);
     end
@@ -1731,6 +1809,134 @@ module tb_mnd_lookup_pipe;
   endtask
 
   // ==========================================================================
+  // Stash protection in S4
+  // ==========================================================================
+  function automatic void expect_protection(input logic [LINE_ADDR_W-1:0] line, input bit prot,
+                                            input int readers, input string why);
+    int way;
+    way = hit_way(line);
+    if (way < 0 || rows[set_of(line)][way].prot != prot ||
+        rows[set_of(line)][way].readers != readers) begin
+      $error("%s: line %h way %0d prot %0d readers %0d, expected %0d %0d", why, line, way,
+             (way < 0) ? 0 : rows[set_of(line)][way].prot,
+             (way < 0) ? 0 : rows[set_of(line)][way].readers, prot, readers);
+      errors++;
+    end
+  endfunction
+
+  function automatic logic [LINE_BE_W-1:0] partial_be();
+    return LINE_BE_W'(64'h0000_00FF_0000_FF00);
+  endfunction
+
+  // Partition 0 stashes, partition 1 reads. The row model follows every case
+  // and is compared at each S5 write; the checks below make sure each case
+  // really took place.
+  task automatic phase_stash_protection();
+    int                     mark;
+    logic [LINE_ADDR_W-1:0] line;
+    default_partitions();
+    part_cfg[0].max_age = 4'd15;
+    part_cfg[1].max_age = 4'd15;
+
+    // Cap of 2: the third stash of the set is unprotected and overflows
+    part_cfg[0].prot_cap = 4'd2;
+    mark = overflows;
+    for (int i = 0; i < 3; i++) void'(new_request(0, 0, 1'b1, make_line(2, 600 + i), '1, 1'b1, 2));
+    wait_quiet(4000);
+    expect_protection(make_line(2, 602), 1'b0, 0, "stash past a cap of 2");
+    if (overflows != mark + 1) begin
+      $error("cap of 2: %0d overflows, expected 1", overflows - mark);
+      errors++;
+    end
+
+    // An owner stash hit re-protects a line that holds its place under the
+    // cap, and a count of 0 leaves it unprotected
+    void'(new_request(0, 1, 1'b1, make_line(2, 601), '1, 1'b1, 3));
+    wait_quiet(4000);
+    expect_protection(make_line(2, 601), 1'b1, 3, "owner stash hit at the cap");
+    void'(new_request(0, 1, 1'b1, make_line(2, 601), '1, 1'b1, 0));
+    wait_quiet(4000);
+    expect_protection(make_line(2, 601), 1'b0, 0, "owner stash hit with no readers");
+    // A stash of another partition on a protected line is a plain write hit
+    void'(new_request(1, 2, 1'b1, make_line(2, 600), '1, 1'b1, 1));
+    wait_quiet(4000);
+    expect_protection(make_line(2, 600), 1'b1, 2, "stash hit by another partition");
+
+    // Values of PROT_CAP above 8 act as 8
+    part_cfg[0].prot_cap = 4'd12;
+    mark = overflows;
+    for (int i = 0; i < 9; i++) void'(new_request(0, i % 4, 1'b1, make_line(3, 620 + i), '1, 1'b1, 1));
+    wait_quiet(8000);
+    if (overflows != mark + 1) begin
+      $error("cap of 12: %0d overflows after 9 stashes, expected 1", overflows - mark);
+      errors++;
+    end
+
+    // MAX_AGE 0 leaves stashes unprotected, without an overflow
+    part_cfg[0].max_age = 4'd0;
+    mark = overflows;
+    void'(new_request(0, 0, 1'b1, make_line(4, 640), '1, 1'b1, 3));
+    wait_quiet(4000);
+    expect_protection(make_line(4, 640), 1'b0, 0, "stash with MAX_AGE 0");
+    if (overflows != mark) begin
+      $error("stash with MAX_AGE 0 counted as an overflow");
+      errors++;
+    end
+    part_cfg[0].max_age = 4'd15;
+    part_cfg[0].prot_cap = 4'd8;
+
+    // Reads of another partition merged into a partial stash's fill count
+    // when the fill completes
+    mark = merged_unprotects;
+    memory_hold = 1'b1;
+    line = make_line(5, 660);
+    void'(new_request(0, 0, 1'b1, line, partial_be(), 1'b1, 2));
+    repeat (30) @(posedge clk);
+    void'(new_request(1, 1, 1'b0, line, '0, 1'b0, 0));
+    void'(new_request(0, 2, 1'b0, line, '0, 1'b0, 0));
+    void'(new_request(1, 3, 1'b0, line, '0, 1'b0, 0));
+    repeat (60) @(posedge clk);
+    memory_hold = 1'b0;
+    wait_quiet(4000);
+    expect_protection(line, 1'b0, 0, "two foreign reads merged into a 2-reader stash fill");
+    if (merged_unprotects != mark + 1) begin
+      $error("merged reads did not end the protection at fill done");
+      errors++;
+    end
+
+    // One merged read of a 3-reader stash leaves 2
+    memory_hold = 1'b1;
+    line = make_line(5, 661);
+    void'(new_request(0, 0, 1'b1, line, partial_be(), 1'b1, 3));
+    repeat (30) @(posedge clk);
+    void'(new_request(1, 1, 1'b0, line, '0, 1'b0, 0));
+    repeat (60) @(posedge clk);
+    memory_hold = 1'b0;
+    wait_quiet(4000);
+    expect_protection(line, 1'b1, 2, "one foreign read merged into a 3-reader stash fill");
+
+    // A stash merged into another partition's fill leaves the line
+    // unprotected, and one merged into its own partition's fill protects it,
+    // counting the foreign reads merged after it
+    memory_hold = 1'b1;
+    void'(new_request(1, 1, 1'b0, make_line(6, 680), '0, 1'b0, 0));
+    void'(new_request(0, 0, 1'b0, make_line(6, 681), '0, 1'b0, 0));
+    repeat (30) @(posedge clk);
+    void'(new_request(1, 3, 1'b0, make_line(6, 681), '0, 1'b0, 0));
+    repeat (30) @(posedge clk);
+    void'(new_request(0, 2, 1'b1, make_line(6, 680), partial_be(), 1'b1, 3));
+    void'(new_request(0, 0, 1'b1, make_line(6, 681), partial_be(), 1'b1, 3));
+    repeat (30) @(posedge clk);
+    void'(new_request(1, 1, 1'b0, make_line(6, 681), '0, 1'b0, 0));
+    repeat (60) @(posedge clk);
+    memory_hold = 1'b0;
+    wait_quiet(4000);
+    expect_protection(make_line(6, 680), 1'b0, 0, "stash merged into another partition's fill");
+    expect_protection(make_line(6, 681), 1'b1, 2, "stash merged into its own partition's fill");
+    default_partitions();
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
   initial begin
@@ -1754,6 +1960,9 @@ module tb_mnd_lookup_pipe;
     watch_id = -1;
     watch_line = '0;
     watch_retire = -1;
+    overflows = 0;
+    merged_unprotects = 0;
+    aged_out = 0;
     foreach (outcome_count[i]) outcome_count[i] = 0;
     foreach (tag_owner[p, t]) tag_owner[p][t] = -1;
     foreach (m_state[e]) m_state[e] = M_FREE;
@@ -1775,6 +1984,7 @@ module tb_mnd_lookup_pipe;
     phase_hit_latency();
     phase_forwarding();
     phase_stash_readers();
+    phase_stash_protection();
     phase_partial_stores();
     phase_exclusion();
     phase_mshrs_busy();
@@ -1793,6 +2003,8 @@ module tb_mnd_lookup_pipe;
     $display("outcomes: hit %0d alloc %0d merge %0d bypass %0d", outcome_count[SER_HIT],
              outcome_count[SER_MISS_ALLOC], outcome_count[SER_MISS_MERGE],
              outcome_count[SER_BYPASS]);
+    $display("protection: %0d cap overflows, %0d ended by merged reads, %0d aged out", overflows,
+             merged_unprotects, aged_out);
     if (reads_checked < 3000 || merges < 50 || outcome_count[SER_BYPASS] < 20 ||
         outcome_count[SER_HIT] < 1000) begin
       $error("traffic too thin to mean anything");

@@ -38,6 +38,7 @@ rtl/slice/mnd_mshr_lookup.sv
 rtl/slice/mnd_mshr_file.sv
 rtl/slice/mnd_writeback.sv
 rtl/slice/mnd_slice_rsp.sv
+rtl/slice/mnd_stash_sweep.sv
 rtl/slice/mnd_slice.sv
 rtl/mem/mnd_mem_xbar.sv
 rtl/mem/mnd_mem_port.sv
@@ -52,6 +53,8 @@ rtl/chk/mnd_chk_mem_port.sv
 rtl/chk/mnd_chk_mem_xbar.sv
 rtl/chk/mnd_common_bind.sv
 rtl/chk/mnd_slice_core_bind.sv
+rtl/chk/mnd_chk_stash_sweep.sv
+rtl/chk/mnd_stash_bind.sv
 rtl/chk/mnd_miss_bind.sv
 dv/unit/mem_port/mnd_miss_tb_pkg.sv
 dv/unit/mem_port/mnd_miss_dram.sv
