@@ -497,11 +497,13 @@ or one resource, or states that the order is free.
      - A stash write to a line with an allocating read miss in flight merges
        into it as a write. Reads merged before the stash get the fill data and
        reads after it get the stash data. The line is not protected when the
-       fill was allocated by another partition. If the read miss is a bypass,
-       the stash waits for it to complete and then allocates as usual. A read
-       that meets a stash's fill in flight merges after the stash, gets the
-       stash data, and decrements the reader count when the fill completes if
-       its partition is not the owner.
+       fill was allocated by another partition, and it is protected as by a
+       stash hit when the fill was allocated by the stash's own partition. If
+       the read miss is a bypass, the stash waits for it to complete and then
+       allocates as usual. A read that meets a stash's fill in flight merges
+       after the stash, gets the stash data, and decrements the reader count
+       when the fill completes if its partition is not the owner. Reads merged
+       before the stash do not count.
    * - Maintenance against traffic
      - Maintenance operations are serialized line by line with the requests.
        A clean writes back the data of the last write before it, and a later
@@ -533,6 +535,9 @@ or one resource, or states that the order is free.
        while it is in flight. A transaction accepted before the cycle of the
        boundary carries the old settings, one accepted two or more cycles
        after it carries the new settings, and one in between carries either.
+       This holds for the stash settings too (STASH_EN, PROT_CAP, the zero
+       test of MAX_AGE, way mask). The aging sweep is not a request, and its
+       visit of a set compares ages with the MAX_AGE in force at the visit.
    * - Region remap against traffic
      - The remap sequence of section 6.8 holds new transactions at AXI
        acceptance, drains, clean-invalidates the old and the new range of the
@@ -555,23 +560,28 @@ reached at ``mnd_llc.slice_gen[s].u_slice.ser``. The record (type mnd_ser_t)
 is valid for one cycle for each operation that leaves S4 without replay or
 park, in serialization order. Its fields are listed below.
 
-=========  ===================================================================
-Field      Content
-=========  ===================================================================
-op         OP_READ, OP_WRITE, or an injected operation (fix-up, maintenance,
-           aging sweep, scrub)
-outcome    SER_HIT, SER_MISS_ALLOC, SER_MISS_MERGE, SER_BYPASS, SER_POISONED
-           or SER_OTHER
-line       Line address
-write      Write request
-full       The write covers the whole line
-stash      Stash write
-port       Requester port
-axi_id     AXI ID of the transaction
-tag        Reorder-buffer slot of a read
-part       Partition of the request
-way        Way hit or allocated
-=========  ===================================================================
+===========  ===================================================================
+Field        Content
+===========  ===================================================================
+op           OP_READ, OP_WRITE, or an injected operation (OP_FIXUP, OP_MAINT,
+             OP_SWEEP, OP_SCRUB)
+outcome      SER_HIT, SER_MISS_ALLOC, SER_MISS_MERGE, SER_BYPASS, SER_POISONED
+             or SER_OTHER
+line         Line address. For OP_SWEEP the set visited is in the set bits and
+             the other bits are zero.
+write        Write request
+full         The write covers the whole line
+stash        Stash, that is a write with AWUSER[3] set in a partition with
+             STASH_EN set
+port         Requester port
+axi_id       AXI ID of the transaction
+tag          Reorder-buffer slot of a read
+part         Partition of the request, zero for OP_SWEEP
+way          Way hit or allocated, and for SER_MISS_MERGE into an allocating
+             fill the way of that fill
+sweep_parts  For OP_SWEEP, the partitions whose protected lines the visit
+             ages (one bit per partition), else zero
+===========  ===================================================================
 
 A testbench matches the records to AXI transactions by (port, AXI ID, line)
 in order, applies each write's bytes at its record and takes each read's
@@ -681,30 +691,58 @@ ISP's stash region is normally pinned to the NPU's slice), within its
 partition's way mask, even when WRITE_ALLOC is clear. A full-line stash
 allocates without a fill, and a partial one merges with a fill. With
 STASH_EN clear the hint is ignored and the write follows the partition's
-policy.
+policy. A stash is served under the settings of its stamp (section 6.2), so
+a commit never changes a stash already accepted.
 
-A stash with a reader count of 1 to 3 in AWUSER[5:4] makes the line protected,
-with that count and age 0, and a count of 0 allocates it unprotected. A stash
-that hits a line owned by its own partition updates the data and protects the
-line in the same way. A stash that hits a line of another partition is an
-ordinary write hit.
+A stash protects its line with the reader count of AWUSER[5:4] and age 0
+when the count is 1 to 3, the stamped MAX_AGE is not 0 and the partition's
+cap has room. Otherwise the line is unprotected. The same rule applies when
+the stash meets a line of its own partition, whether it hits or merges into
+a fill that its partition allocated: the line takes the new count and age 0,
+or becomes unprotected with a count of 0. A line that is already protected
+keeps its place under the cap. A stash that hits a line of another partition
+is an ordinary write hit, and one that merges into a fill allocated by
+another partition leaves the line unprotected.
 
 Each read from a partition other than the owner that is serialized after the
-stash decrements the count, including reads merged into the stash's fill,
-which count when the fill completes. Reads of the owner partition do not
-count. The age of a protected line counts the epoch boundaries of its owner
-partition, saturating at 15. A slice applies each boundary to its lines
-through a low-priority sweep over its sets, so the age can lag the boundary by
-the length of the sweep. Protection ends when the count reaches 0 or the age
-reaches the owner's MAX_AGE. A MAX_AGE of 0 therefore leaves stashes
-unprotected.
+stash decrements the count. A read hit counts when it is serialized. Reads
+merged into the stash's fill count when the fill completes, at the fill-done
+fix-up (OP_FIXUP record of the line's slice). Reads merged before the stash,
+and reads of the owner partition, do not count. Protection ends when the
+count reaches 0.
 
-A protected line is never chosen as a victim. If the partition already has
-PROT_CAP protected lines in the set, a new stash line is allocated unprotected
-and PROT_OVERFLOW counts it. If every candidate way is protected, the stash is
-a bypass. A stash that merges into a fill allocated by another partition
-leaves the line unprotected, because the line is not in the stashing
-partition's ways.
+A protected line is never chosen as a victim. Each partition may hold at
+most PROT_CAP protected lines in a set, with values above 8 acting as 8, and
+lines whose fill is still pending count. A stash that would exceed the cap
+leaves its line unprotected, and PROT_OVERFLOW counts it. This applies to a
+stash allocation and to a stash by the owner on an unprotected line. A stash
+or miss that finds no candidate way (section 6.5), for example because every
+way of the mask is protected, is served without allocating. It is recorded
+as SER_BYPASS and counted in BYPASS.
+
+The age of a protected line counts the epoch boundaries of its owner
+partition. Each slice applies the boundaries through passes of its aging
+sweep, which run as follows:
+
+1. The slice counts, per partition, the boundaries that wait for a pass, up
+   to 15. Further boundaries of a partition with 15 waiting are dropped,
+   which cannot shorten a protection because ages saturate at 15.
+2. When no pass runs and a boundary waits, a pass starts and takes one
+   waiting boundary of every partition that has one.
+3. The pass visits each set once, from set 0 upwards, with one injected
+   operation per set at the lowest priority (subject to the scheduler's
+   aging). Each visit is recorded as OP_SWEEP with its set and partitions.
+4. A visit adds 1 to the age of each protected line of those partitions,
+   saturating at 15, and ends the protection when the age reaches the
+   owner's MAX_AGE in force at the visit.
+
+A boundary that arrives during a pass waits for the next pass, so the sets
+that the running pass has not visited yet are aged twice, once by each
+pass. The age of a line can therefore lag its partition's boundaries by the
+passes ahead, and a line stashed after a boundary but before the pass
+reaches its set is aged by that pass. A MAX_AGE of 1 ends a protection at
+the first visit after the stash, and a MAX_AGE of 0 leaves stashes
+unprotected.
 
 6.8 Region table and remap
 --------------------------
@@ -796,7 +834,7 @@ MISS            Line requests that miss and allocate, merge into an
                 allocating MSHR, or meet a poisoned line
 BYPASS          Line requests served without allocating (no-allocate policy,
                 no candidate way, or a merge into a bypass MSHR)
-PROT_OVERFLOW   Stash lines allocated unprotected because of the cap
+PROT_OVERFLOW   Stashes that left their line unprotected because of the cap
 ERR_CORR        Corrected errors (kinds DATA_CORR, TAG_CORR)
 ERR_UNCORR      Uncorrectable errors (kinds DATA_UNCORR_CLEAN,
                 DATA_UNCORR_DIRTY, TAG_UNCORR)

@@ -14,7 +14,10 @@ module mnd_chk_stash_sweep
     input logic                       epoch_pulse_any,
     input logic                       inject_valid,
     input logic                       inject_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The whole record is passed; the checks read the sweep fields
     input mnd_inject_t                inject_op,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                       issued,
     input logic                       active,
     input logic                       pass_start,

@@ -394,6 +394,7 @@ package mnd_pkg;
     logic [ROB_W-1:0]       tag;
     logic [PART_W-1:0]      part;
     logic [WAY_W-1:0]       way;
+    logic [NUM_PARTS-1:0]   sweep_parts;
   } mnd_ser_t;
 
   // Per-slice event record for counters and the error log

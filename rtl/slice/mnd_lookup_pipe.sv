@@ -439,6 +439,7 @@ module mnd_lookup_pipe
   mnd_op_e                            s5_op;
   mnd_req_t                           s5_req;
   logic             [     PART_W-1:0] s5_inject_part;
+  logic             [  NUM_PARTS-1:0] s5_sweep_parts;
   logic             [LINE_ADDR_W-1:0] s5_line;
   logic                               s5_hit;
   mnd_ser_outcome_e                   s5_outcome;
@@ -491,6 +492,7 @@ module mnd_lookup_pipe
     s5_op           <= s4_op;
     s5_req          <= s4_req;
     s5_inject_part  <= s4_inject.part;
+    s5_sweep_parts  <= (s4_op == OP_SWEEP) ? s4_inject.sweep_parts : '0;
     s5_line         <= s4_line;
     s5_set          <= s4_set;
     s5_tags         <= s4_next_tags;
@@ -557,6 +559,7 @@ module mnd_lookup_pipe
   assign ser.rec.part          = ((s5_op == OP_READ) || (s5_op == OP_WRITE)) ?
       s5_req.stamp.part : s5_inject_part;
   assign ser.rec.way = s5_way;
+  assign ser.rec.sweep_parts = s5_sweep_parts;
 
   assign count_evt = s5_count;
 

@@ -113,6 +113,7 @@ module mnd_stash_sweep
   always_comb begin
     inject.op             = '0;
     inject.op.op          = OP_SWEEP;
+    inject.op.line        = LINE_ADDR_W'(set_q);
     inject.op.set         = SET_W'(set_q);
     inject.op.sweep_parts = parts_q;
   end

@@ -698,6 +698,7 @@ module tb_mnd_lookup_pipe;
     mnd_inject_t op;
     op             = '0;
     op.op          = OP_SWEEP;
+    op.line        = LINE_ADDR_W'(set);
     op.set         = SET_W'(set);
     op.sweep_parts = parts;
     return op;
@@ -1117,8 +1118,10 @@ module tb_mnd_lookup_pipe;
             end else begin
               op = sweep_sent.pop_front();
             end
-            if (int'(op.set) != set) begin
-              $error("sweep of set %0d serialized in set %0d", op.set, set);
+            if (int'(op.set) != set || ser.rec.sweep_parts != op.sweep_parts ||
+                int'(ser.rec.line[SET_BITS-1:0]) != set) begin
+              $error("sweep of set %0d for %b recorded in set %0d line %h for %b", op.set,
+                     op.sweep_parts, set, ser.rec.line, ser.rec.sweep_parts);
               errors++;
             end
             for (int w = 0; w < NUM_WAYS; w++) begin
