@@ -91,6 +91,11 @@ size.
      - mnd_mshr_file
      - 8
      - 32 miss entries with merging, line buffers, fill forwarding
+   * - Aging sweep
+     - mnd_stash_sweep
+     - 8
+     - Counts epoch boundaries per partition and injects one aging operation
+       per set for each pass
    * - Write-back
      - mnd_writeback
      - 8
@@ -399,14 +404,38 @@ the difference in the same row write. A new line is inserted with RRPV 2 and a
 hit sets RRPV 0. The pick is a priority encode over a 16-bit mask, with no
 search loop. An empty candidate mask turns the miss into a bypass.
 
-A stash sets prot, readers and age 0 in S5 unless the partition already holds
-PROT_CAP protected lines in the set, which S5 counts from the state and tag
-rows. Reads of other partitions decrement readers in S5, or at the fill-done
-fix-up for reads merged into the fill. The aging sweep injects one operation
-per set after an epoch boundary of a partition with protected lines and
-advances their ages.
+A stash that allocates, or that hits or merges into a fill of a line its
+partition owns, writes prot, readers and age 0 in the S5 row unless the
+partition already holds PROT_CAP protected lines in the set. The count of
+the partition's protected ways is taken in S3 on the row that S3 compared
+and registered as two flags (below the cap, at most the cap), so S4 only
+selects between them. When S5 writes the set of the operation in S4, S4
+counts again on the S5 row, which comes from flops. A hit by a read of
+another partition decrements readers in S5. Reads merged into a stash's fill
+are counted in the MSHR entry (the reads of other partitions merged after
+the owner's last stash) and the fill-done fix-up carries the count, so the
+decrement is applied in the fix-up's own row write and costs no lookup.
 
-5.5 Data array
+5.5 Aging sweep
+---------------
+
+Each slice has one mnd_stash_sweep unit on the scheduler's sweep port. It
+keeps a 4-bit count of waiting epoch boundaries per partition, incremented
+by cfg.epoch_pulse and saturating at 15. When no pass runs and a count is
+not zero, a pass starts, takes the set of partitions with a waiting
+boundary as its mask, decrements their counts and offers OP_SWEEP for sets 0
+to NUM_SETS-1 in order, each carrying the mask. S4 ages the protected lines
+of the masked partitions in the set and clears those that reach their
+owner's MAX_AGE (read from cfg, so a commit applies at the next visit). A
+boundary during a pass is counted and served by the next pass.
+
+Injected operations have the lowest priority but age like requests, so an
+unlimited sweep would fill the eight injected slots and hold back the
+fill-done fix-ups that free MSHRs. The unit therefore keeps at most two
+operations in the scheduler and regains a credit when one of its operations
+is issued into S1.
+
+5.6 Data array
 --------------
 
 The data array has four single-port banks of NUM_SETS x 8 rows of 288 bits,
@@ -426,14 +455,15 @@ Corrected and uncorrectable errors are reported with the data and lead to a
 scrub, refetch, SLVERR or poison entry as the interface specification
 describes.
 
-5.6 MSHR file
+5.7 MSHR file
 -------------
 
 The MSHR file has 32 entries. An entry is FREE, ACTIVE (it matches its line),
 or RETIRED (the line is back in the tags and only its write-back is
 outstanding). It holds the line, set and way, whether it allocates or
 bypasses, the victim's line and dirty bit, a list of up to four merged reads
-in order (port, reorder slot, beats and an after-write flag), and a line
+in order (port, reorder slot, beats and an after-write flag), the count of
+reads of other partitions merged after a stash of the owner, and a line
 buffer of 512 data bits and 64 byte enables in a 32 x 576 mnd_ram_1r1w.
 
 Merges follow the order reads, writes, reads. A write after a read that
@@ -455,7 +485,7 @@ response, FIXUP_FILL_ERROR invalidates the way, and merged bytes are written
 to memory with their byte enables once the entry's victim-buffer slot is free.
 The wake pulse fires whenever an entry retires or frees.
 
-5.7 Write-back
+5.8 Write-back
 --------------
 
 The victim buffer has one 576-bit entry per MSHR (mnd_ram_1r1w of 32 x 576).
@@ -468,7 +498,7 @@ the MSHR index as its memory ID, one read and one write at a time per MSHR.
 The write-back unit also holds the slice's poison table of four lines, which
 S4 checks for each request.
 
-5.8 Slice response
+5.9 Slice response
 ------------------
 
 The response unit keeps one read-beat queue and one acknowledgement queue per

@@ -70,7 +70,8 @@ and the test or run that covers it.
      - Each read of another partition serialized after the stash decrements
        the count, merged reads when the fill completes. A stash merged into
        another partition's fill is left unprotected.
-     - not yet written (stash engine not built)
+     - top_stash_inflight (both orders), core_lookup (merged reads applied
+       at fill done), make formal-victim (reader-count rules)
    * - 6
      - A dirty line with an uncorrectable error is evicted. The bad data is
        written to memory, and a later refetch returns it with OKAY.
@@ -203,3 +204,21 @@ and the test or run that covers it.
      - Each latency class has its own queue from burst splitting through the
        router.
      - top_class_queues
+   * - 23
+     - The aging sweep offers one operation per set as fast as the scheduler
+       takes them. Under load its aged operations fill the eight injected
+       slots, fill-done fix-ups wait for a slot, and the MSHRs they would
+       free stay held.
+     - Throughput
+     - The sweep keeps at most two operations in the scheduler and regains a
+       credit when one of them is issued.
+     - sweep (credit bound with a stalled scheduler)
+   * - 24
+     - An epoch boundary arrives while the sweep of the partition's previous
+       boundary is half done. Restarting the pass ages the visited sets
+       twice, and dropping the boundary leaves the others a boundary short.
+     - Protection broken
+     - Boundaries wait in a count per partition (saturating at 15, the
+       largest age), and each pass takes one waiting boundary of every
+       partition, so every set is aged once per boundary.
+     - sweep (second boundary during a pass, 20 boundaries while stalled)

@@ -118,6 +118,25 @@ module mnd_fv_victim
     end
   end
 
+  // Rows keep the reader count at zero exactly when unprotected, and the
+  // cap answers come from the count of the partition's protected lines
+  localparam int unsigned COUNT_W = $clog2(NUM_WAYS + 1);
+
+  logic [COUNT_W-1:0] held;
+  logic [COUNT_W-1:0] cap;
+
+  always_comb begin
+    held = '0;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      assume (states[w].prot == (states[w].readers != '0));
+      held = held + COUNT_W'(tags[w].valid & states[w].prot & (tags[w].owner == req.stamp.part));
+    end
+    cap = (32'(req.stamp.cfg.prot_cap) > MAX_PROT_CAP) ? COUNT_W'(MAX_PROT_CAP) :
+        COUNT_W'(req.stamp.cfg.prot_cap);
+    assume (cap_room == (held < cap));
+    assume (cap_room_held == (held <= cap));
+  end
+
   // ==========================================================================
   // Properties
   // ==========================================================================
@@ -131,9 +150,20 @@ module mnd_fv_victim
       .tags              (tags),
       .states            (states),
       .inflight_busy_ways(inflight_busy_ways),
+      .go                (go),
+      .write             (req.write),
+      .stash             (req.stash & req.stamp.cfg.stash_en),
+      .prot_cap          (req.stamp.cfg.prot_cap),
+      .match             (match),
+      .inject_fixup      (inject.fixup),
+      .inject_way        (inject.way),
+      .merged_reads      (inject.merged_reads),
+      .sweep_parts       (inject.sweep_parts),
+      .max_age           (max_age),
       .outcome           (outcome),
       .way               (way),
       .next_tags         (next_tags),
+      .next_states       (next_states),
       .select_candidates (u_s4.u_victim.candidates),
       .select_valid      (u_s4.u_victim.valid),
       .select_rrpv       (u_s4.u_victim.rrpv),

@@ -16,10 +16,23 @@ module mnd_fv_victim_props
     input mnd_state_t [NUM_WAYS-1:0] states,
     input logic       [NUM_WAYS-1:0] inflight_busy_ways,
 
-    // S4 outcome and the row written in S5
+    // Protection inputs of the operation
+    input logic                           go,
+    input logic                           write,
+    input logic                           stash,
+    input logic       [   PROT_CAP_W-1:0] prot_cap,
+    input logic       [     NUM_WAYS-1:0] match,
+    input mnd_fixup_e                     inject_fixup,
+    input logic       [        WAY_W-1:0] inject_way,
+    input logic       [MERGE_COUNT_W-1:0] merged_reads,
+    input logic       [    NUM_PARTS-1:0] sweep_parts,
+    input logic       [        AGE_W-1:0] max_age     [NUM_PARTS],
+
+    // S4 outcome and the rows written in S5
     input mnd_ser_outcome_e                outcome,
     input logic             [   WAY_W-1:0] way,
     input mnd_tag_t         [NUM_WAYS-1:0] next_tags,
+    input mnd_state_t       [NUM_WAYS-1:0] next_states,
 
     // Victim select unit
     input logic [NUM_WAYS-1:0]             select_candidates,
@@ -65,6 +78,89 @@ module mnd_fv_victim_props
                               next_tags[w].tag == tags[w].tag &&
                               next_tags[w].owner == tags[w].owner);
       end
+    end
+  end
+
+
+  // ==========================================================================
+  // Protection and reader counts
+  // ==========================================================================
+  // Protection starts only by a stash, ends only by the rules of the
+  // specification, and the reader count is zero exactly when a line is
+  // unprotected.
+  localparam int unsigned COUNT_W = $clog2(NUM_WAYS + 1);
+  localparam logic [AGE_W-1:0] AGE_LIMIT = '1;
+
+  logic [NUM_WAYS-1:0] owner_is_part;
+  logic [NUM_WAYS-1:0] restash;
+  logic [NUM_WAYS-1:0] foreign_read;
+  logic [NUM_WAYS-1:0] may_end;
+  logic [NUM_WAYS-1:0] may_rise;
+  logic [NUM_WAYS-1:0] held_before;
+  logic [NUM_WAYS-1:0] held_after;
+  logic [ COUNT_W-1:0] held_before_count;
+  logic [ COUNT_W-1:0] held_after_count;
+  logic [ COUNT_W-1:0] cap;
+  logic                stash_go;
+
+  assign stash_go = go & request & write & stash;
+  assign cap = (32'(prot_cap) > MAX_PROT_CAP) ? COUNT_W'(MAX_PROT_CAP) : COUNT_W'(prot_cap);
+
+  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_protection
+    logic             fixup_here;
+    logic             swept;
+    logic [AGE_W-1:0] aged;
+
+    assign owner_is_part[w] = (tags[w].owner == part);
+    assign restash[w] = stash_go & match[w] & owner_is_part[w] &
+        ((outcome == SER_HIT) | (outcome == SER_MISS_MERGE));
+    assign foreign_read[w] = go & request & ~write & (outcome == SER_HIT) & match[w] &
+        ~owner_is_part[w];
+    assign fixup_here = go & (op == OP_FIXUP) & (inject_way == WAY_W'(w));
+    assign aged = (states[w].age == AGE_LIMIT) ? AGE_LIMIT : states[w].age + 1'b1;
+    assign swept = go & (op == OP_SWEEP) & sweep_parts[tags[w].owner] &
+        (aged >= max_age[tags[w].owner]);
+
+    assign may_end[w] = (foreign_read[w] & (states[w].readers == READERS_W'(1))) | restash[w] |
+        (fixup_here & (inject_fixup == FIXUP_FILL_DONE) &
+         (MERGE_COUNT_W'(states[w].readers) <= merged_reads)) |
+        (fixup_here & ((inject_fixup == FIXUP_FILL_ERROR) | (inject_fixup == FIXUP_INVALIDATE))) |
+        swept | (go & (op == OP_MAINT));
+    assign may_rise[w] = restash[w] | (stash_go & (outcome == SER_MISS_ALLOC) &
+                                       (way == WAY_W'(w)));
+
+    assign held_before[w] = tags[w].valid & states[w].prot & owner_is_part[w];
+    assign held_after[w] = next_tags[w].valid & next_states[w].prot &
+        (next_tags[w].owner == part);
+  end
+
+  always_comb begin
+    held_before_count = '0;
+    held_after_count  = '0;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      held_before_count = held_before_count + COUNT_W'(held_before[w]);
+      held_after_count  = held_after_count + COUNT_W'(held_after[w]);
+    end
+  end
+
+  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_protection_rules
+    always_comb begin
+      a_readers_iff_protected : assert (next_states[w].prot == (next_states[w].readers != '0));
+      if (go && states[w].prot && !next_states[w].prot) begin
+        a_protection_ends_by_rule : assert (may_end[w]);
+      end
+      if (go && next_states[w].readers > states[w].readers) begin
+        a_readers_rise_by_stash : assert (may_rise[w]);
+      end
+      if (foreign_read[w] && states[w].prot) begin
+        a_foreign_read_counts : assert (next_states[w].readers == states[w].readers - 1'b1);
+      end
+    end
+  end
+
+  always_comb begin
+    if (stash_go) begin
+      a_cap_kept : assert (held_after_count <= cap || held_after_count <= held_before_count);
     end
   end
 

@@ -20,10 +20,23 @@ module mnd_chk_formal_victim
     input mnd_state_t [NUM_WAYS-1:0] states,
     input logic       [NUM_WAYS-1:0] inflight_busy_ways,
 
-    // S4 outcome and the row written in S5
+    // Protection inputs of the operation
+    input logic                           go,
+    input logic                           write,
+    input logic                           stash,
+    input logic       [   PROT_CAP_W-1:0] prot_cap,
+    input logic       [     NUM_WAYS-1:0] match,
+    input mnd_fixup_e                     inject_fixup,
+    input logic       [        WAY_W-1:0] inject_way,
+    input logic       [MERGE_COUNT_W-1:0] merged_reads,
+    input logic       [    NUM_PARTS-1:0] sweep_parts,
+    input logic       [        AGE_W-1:0] max_age     [NUM_PARTS],
+
+    // S4 outcome and the rows written in S5
     input mnd_ser_outcome_e                outcome,
     input logic             [   WAY_W-1:0] way,
     input mnd_tag_t         [NUM_WAYS-1:0] next_tags,
+    input mnd_state_t       [NUM_WAYS-1:0] next_states,
 
     // Victim select unit
     input logic [NUM_WAYS-1:0]             select_candidates,
@@ -64,6 +77,100 @@ module mnd_chk_formal_victim
   a_line_kept :
   assert property (@(posedge clk) disable iff (!rst_n) request |-> (~allowed & ~kept) == '0)
   else $error("line of a way the request may not replace was changed (%b)", ~allowed & ~kept);
+
+  // ==========================================================================
+  // Protection and reader counts
+  // ==========================================================================
+  // Protection starts only by a stash, ends only by the rules of the
+  // specification, and the reader count is zero exactly when a line is
+  // unprotected.
+  localparam int unsigned COUNT_W = $clog2(NUM_WAYS + 1);
+  localparam logic [AGE_W-1:0] AGE_LIMIT = '1;
+
+  logic [NUM_WAYS-1:0] owner_is_part;
+  logic [NUM_WAYS-1:0] restash;
+  logic [NUM_WAYS-1:0] foreign_read;
+  logic [NUM_WAYS-1:0] may_end;
+  logic [NUM_WAYS-1:0] may_rise;
+  logic [NUM_WAYS-1:0] held_before;
+  logic [NUM_WAYS-1:0] held_after;
+  logic [ COUNT_W-1:0] held_before_count;
+  logic [ COUNT_W-1:0] held_after_count;
+  logic [ COUNT_W-1:0] cap;
+  logic                stash_go;
+
+  assign stash_go = request & go & write & stash;
+  assign cap = (32'(prot_cap) > MAX_PROT_CAP) ? COUNT_W'(MAX_PROT_CAP) : COUNT_W'(prot_cap);
+
+  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_protection
+    logic             fixup_here;
+    logic             swept;
+    logic [AGE_W-1:0] aged;
+
+    assign owner_is_part[w] = (tags[w].owner == part);
+    assign restash[w] = stash_go & match[w] & owner_is_part[w] &
+        ((outcome == SER_HIT) | (outcome == SER_MISS_MERGE));
+    assign foreign_read[w] = go & request & ~write & (outcome == SER_HIT) & match[w] &
+        ~owner_is_part[w];
+    assign fixup_here = go & (op == OP_FIXUP) & (inject_way == WAY_W'(w));
+    assign aged = (states[w].age == AGE_LIMIT) ? AGE_LIMIT : states[w].age + 1'b1;
+    assign swept = go & (op == OP_SWEEP) & sweep_parts[tags[w].owner] &
+        (aged >= max_age[tags[w].owner]);
+
+    assign may_end[w] = (foreign_read[w] & (states[w].readers == READERS_W'(1))) | restash[w] |
+        (fixup_here & (inject_fixup == FIXUP_FILL_DONE) &
+         (MERGE_COUNT_W'(states[w].readers) <= merged_reads)) |
+        (fixup_here & ((inject_fixup == FIXUP_FILL_ERROR) | (inject_fixup == FIXUP_INVALIDATE))) |
+        swept | (go & (op == OP_MAINT));
+    assign may_rise[w] = restash[w] | (stash_go & (outcome == SER_MISS_ALLOC) &
+                                       (way == WAY_W'(w)));
+
+    assign held_before[w] = tags[w].valid & states[w].prot & owner_is_part[w];
+    assign held_after[w] = next_tags[w].valid & next_states[w].prot &
+        (next_tags[w].owner == part);
+  end
+
+  always_comb begin
+    held_before_count = '0;
+    held_after_count  = '0;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      held_before_count = held_before_count + COUNT_W'(held_before[w]);
+      held_after_count  = held_after_count + COUNT_W'(held_after[w]);
+    end
+  end
+
+
+  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_protection_rules
+    a_readers_iff_protected :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        go |-> next_states[w].prot == (next_states[w].readers != '0))
+    else $error("way %0d: reader count %0d with protection %0d", w, next_states[w].readers,
+                next_states[w].prot);
+
+    a_protection_ends_by_rule :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        go && states[w].prot && !next_states[w].prot |-> may_end[w])
+    else $error("way %0d lost its protection outside the rules", w);
+
+    a_readers_rise_by_stash :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        go && next_states[w].readers > states[w].readers |-> may_rise[w])
+    else $error("way %0d reader count rose without a stash", w);
+
+    a_foreign_read_counts :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        foreign_read[w] && states[w].prot |-> next_states[w].readers == states[w].readers - 1'b1)
+    else $error("way %0d read by another partition without decrementing its count", w);
+  end
+
+  a_cap_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stash_go |-> held_after_count <= cap || held_after_count <= held_before_count)
+  else $error("stash left %0d protected lines of partition %0d in the set, cap %0d",
+              held_after_count, part, cap);
+
+  c_foreign_read :
+  cover property (@(posedge clk) disable iff (!rst_n) |foreign_read);
 
   // ==========================================================================
   // Victim select rules
