@@ -142,11 +142,7 @@ package mnd_ref_model_pkg;
     bit                all_hit;
   } read_summary_t;
 
-  // Way of a slice as the model last saw it allocated
-  typedef struct {
-    line_addr_t line;
-    int         owner;
-  } way_entry_t;
+  `include "mnd_line_model.svh"
 
   // ==========================================================================
   // The model
@@ -174,9 +170,8 @@ package mnd_ref_model_pkg;
 
     // Configuration the tests have programmed
     int            qos_map                 [        MAX_PORTS] [QOS_MAP_ENTRIES];
-    bit            part_en;
     mnd_region_t   regions                 [      NUM_REGIONS];
-    way_entry_t    ways[int unsigned];
+    mnd_line_model lines;
 
     // Completion bound of one line request (T_req) in cycles, and cycles of
     // requester backpressure on R and B per port, which extend it
@@ -203,7 +198,6 @@ package mnd_ref_model_pkg;
       num_mem_ports = mem_ports;
       num_sets      = sets;
       next_serial   = 0;
-      part_en       = 1'b0;
       bound         = 10000;
       extra_bound   = 0;
       foreach (backpressure[p]) backpressure[p] = 0;
@@ -218,6 +212,7 @@ package mnd_ref_model_pkg;
         for (int i = 0; i < QOS_MAP_ENTRIES; i++) qos_map[p][i] = -1;
       end
       foreach (regions[r]) regions[r] = '0;
+      lines = new(slices, sets, MAX_WAYS);
     endfunction
 
     // ========================================================================
@@ -379,6 +374,7 @@ package mnd_ref_model_pkg;
 
       if (rec.op != OP_READ && rec.op != OP_WRITE) begin
         other_records++;
+        lines.injected(slice, rec, cycle);
         return;
       end
 
@@ -487,33 +483,7 @@ package mnd_ref_model_pkg;
             read_outcomes[visit.outcome] + 1 : 1;
       end
 
-      track_allocation(slice, rec, txn);
-    endfunction
-
-    // The way a miss allocates takes the line; with partitioning on it must
-    // not have held another partition's line.
-    function void track_allocation(int slice, mnd_ser_t rec, mnd_model_txn txn);
-      int unsigned key;
-      if (rec.outcome != SER_MISS_ALLOC) return;
-      key = (slice * MAX_SETS + set_of(rec.line)) * MAX_WAYS + int'(rec.way);
-      if (part_en && ways.exists(
-              key
-          ) && ways[key].owner != int'(rec.part) && ways[key].line != rec.line) begin
-        tb_error($sformatf(
-                 "model: partition %0d evicted line %09h of partition %0d (slice %0d set %0d way %0d) for %s",
-                 rec.part,
-                 ways[key].line,
-                 ways[key].owner,
-                 slice,
-                 set_of(
-                     rec.line
-                 ),
-                 rec.way,
-                 txn.describe()
-                 ));
-      end
-      ways[key].line  = rec.line;
-      ways[key].owner = int'(rec.part);
+      lines.request(slice, rec, txn.user, txn.accept_cycle, cycle, txn.describe());
     endfunction
 
     // ========================================================================
@@ -731,12 +701,11 @@ package mnd_ref_model_pkg;
         early_last[port].delete();
         locked_txn[port] = -1;
       end
-      ways.delete();
+      lines.reset();
       for (int p = 0; p < MAX_PORTS; p++) begin
         for (int i = 0; i < QOS_MAP_ENTRIES; i++) qos_map[p][i] = -1;
       end
       foreach (regions[r]) regions[r] = '0;
-      part_en = 1'b0;
     endfunction
 
     function void final_check();
@@ -789,6 +758,7 @@ package mnd_ref_model_pkg;
       $display("model: write lines hit %0d, miss %0d, merged %0d, bypass %0d, other records %0d",
                outcome_count(1, SER_HIT), outcome_count(1, SER_MISS_ALLOC), outcome_count(
                1, SER_MISS_MERGE), outcome_count(1, SER_BYPASS), other_records);
+      lines.report();
     endfunction
   endclass
 endpackage

@@ -429,6 +429,58 @@ module tb_top
   end
 
   // ==========================================================================
+  // Register snoop
+  // ==========================================================================
+
+  // The line model takes partition settings, PART_EN and epoch boundaries
+  // from the APB writes the block accepted, in the cycle of their access
+  // phase, so no test has to repeat them to the model
+  int unsigned register_image[int unsigned];
+
+  function automatic int unsigned merge_register(int unsigned address, int unsigned reset_value,
+                                                 int unsigned data, logic [3:0] strobes);
+    int unsigned value = register_image.exists(address) ? register_image[address] : reset_value;
+    for (int b = 0; b < 4; b++) if (strobes[b]) value[b*8+:8] = data[b*8+:8];
+    register_image[address] = value;
+    return value;
+  endfunction
+
+  function automatic void snoop_register_write(int unsigned address, int unsigned data,
+                                               logic [3:0] strobes);
+    int unsigned part_base = regs("MND_PART_BASE");
+    int unsigned part_stride = regs("MND_PART_STRIDE");
+    if (address == regs("MND_CTRL")) begin
+      int unsigned value = merge_register(address, 0, data, strobes);
+      bit enable = (value & regs("MND_CTRL_PART_EN")) != 0;
+      if (enable != model.lines.part_en) model.lines.write_part_en(enable, cycle);
+    end else if (address == regs("MND_EPOCH_ADVANCE")) begin
+      if (strobes[0] && data[7:0] != 0) model.lines.epoch_boundary(data[7:0], cycle);
+    end else if (address == regs("MND_COMMIT")) begin
+      if (strobes[0]) model.lines.write_commit(data[7:0]);
+    end else if (address >= part_base && address < part_base + NUM_PARTS * part_stride) begin
+      int part = int'((address - part_base) / part_stride);
+      int unsigned offset = (address - part_base) % part_stride;
+      if (offset == regs("MND_PART_WAY_MASK")) begin
+        model.lines.write_way_mask(part, merge_register(address, regs("MND_PART_WAY_MASK_RESET"),
+                                                        data, strobes));
+      end else if (offset == regs("MND_PART_POLICY")) begin
+        model.lines.write_policy(part, merge_register(address, regs("MND_PART_POLICY_RESET"),
+                                                      data, strobes));
+      end else if (offset == regs("MND_PART_EPOCH_TIMER")) begin
+        model.lines.write_epoch_timer(part, merge_register(address, 0, data, strobes));
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      register_image.delete();
+    end else if (psel && penable && pwrite && pready === 1'b1 && pslverr === 1'b0) begin
+      snoop_register_write(int'(paddr), pwdata, pstrb);
+    end
+  end
+
+  // ==========================================================================
   // Reset behaviour at the ports
   // ==========================================================================
 
