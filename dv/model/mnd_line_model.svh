@@ -334,7 +334,7 @@ class mnd_line_model;
     view.cfg_known     = !timer_on[part];
     view.part_en       = 1'b0;
     view.part_en_known = 1'b1;
-    foreach (history[part][i]) begin
+    for (int i = 0; i < history[part].size(); i++) begin
       if (history[part][i].cycle <= accept_cycle - 2) begin
         view.cfg = history[part][i].cfg;
       end else if (history[part][i].cycle <= accept_cycle) begin

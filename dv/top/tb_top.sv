@@ -691,6 +691,7 @@ module tb_top
   `include "tests/mnd_test_latency.svh"
   `include "tests/mnd_test_classes.svh"
   `include "tests/mnd_test_remap.svh"
+  `include "tests/mnd_test_stash.svh"
 
   initial begin
     string test_name;
@@ -716,6 +717,14 @@ module tb_top
       "class_queues":  test_class_queues();
       "sched_wait":    test_sched_wait();
       "remap_hold":    test_remap_hold();
+      "stash_inflight": test_stash_inflight();
+      "stash_full_set": test_stash_full_set();
+      "stash_cap":      test_stash_cap();
+      "stash_aging":    test_stash_aging();
+      "stash_epoch":    test_stash_epoch();
+      "stash_target":   test_stash_target();
+      "stash_rate":     test_stash_rate();
+      "isolation":      test_isolation();
       default:         $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test(test_name);
