@@ -324,12 +324,26 @@ task automatic test_stash_aging();
   probe_line(line, STASH_PART, isp, 1'b0, "stash_aging, stash with MAX_AGE 0");
 endtask
 
+task automatic check_active_policy(int part, int unsigned policy, string what);
+  int unsigned value;
+  apb_read(mnd_part_reg(part, regs("MND_PART_ACTIVE_POLICY")), value);
+  require(value == policy, $sformatf(
+          "%s: partition %0d ACTIVE_POLICY %08h after the boundary, committed %08h",
+          what,
+          part,
+          value,
+          policy
+          ));
+endtask
+
 // ============================================================================
 // Settings changes under stash traffic
 // ============================================================================
 
 // Stashes whose AW is accepted before a boundary wait for their W beats
-// while STASH_EN is cleared and later while PROT_CAP drops from 4 to 1.
+// while STASH_EN is cleared and later while PROT_CAP drops from 4 to 1.  A
+// port takes only a few AWs while their W beats are held, so each phase holds
+// at most four.
 // They must complete under the settings they were accepted with, and
 // requests accepted after the boundary under the new ones.
 task automatic test_stash_epoch();
@@ -346,9 +360,9 @@ task automatic test_stash_epoch();
   stash_setup(4, 15);
   set_memories(30, 30, 100, 0);
 
-  // STASH_EN cleared under eight held stashes, one per set
+  // STASH_EN cleared under four held stashes, one per set
   master.w_hold = 1'b1;
-  for (int i = 0; i < 8; i++) begin
+  for (int i = 0; i < 4; i++) begin
     txn = make_stash(addr_of(set_line(0, 50 + i, 0)), 1, STASH_PART, i);
     send_watched(isp, txn);
     old_stashes.push_back(txn);
@@ -360,7 +374,8 @@ task automatic test_stash_epoch();
   boundary_cycle = cycle;
   epoch_advance(1 << STASH_PART);
   repeat (4) @(posedge clk);
-  for (int i = 0; i < 8; i++) begin
+  check_active_policy(STASH_PART, stash_policy(1, 0, 0, 4, 15, 1), "stash_epoch");
+  for (int i = 0; i < 4; i++) begin
     txn = make_stash(addr_of(set_line(0, 50 + i, 1)), 1, STASH_PART, 8 + i);
     send_watched(isp, txn);
     new_writes.push_back(txn);
@@ -406,6 +421,7 @@ task automatic test_stash_epoch();
   boundary_cycle = cycle;
   epoch_advance(1 << STASH_PART);
   repeat (4) @(posedge clk);
+  check_active_policy(STASH_PART, stash_policy(1, 0, 1, 1, 15, 1), "stash_epoch");
   txn = make_stash(addr_of(lines[3]), 1, STASH_PART, 23);
   send_watched(isp, txn);
   repeat (20) @(posedge clk);
