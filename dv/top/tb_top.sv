@@ -692,6 +692,7 @@ module tb_top
   `include "tests/mnd_test_classes.svh"
   `include "tests/mnd_test_remap.svh"
   `include "tests/mnd_test_stash.svh"
+  `include "tests/mnd_test_ecc_inject.svh"
 
   initial begin
     string test_name;
@@ -725,7 +726,11 @@ module tb_top
       "stash_target":   test_stash_target();
       "stash_rate":     test_stash_rate();
       "isolation":      test_isolation();
-      default:         $fatal(1, "unknown test %s", test_name);
+      default: begin
+        bit known;
+        run_ecc_test(test_name, known);
+        if (!known) $fatal(1, "unknown test %s", test_name);
+      end
     endcase
     finish_test(test_name);
   end
