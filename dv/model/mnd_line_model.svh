@@ -483,6 +483,10 @@ class mnd_line_model;
     bit               stash_hint = rec.write && port_user[3];
     int               readers = int'(port_user[5:4]);
 
+    // The model decides what is a stash from the hint and the stamp, so a
+    // wrong record field cannot make it protect a line
+    bit               stash = stash_hint && (stamp.cfg.stash_en || !stamp.cfg_known);
+
     expire(cycle);
 
     // A stash is a write with the hint in a partition with STASH_EN
@@ -525,17 +529,17 @@ class mnd_line_model;
           if (state.way != way) place(state, way);
         end
         if (!rec.write && state.owner >= 0 && part != state.owner) take_reader(state, 1'b0);
-        if (rec.stash && part == state.owner) protect(state, part, readers, stamp, cycle);
+        if (stash && part == state.owner) protect(state, part, readers, stamp, cycle);
       end
       SER_MISS_ALLOC: begin
-        allocate(slice, rec, stamp, cycle, what);
+        allocate(slice, rec, stash, stamp, cycle, what);
         state = find(slice, rec.line);
-        if (rec.stash) protect(state, part, readers, stamp, cycle);
+        if (stash) protect(state, part, readers, stamp, cycle);
       end
       SER_MISS_MERGE: begin
         if (state != null) begin
           if (!rec.write && state.owner >= 0 && part != state.owner) take_reader(state, 1'b1);
-          if (rec.stash) begin
+          if (stash) begin
             // A stash merged into another partition's fill leaves the line
             // unprotected
             if (part == state.owner) protect(state, part, readers, stamp, cycle);
@@ -549,7 +553,7 @@ class mnd_line_model;
   // The allocating request takes the way the record names.  Its previous
   // line is evicted here, which must respect the stamped way mask, the
   // owner rule while partitioning is on, and protection.
-  function void allocate(int slice, mnd_ser_t rec, stamp_view_t stamp, longint cycle,
+  function void allocate(int slice, mnd_ser_t rec, bit stash, stamp_view_t stamp, longint cycle,
                          string what);
     int            part = int'(rec.part);
     int            set = set_of(rec.line);
@@ -574,7 +578,7 @@ class mnd_line_model;
       if (!rec.write && !stamp.cfg.read_alloc) begin
         violation($sformatf("model: %s allocated with READ_ALLOC clear", what));
       end
-      if (rec.write && !stamp.cfg.write_alloc && !rec.stash) begin
+      if (rec.write && !stamp.cfg.write_alloc && !stash) begin
         violation($sformatf("model: %s allocated with WRITE_ALLOC clear and no stash", what));
       end
     end

@@ -99,11 +99,11 @@ task automatic bulk_stream(int port, int part, addr_t base, int unsigned footpri
 endtask
 
 // Stash stream of the ISP and one read of each line by the NPU, in order.
-// Stash j waits for the NPU's read of line j - lag, and the read of line i
-// for the stash of line i, so the NPU never lags by lag plus its reads in
-// flight or more.
-task automatic stash_and_read(addr_t base, int unsigned count, int unsigned lag, int readers,
-                              bit reading, int unsigned reads_in_flight);
+// The read of line i waits for the stash of line i + lead (or the last
+// stash), and stash j for the NPU's read of line j - lag, so the NPU lags by
+// at least lead lines and by fewer than lag plus its reads in flight.
+task automatic stash_and_read(addr_t base, int unsigned count, int unsigned lead, int unsigned lag,
+                              int readers, bit reading, int unsigned reads_in_flight);
   int                  isp = role_port(PROFILE_ISP);
   int                  npu = role_port(PROFILE_NPU);
   mnd_axi_master_state isp_master = get_master(isp);
@@ -125,7 +125,11 @@ task automatic stash_and_read(addr_t base, int unsigned count, int unsigned lag,
       if (reading) begin
         for (int i = 0; i < count; i++) begin
           int id;
-          while (stashes[i] == null || !stashes[i].done) @(posedge clk);
+          int ahead = i + lead < count ? i + lead : count - 1;
+          while (stashes[i] == null || !stashes[i].done || stashes[ahead] == null ||
+                 !stashes[ahead].done) begin
+            @(posedge clk);
+          end
           id = npu_master.free_read_id(0, reads_in_flight - 1);
           while (id < 0) begin
             @(posedge clk);
@@ -168,11 +172,13 @@ task automatic test_stash_target();
   addr_t       base = 40'h30_0000_0000;
   int unsigned count = 16384;
   int unsigned lag = 8 * NUM_SETS - 32;
+  int unsigned lead = 8 * NUM_SETS - 256;
   int unsigned reads_in_flight = 16;
   int unsigned hits = 0;
   int unsigned record_hits = 0;
   int unsigned order_errors = 0;
   int          lag_max = 0;
+  int          lag_min = 1 << 30;
   longint      sorted_stashes[$];
   longint      start;
   longint      stop;
@@ -188,7 +194,7 @@ task automatic test_stash_target();
   fork
     bulk_stream(bulk, THIRD_PART, 40'h50_0000_0000, 16 * 1024 * 1024 / LINE_BYTES, 0.6);
   join_none
-  stash_and_read(base, count, lag, 1, 1'b1, reads_in_flight);
+  stash_and_read(base, count, lead, lag, 1, 1'b1, reads_in_flight);
   stop         = cycle;
   stop_traffic = 1'b1;
   wait fork;
@@ -227,12 +233,13 @@ task automatic test_stash_target();
       else high = middle;
     end
     if (low - i - 1 > lag_max) lag_max = low - i - 1;
+    if (i + lead < count && low - i - 1 < lag_min) lag_min = low - i - 1;
   end
 
   $display("stash target: %0d lines in %0d cycles into slice %0d, %0d NPU reads hit by the memory rule, %0d serialized as hits",
            count, stop - start, slice, hits, record_hits);
-  $display("stash target: NPU lag at most %0d lines (limit %0d), bulk port offered %0d beats in %0d cycles",
-           lag_max, 8 * NUM_SETS, stream_beats, stop - start);
+  $display("stash target: NPU lag %0d to %0d lines (limit %0d), bulk port offered %0d beats in %0d cycles",
+           lag_min, lag_max, 8 * NUM_SETS, stream_beats, stop - start);
   require(order_errors == 0, $sformatf(
           "stash_target: %0d stashed lines without a stash and a later NPU read in the record",
           order_errors));
@@ -402,7 +409,7 @@ task automatic test_stash_rate();
   // Stashes alone, unprotected, past the point where every way of the
   // partition holds a dirty line
   w_watch = 1'b1;
-  stash_and_read(base, count, 0, 0, 1'b0, 0);
+  stash_and_read(base, count, 0, 0, 0, 1'b0, 0);
   wait_all_idle();
   window = slice_stash_cycles.size() - 2 * skip;
   first  = slice_stash_cycles[skip];
@@ -417,7 +424,7 @@ task automatic test_stash_rate();
   // Stashes with one reader and the NPU reading 1,024 lines behind
   slice_stash_cycles.delete();
   slice_read_cycles.delete();
-  stash_and_read(base + addr_t'(count) * LINE_BYTES, count, 1024, 1, 1'b1, 48);
+  stash_and_read(base + addr_t'(count) * LINE_BYTES, count, 0, 1024, 1, 1'b1, 48);
   wait_all_idle();
   first   = slice_stash_cycles[2 * skip];
   last    = slice_stash_cycles[count-skip];
