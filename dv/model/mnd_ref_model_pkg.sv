@@ -488,11 +488,8 @@ package mnd_ref_model_pkg;
 
     // Way of a slice whose last allocation record took the line, or -1
     function int way_of(int slice, line_addr_t line);
-      for (int way = 0; way < MAX_WAYS; way++) begin
-        int unsigned key = (slice * MAX_SETS + set_of(line)) * MAX_WAYS + way;
-        if (ways.exists(key) && ways[key].line == line) return way;
-      end
-      return -1;
+      mnd_line_state state = lines.find(slice, line);
+      return state == null ? -1 : state.way;
     endfunction
 
     // ========================================================================
