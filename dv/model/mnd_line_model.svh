@@ -54,7 +54,6 @@ class mnd_line_state;
   int          readers_low;
   int          readers_high;
   int          age;
-  longint      expire_cycle;
   bit          fill_pending;
   longint      alloc_cycle;
   longint      stash_cycle;
@@ -70,7 +69,6 @@ class mnd_line_state;
     readers_low  = 0;
     readers_high = 0;
     age          = 0;
-    expire_cycle = -1;
     fill_pending = 1'b0;
     alloc_cycle  = cycle;
     stash_cycle  = -1;
@@ -122,13 +120,8 @@ class mnd_line_model;
   bit               timer_on        [NUM_PARTS];
   int unsigned      epochs          [NUM_PARTS];
 
-  // Longest time from a boundary until the sweep has visited every set: each
-  // sweep operation waits at most the scheduler bound of 64 cycles
-  longint           sweep_bound;
-
-  // Lines waiting for the sweep bound, in boundary order
-  mnd_line_state    expiring        [$];
-  longint           expiring_cycle  [$];
+  // Boundaries of each partition that wait for a sweep pass, per slice
+  int unsigned      sweeps_waiting  [MAX_SLICES][NUM_PARTS];
 
   // PROT_OVERFLOW increments the model expects, as a range per partition
   int unsigned      overflow_low    [NUM_PARTS];
@@ -139,13 +132,13 @@ class mnd_line_model;
   int unsigned      residency_checked;
   int unsigned      stashes_protected;
   int unsigned      forgotten_sets;
+  int unsigned      sweep_visits;
   int unsigned      violations;
 
   function new(int unsigned slices, int unsigned sets, int unsigned way_count);
     num_slices  = slices;
     num_sets    = sets;
     num_ways    = way_count;
-    sweep_bound = longint'(sets) * 64 + 1000;
     reset();
   endfunction
 
@@ -159,8 +152,7 @@ class mnd_line_model;
     reset_settings.max_age     = 0;
     lines.delete();
     ways.delete();
-    expiring.delete();
-    expiring_cycle.delete();
+    foreach (sweeps_waiting[slice, part]) sweeps_waiting[slice][part] = 0;
     part_en_history.delete();
     part_en = 1'b0;
     for (int p = 0; p < NUM_PARTS; p++) begin
@@ -253,13 +245,10 @@ class mnd_line_model;
   endfunction
 
   // A running epoch timer makes boundaries the model cannot place, so the
-  // partition's settings and its lines' protection become unknown
+  // partition's stamps and the MAX_AGE its lines are compared with become
+  // unknown
   function void write_epoch_timer(int part, int unsigned cycles);
     if (cycles != 0) timer_on[part] = 1'b1;
-    if (timer_on[part]) begin
-      foreach (lines[key]) if (lines[key].owner == part && lines[key].prot == PROT_SET)
-        lines[key].prot = PROT_UNKNOWN;
-    end
   endfunction
 
   function void write_part_en(bit enable, longint cycle);
@@ -270,13 +259,15 @@ class mnd_line_model;
     part_en = enable;
   endfunction
 
-  // Boundary of each partition in mask, in the cycle of the register write
+  // Boundary of each partition in mask, in the cycle of the register write.
+  // The ages move only at the sweep visits.
   function void epoch_boundary(int unsigned mask, longint cycle);
     for (int p = 0; p < NUM_PARTS; p++) begin
-      int old_age_limit;
       if (!mask[p]) continue;
-      old_age_limit = active[p].max_age;
       epochs[p]++;
+      for (int slice = 0; slice < num_slices; slice++) begin
+        if (sweeps_waiting[slice][p] < 15) sweeps_waiting[slice][p]++;
+      end
       if (commit_pending[p]) begin
         settings_change_t change;
         commit_pending[p] = 1'b0;
@@ -285,42 +276,42 @@ class mnd_line_model;
         change.cfg        = active[p];
         history[p].push_back(change);
       end
-      age_lines(p, old_age_limit, active[p].max_age, cycle);
     end
   endfunction
 
-  // Each protected line of the partition ages by one.  The sweep reaches the
-  // line's set some time after the boundary, so a line that reaches its
-  // maximum age is neither protected nor free for the model until the sweep
-  // bound has passed.
-  function void age_lines(int part, int old_limit, int new_limit, longint cycle);
-    foreach (lines[key]) begin
-      mnd_line_state state = lines[key];
-      bit            old_end;
-      bit            new_end;
-      if (state.owner != part || state.prot == PROT_NONE) continue;
-      if (state.age < 15) state.age++;
-      old_end = state.age >= old_limit;
-      new_end = state.age >= new_limit;
-      if (old_end || new_end) begin
-        state.prot = PROT_UNKNOWN;
-        if (old_end && new_end && state.expire_cycle < 0) begin
-          state.expire_cycle = cycle + sweep_bound;
-          expiring.push_back(state);
-          expiring_cycle.push_back(state.expire_cycle);
+  // A sweep visit ages the protected lines of its partitions in one set, and
+  // ends a protection at the owner's MAX_AGE in force.  A pass starts at set
+  // 0 and takes one waiting boundary of each of its partitions.
+  function void sweep_visit(int slice, int set, logic [NUM_PARTS-1:0] parts, longint cycle);
+    sweep_visits++;
+    if (set == 0) begin
+      for (int p = 0; p < NUM_PARTS; p++) begin
+        if (!parts[p]) continue;
+        if (sweeps_waiting[slice][p] == 0 && !timer_on[p]) begin
+          violation($sformatf(
+                    "model: slice %0d started a sweep pass for partition %0d at cycle %0d with no boundary waiting",
+                    slice,
+                    p,
+                    cycle
+                    ));
+        end else if (sweeps_waiting[slice][p] != 0) begin
+          sweeps_waiting[slice][p]--;
         end
       end
     end
-  endfunction
-
-  // Lines whose sweep bound has passed are unprotected
-  function void expire(longint cycle);
-    while (expiring.size() != 0 && expiring_cycle[0] <= cycle) begin
-      mnd_line_state state = expiring.pop_front();
-      longint        due = expiring_cycle.pop_front();
-      if (state.expire_cycle == due) begin
+    for (int way = 0; way < MAX_WAYS; way++) begin
+      int unsigned   key = way_key(slice, set, way);
+      mnd_line_state state;
+      if (!ways.exists(key)) continue;
+      state = ways[key];
+      if (state.owner < 0 || !parts[state.owner] || state.prot == PROT_NONE) continue;
+      if (state.age < 15) state.age++;
+      if (timer_on[state.owner]) begin
+        state.prot = PROT_UNKNOWN;
+      end else if (state.age >= active[state.owner].max_age) begin
         state.prot         = PROT_NONE;
-        state.expire_cycle = -1;
+        state.readers_low  = 0;
+        state.readers_high = 0;
       end
     end
   endfunction
@@ -389,9 +380,9 @@ class mnd_line_model;
                         longint cycle);
     int sure;
     int possible;
+    int merged = state.readers_high - state.readers_low;
     state.stash_cycle  = cycle;
     state.age          = 0;
-    state.expire_cycle = -1;
     if (!stamp.cfg_known) begin
       state.prot         = PROT_UNKNOWN;
       state.readers_low  = 0;
@@ -405,13 +396,22 @@ class mnd_line_model;
       state.readers_high = 0;
       return;
     end
+    // A protected line keeps its place under the cap.  Reads merged into a
+    // pending fill before this stash may or may not count against the new
+    // reader count.
+    if (state.prot == PROT_SET) begin
+      state.readers_high = readers;
+      state.readers_low  = readers > merged ? readers - merged : 0;
+      update_prot(state);
+      return;
+    end
     count_protected(state.slice, state.set, part, state, sure, possible);
     state.readers_low  = readers;
     state.readers_high = readers;
     if (possible < stamp.cfg.prot_cap) begin
       state.prot = PROT_SET;
       stashes_protected++;
-    end else if (sure >= stamp.cfg.prot_cap) begin
+    end else if (sure >= stamp.cfg.prot_cap && state.prot == PROT_NONE) begin
       state.prot         = PROT_NONE;
       state.readers_low  = 0;
       state.readers_high = 0;
@@ -443,8 +443,7 @@ class mnd_line_model;
   function void update_prot(mnd_line_state state);
     if (state.prot == PROT_NONE) return;
     if (state.readers_high == 0) begin
-      state.prot         = PROT_NONE;
-      state.expire_cycle = -1;
+      state.prot = PROT_NONE;
     end else if (state.readers_low == 0) begin
       state.prot = PROT_UNKNOWN;
     end
@@ -458,7 +457,6 @@ class mnd_line_model;
   // reclaim and other fix-ups may remove lines without an eviction
   function void injected(int slice, mnd_ser_t rec, longint cycle);
     mnd_line_state state;
-    expire(cycle);
     case (rec.op)
       OP_FIXUP: begin
         state = find(slice, rec.line);
@@ -466,6 +464,7 @@ class mnd_line_model;
         else forget_line(slice, rec.line);
       end
       OP_MAINT: forget_set(slice, set_of(rec.line));
+      OP_SWEEP: sweep_visit(slice, set_of(rec.line), rec.sweep_parts, cycle);
       default: ;
     endcase
   endfunction
@@ -487,7 +486,6 @@ class mnd_line_model;
     // wrong record field cannot make it protect a line
     bit               stash = stash_hint && (stamp.cfg.stash_en || !stamp.cfg_known);
 
-    expire(cycle);
 
     // A stash is a write with the hint in a partition with STASH_EN
     if (rec.write && stamp.cfg_known && rec.stash != (stash_hint && stamp.cfg.stash_en)) begin
@@ -631,7 +629,8 @@ class mnd_line_model;
 
   function void report();
     $display(
-        "line model: %0d evictions and %0d misses checked against residency, %0d stashes protected, %0d sets forgotten, %0d violations",
-        evictions_checked, residency_checked, stashes_protected, forgotten_sets, violations);
+        "line model: %0d evictions and %0d misses checked against residency, %0d stashes protected, %0d sweep visits, %0d sets forgotten, %0d violations",
+        evictions_checked, residency_checked, stashes_protected, sweep_visits, forgotten_sets,
+        violations);
   endfunction
 endclass

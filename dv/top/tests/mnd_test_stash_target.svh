@@ -29,11 +29,13 @@ longint           reader_cycle       [line_addr_t];
 mnd_ser_outcome_e reader_outcome     [line_addr_t];
 longint           slice_stash_cycles [$];
 longint           slice_read_cycles  [$];
+longint           slice_record_cycles[$];
 
 always @(posedge clk) begin
   if (rst_n && stream_watch) begin
     for (int s = 0; s < NUM_SLICES; s++) begin
       if (ser_valid[s] === 1'b1) begin
+        if (s == stream_slice) slice_record_cycles.push_back(cycle);
         if (ser_rec[s].op == OP_WRITE && ser_rec[s].stash) begin
           stash_cycle[ser_rec[s].line] = cycle;
           if (s == stream_slice) slice_stash_cycles.push_back(cycle);
@@ -382,11 +384,23 @@ endtask
 // Stash line rate into one slice
 // ============================================================================
 
+// Records of the stream slice, of any operation, in [first, last)
+function automatic int unsigned records_between(longint first, longint last);
+  int unsigned count = 0;
+  foreach (slice_record_cycles[i]) begin
+    if (slice_record_cycles[i] >= first && slice_record_cycles[i] < last) count++;
+  end
+  return count;
+endfunction
+
 // One requester port takes at most one 256-bit W beat per cycle, so a stream
 // of full-line stashes offers at most 0.5 line per cycle.  The slice holding
-// a pinned stash region must take that rate, and with the NPU reading the
-// stashed lines at its own port's 0.5 line per cycle, one lookup per cycle.
-// Rates are counted in the slice's record over the middle of each stream.
+// a pinned stash region must take that rate.  Each allocating stash takes two
+// lookups (the stash and its fill-done fix-up), so the port's rate needs one
+// lookup per cycle.  With the NPU reading each stashed line behind the ISP
+// the slice is offered more than one lookup per cycle and must serialize one
+// per cycle.  Both are counted in the slice's record over the middle of each
+// stream.
 task automatic test_stash_rate();
   int          isp = role_port(PROFILE_ISP);
   int          slice = NUM_SLICES > 5 ? 5 : NUM_SLICES - 1;
@@ -396,11 +410,9 @@ task automatic test_stash_rate();
   int unsigned window;
   longint      first;
   longint      last;
-  int unsigned lookups;
+  int unsigned records;
   int          stash_rate;
   int          lookup_rate;
-  int unsigned stalls;
-  int unsigned beats;
 
   stash_target_setup(slice, base, 2 * count);
   stream_slice = slice;
@@ -415,25 +427,23 @@ task automatic test_stash_rate();
   first  = slice_stash_cycles[skip];
   last   = slice_stash_cycles[skip+window];
   stash_rate = int'(longint'(window) * 1000 / (last - first));
-  stalls = w_stalls[isp];
-  beats  = w_beats[isp];
-  $display("stash rate: %0d stash lines in slice %0d over %0d cycles, ISP port W beats %0d, W held %0d cycles",
-           window, slice, last - first, beats, stalls);
+  records = records_between(first, last);
+  $display("stash rate: %0d stash lines and %0d records in slice %0d over %0d cycles, ISP port W beats %0d, W held %0d cycles",
+           window, records, slice, last - first, w_beats[isp], w_stalls[isp]);
   report_target_min("stash_line_rate_permille", stash_rate, 500);
 
-  // Stashes with one reader and the NPU reading 1,024 lines behind
+  // Stashes with one reader and the NPU reading each line right behind
   slice_stash_cycles.delete();
   slice_read_cycles.delete();
+  slice_record_cycles.delete();
   stash_and_read(base + addr_t'(count) * LINE_BYTES, count, 0, 1024, 1, 1'b1, 48);
   wait_all_idle();
-  first   = slice_stash_cycles[2 * skip];
-  last    = slice_stash_cycles[count-skip];
-  lookups = 0;
-  foreach (slice_stash_cycles[i]) if (slice_stash_cycles[i] >= first && slice_stash_cycles[i] < last) lookups++;
-  foreach (slice_read_cycles[i]) if (slice_read_cycles[i] >= first && slice_read_cycles[i] < last) lookups++;
-  lookup_rate = int'(longint'(lookups) * 1000 / (last - first));
-  $display("stash rate: %0d stashes and NPU reads in slice %0d over %0d cycles", lookups, slice,
-           last - first);
+  first       = slice_stash_cycles[2 * skip];
+  last        = slice_stash_cycles[count-skip];
+  records     = records_between(first, last);
+  lookup_rate = int'(longint'(records) * 1000 / (last - first));
+  $display("stash rate: with the NPU reading, %0d records in slice %0d over %0d cycles",
+           records, slice, last - first);
   report_target_min("stash_slice_lookups_permille", lookup_rate, 1000);
   stream_watch = 1'b0;
   w_watch      = 1'b0;

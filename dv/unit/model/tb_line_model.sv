@@ -51,6 +51,13 @@ module tb_line_model;
     end
   endfunction
 
+  function automatic void sweep(int set, int unsigned parts);
+    mnd_ser_t rec = record(OP_SWEEP, SER_OTHER, line_addr_t'(set), 0, 0);
+    rec.sweep_parts = NUM_PARTS'(parts);
+    now += 10;
+    lines.injected(0, rec, now);
+  endfunction
+
   function automatic void expect_violations(int expected, string what);
     static int unsigned seen = 0;
     int unsigned found = lines.violations - seen;
@@ -77,6 +84,7 @@ module tb_line_model;
     lines.write_commit(32'h6);
     lines.epoch_boundary(32'h6, 10);
     lines.write_part_en(1'b1, 20);
+    sweep(0, 32'h6);
 
     // Ownership
     request(OP_READ, SER_MISS_ALLOC, line_at(1, 1), OTHER, 8);
@@ -124,19 +132,26 @@ module tb_line_model;
     request(OP_WRITE, SER_MISS_ALLOC, line_at(9, 2), STASHER, 10, 1);
     expect_violations(1, "maintenance of the set is no eviction, the stasher's way mask still holds");
 
-    // Aging: MAX_AGE 2, the line stays protected until the sweep bound of
-    // the second boundary has passed
+    // Aging: MAX_AGE 2, ages move at the sweep visits of the line's set
     request(OP_WRITE, SER_MISS_ALLOC, line_at(10, 1), STASHER, 0, 3);
     lines.epoch_boundary(32'h2, now);
+    sweep(0, 32'h2);
+    sweep(10, 32'h2);
     request(OP_READ, SER_MISS_ALLOC, line_at(10, 2), STASHER, 0);
     expect_violations(1, "protected after one of two boundaries");
     request(OP_WRITE, SER_MISS_ALLOC, line_at(11, 1), STASHER, 0, 3);
     lines.epoch_boundary(32'h2, now);
     lines.epoch_boundary(32'h2, now + 1);
-    request(OP_READ, SER_MISS_ALLOC, line_at(11, 2), STASHER, 1);
-    now += lines.sweep_bound;
+    sweep(0, 32'h2);
+    sweep(11, 32'h2);
+    request(OP_READ, SER_MISS_ALLOC, line_at(11, 2), STASHER, 0);
+    expect_violations(1, "protected after one of two sweep passes");
+    sweep(0, 32'h2);
+    sweep(11, 32'h2);
     request(OP_READ, SER_MISS_ALLOC, line_at(11, 3), STASHER, 0);
-    expect_violations(0, "unprotected after two boundaries and their sweep");
+    expect_violations(0, "unprotected after two sweep passes");
+    sweep(0, 32'h2);
+    expect_violations(1, "sweep pass without a boundary");
 
     if (failures == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d checks", failures);
