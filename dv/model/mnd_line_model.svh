@@ -208,6 +208,11 @@ class mnd_line_model;
     forgotten_sets++;
   endfunction
 
+  function void forget_way(int slice, int set, int way);
+    int unsigned key = way_key(slice, set, way);
+    if (ways.exists(key)) drop(ways[key]);
+  endfunction
+
   function void forget_line(int slice, line_addr_t line);
     mnd_line_state state = find(slice, line);
     if (state != null) drop(state);
