@@ -55,6 +55,7 @@ class mnd_line_state;
   int          readers_high;
   int          age;
   bit          fill_pending;
+  bit          fill_error;
   longint      alloc_cycle;
   longint      stash_cycle;
 
@@ -70,6 +71,7 @@ class mnd_line_state;
     readers_high = 0;
     age          = 0;
     fill_pending = 1'b0;
+    fill_error   = 1'b0;
     alloc_cycle  = cycle;
     stash_cycle  = -1;
   endfunction
@@ -464,9 +466,15 @@ class mnd_line_model;
     mnd_line_state state;
     case (rec.op)
       OP_FIXUP: begin
+        // A fill that the memory answers with an error allocates nothing
         state = find(slice, rec.line);
-        if (state != null && state.fill_pending) fill_complete(state);
-        else forget_line(slice, rec.line);
+        if (state != null && state.fill_pending && (state.fill_error || fill_failed(rec.line))) begin
+          drop(state);
+        end else if (state != null && state.fill_pending) begin
+          fill_complete(state);
+        end else begin
+          forget_line(slice, rec.line);
+        end
       end
       OP_MAINT: forget_set(slice, set_of(rec.line));
       OP_SWEEP: sweep_visit(slice, set_of(rec.line), rec.sweep_parts, cycle);
@@ -508,7 +516,7 @@ class mnd_line_model;
     // eviction in the record
     if (outcome == SER_MISS_ALLOC || outcome == SER_BYPASS) residency_checked++;
     if ((outcome == SER_MISS_ALLOC || outcome == SER_BYPASS) && state != null) begin
-      if (!fill_failed(state.line)) begin
+      if (!state.fill_error && !fill_failed(state.line)) begin
         violation($sformatf(
                   "model: %s missed (%s) at cycle %0d on resident %s, which no allocation evicted",
                   what,
@@ -608,6 +616,7 @@ class mnd_line_model;
 
     state = new(rec.line, slice, set, way, part, cycle);
     state.fill_pending = 1'b1;
+    state.fill_error   = fill_failed(rec.line);
     place(state, way);
   endfunction
 

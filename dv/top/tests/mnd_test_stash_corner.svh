@@ -254,6 +254,20 @@ endtask
 // Aging
 // ============================================================================
 
+// Sweep visits of one slice: cycle and set of each OP_SWEEP record
+bit     sweep_watch = 1'b0;
+int     sweep_slice = 0;
+longint sweep_cycles[$];
+int     sweep_sets  [$];
+
+always @(posedge clk) begin
+  if (rst_n && sweep_watch && ser_valid[sweep_slice] === 1'b1 &&
+      ser_rec[sweep_slice].op == OP_SWEEP) begin
+    sweep_cycles.push_back(cycle);
+    sweep_sets.push_back(int'(ser_rec[sweep_slice].line) % NUM_SETS);
+  end
+end
+
 task automatic read_epoch(int part, output int unsigned value);
   apb_read(mnd_part_reg(part, regs("MND_PART_EPOCH")), value);
 endtask
@@ -268,6 +282,7 @@ task automatic test_stash_aging();
   line_addr_t  high_line;
   int unsigned epoch_before;
   int unsigned epoch_after;
+  longint      second_boundary;
   int unsigned overflow_before;
   int unsigned overflow_after;
 
@@ -298,10 +313,36 @@ task automatic test_stash_aging();
   run_watched(isp, make_stash(addr_of(low_line), 3, STASH_PART, 2));
   run_watched(isp, make_stash(addr_of(high_line), 3, STASH_PART, 3));
   read_epoch(STASH_PART, epoch_before);
+  sweep_slice = 1;
+  sweep_watch = 1'b1;
   epoch_advance(1 << STASH_PART);
+  for (int k = 0; k < 200 && sweep_cycles.size() == 0; k++) @(posedge clk);
+  second_boundary = cycle;
   epoch_advance(1 << STASH_PART);
   wait_sweep();
   wait_sweep();
+  sweep_watch = 1'b0;
+
+  // The second boundary lands while the first pass walks the sets, and
+  // waits for a second pass over every set
+  require(sweep_sets.size() == 2 * NUM_SETS, $sformatf(
+          "stash_aging: %0d sweep visits in slice 1 for two boundaries, expected two passes of %0d",
+          sweep_sets.size(),
+          NUM_SETS
+          ));
+  if (sweep_sets.size() == 2 * NUM_SETS) begin
+    for (int i = 0; i < 2 * NUM_SETS; i++) begin
+      require(sweep_sets[i] == i % NUM_SETS, $sformatf(
+              "stash_aging: sweep visit %0d of slice 1 is set %0d", i, sweep_sets[i]));
+    end
+    require(sweep_cycles[0] <= second_boundary && sweep_cycles[NUM_SETS-1] > second_boundary + 2,
+            $sformatf(
+            "stash_aging: the second boundary (cycle %0d) did not fall inside the first pass (cycles %0d to %0d)",
+            second_boundary,
+            sweep_cycles[0],
+            sweep_cycles[NUM_SETS-1]
+            ));
+  end
   read_epoch(STASH_PART, epoch_after);
   require(epoch_after - epoch_before == 2, $sformatf(
           "stash_aging: EPOCH rose by %0d for two boundaries in a row", epoch_after - epoch_before));
