@@ -263,6 +263,10 @@ task automatic stash_setup(int unsigned cap, int unsigned max_age, bit part_en =
   if (part_en) set_part_en(1'b1);
   wait_settled();
   set_requesters(100, 0, 0);
+
+  // The boundaries of the commits start sweep passes, which would age a
+  // stash made before they reach its set
+  wait_sweep();
 endtask
 
 function automatic line_addr_t set_line(int slice, int set, int index);
