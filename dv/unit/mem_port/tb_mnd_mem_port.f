@@ -16,4 +16,5 @@ rtl/chk/mnd_miss_bind.sv
 dv/unit/mem_port/mnd_miss_tb_pkg.sv
 dv/unit/mem_port/mnd_miss_dram.sv
 dv/unit/mem_port/mnd_mem_port_source.sv
+dv/unit/mem_port/mnd_miss_axi_memory.sv
 dv/unit/mem_port/tb_mnd_mem_port.sv

@@ -65,144 +65,53 @@ module tb_mnd_mem_port;
   end
 
   for (genvar port = 0; port < NUM_MEM_PORTS; port++) begin : g_port
-    logic [ M_ID_W-1:0] awid;
-    logic [ ADDR_W-1:0] awaddr;
-    logic [  LEN_W-1:0] awlen;
-    logic [ SIZE_W-1:0] awsize;
-    logic [BURST_W-1:0] awburst;
-    logic               awlock;
-    logic [        3:0] awcache;
-    logic [        2:0] awprot;
-    logic [  QOS_W-1:0] awqos;
-    logic               awvalid;
-    logic               awready;
-    logic [ DATA_W-1:0] wdata;
-    logic [ STRB_W-1:0] wstrb;
-    logic               wlast;
-    logic               wvalid;
-    logic               wready;
-    logic [ M_ID_W-1:0] bid;
-    logic [        1:0] bresp;
-    logic               bvalid;
-    logic               bready;
-    logic [ M_ID_W-1:0] arid;
-    logic [ ADDR_W-1:0] araddr;
-    logic [  LEN_W-1:0] arlen;
-    logic [ SIZE_W-1:0] arsize;
-    logic [BURST_W-1:0] arburst;
-    logic               arlock;
-    logic [        3:0] arcache;
-    logic [        2:0] arprot;
-    logic [  QOS_W-1:0] arqos;
-    logic               arvalid;
-    logic               arready;
-    logic [ M_ID_W-1:0] rid;
-    logic [ DATA_W-1:0] rdata;
-    logic [        1:0] rresp;
-    logic               rlast;
-    logic               rvalid;
-    logic               rready;
-
-    mnd_mem_port dut_port (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .mem      (port_mem[port]),
-        .m_awid   (awid),
-        .m_awaddr (awaddr),
-        .m_awlen  (awlen),
-        .m_awsize (awsize),
-        .m_awburst(awburst),
-        .m_awlock (awlock),
-        .m_awcache(awcache),
-        .m_awprot (awprot),
-        .m_awqos  (awqos),
-        .m_awvalid(awvalid),
-        .m_awready(awready),
-        .m_wdata  (wdata),
-        .m_wstrb  (wstrb),
-        .m_wlast  (wlast),
-        .m_wvalid (wvalid),
-        .m_wready (wready),
-        .m_bid    (bid),
-        .m_bresp  (bresp),
-        .m_bvalid (bvalid),
-        .m_bready (bready),
-        .m_arid   (arid),
-        .m_araddr (araddr),
-        .m_arlen  (arlen),
-        .m_arsize (arsize),
-        .m_arburst(arburst),
-        .m_arlock (arlock),
-        .m_arcache(arcache),
-        .m_arprot (arprot),
-        .m_arqos  (arqos),
-        .m_arvalid(arvalid),
-        .m_arready(arready),
-        .m_rid    (rid),
-        .m_rdata  (rdata),
-        .m_rresp  (rresp),
-        .m_rlast  (rlast),
-        .m_rvalid (rvalid),
-        .m_rready (rready)
-    );
-
-    mnd_miss_dram #(
+    mnd_miss_axi_memory #(
         .PORT_INDEX(port),
         .MEM_BITS  (MEM_BITS)
     ) u_memory (
-        .clk             (clk),
-        .rst_n           (rst_n),
-        .ready_percent   (memory_ready_percent),
-        .response_percent(memory_response_percent),
-        .min_latency     (memory_min_latency),
-        .max_latency     (memory_max_latency),
-        .hold_writes     (1'b0),
-        .awid            (awid),
-        .awaddr          (awaddr),
-        .awlen           (awlen),
-        .awsize          (awsize),
-        .awburst         (awburst),
-        .awvalid         (awvalid),
-        .awready         (awready),
-        .wdata           (wdata),
-        .wstrb           (wstrb),
-        .wlast           (wlast),
-        .wvalid          (wvalid),
-        .wready          (wready),
-        .bid             (bid),
-        .bresp           (bresp),
-        .bvalid          (bvalid),
-        .bready          (bready),
-        .arid            (arid),
-        .araddr          (araddr),
-        .arlen           (arlen),
-        .arsize          (arsize),
-        .arburst         (arburst),
-        .arvalid         (arvalid),
-        .arready         (arready),
-        .rid             (rid),
-        .rdata           (rdata),
-        .rresp           (rresp),
-        .rlast           (rlast),
-        .rvalid          (rvalid),
-        .rready          (rready)
+        .clk  (clk),
+        .rst_n(rst_n),
+        .mem  (port_mem[port])
     );
 
-    assign memory_interleave[port] = u_memory.interleaves;
+    // Settings shared by every memory
+    always_comb begin
+      u_memory.ready_percent    = memory_ready_percent;
+      u_memory.response_percent = memory_response_percent;
+      u_memory.min_latency      = memory_min_latency;
+      u_memory.max_latency      = memory_max_latency;
+      u_memory.hold_writes      = 1'b0;
+    end
+
+    assign memory_interleave[port] = u_memory.u_dram.interleaves;
 
     // Fixed attributes the memory model does not look at
+    logic odd_read;
+    logic odd_write;
+
+    assign odd_read  = u_memory.arlock || u_memory.arprot != 3'b000 || u_memory.arqos != '0;
+    assign odd_write = u_memory.awlock || u_memory.awprot != 3'b000 || u_memory.awqos != '0;
+
     always @(posedge clk) begin
-      if (rst_n && arvalid && (arlock || arprot != 3'b000 || arqos != '0)) begin
+      if (rst_n && u_memory.arvalid && odd_read) begin
         check_fail($sformatf(
-                   "port %0d: read attributes lock %b prot %b qos %h", port, arlock, arprot, arqos
+                   "port %0d: read attributes lock %b prot %b qos %h",
+                   port,
+                   u_memory.arlock,
+                   u_memory.arprot,
+                   u_memory.arqos
                    ));
       end
-      if (rst_n && awvalid && (awlock || awprot != 3'b000 || awqos != '0)) begin
+      if (rst_n && u_memory.awvalid && odd_write) begin
         check_fail($sformatf(
-                   "port %0d: write attributes lock %b prot %b qos %h", port, awlock, awprot, awqos
+                   "port %0d: write attributes lock %b prot %b qos %h",
+                   port,
+                   u_memory.awlock,
+                   u_memory.awprot,
+                   u_memory.awqos
                    ));
       end
-      if (rst_n && wvalid && wdata === 'x) begin
+      if (rst_n && u_memory.wvalid && u_memory.wdata === 'x) begin
         check_fail($sformatf("port %0d: unknown write data", port));
       end
     end
@@ -241,15 +150,15 @@ module tb_mnd_mem_port;
         first_q <= 1'b1;
       end else begin
         // First cycle of each AXI read address
-        if (g_port[port].arvalid && first_q) begin
+        if (g_port[port].u_memory.arvalid && first_q) begin
           int slice;
-          slice = int'(g_port[port].arid[M_ID_W-1-:SLICE_W]);
-          if (cycle != slice_ar_cycle[slice][g_port[port].arid[MSHR_W-1:0]] + 1) begin
+          slice = int'(g_port[port].u_memory.arid[M_ID_W-1-:SLICE_W]);
+          if (cycle != slice_ar_cycle[slice][g_port[port].u_memory.arid[MSHR_W-1:0]] + 1) begin
             check_fail($sformatf("port %0d: ARVALID not one cycle after the slice request", port));
           end
           latency_checks++;
         end
-        first_q <= !g_port[port].arvalid || g_port[port].arready;
+        first_q <= !g_port[port].u_memory.arvalid || g_port[port].u_memory.arready;
       end
     end
 
@@ -265,9 +174,9 @@ module tb_mnd_mem_port;
             !(port_mem[port].r_valid && port_mem[port].r.data == beat_q)) begin
           check_fail($sformatf("port %0d: read data not offered the cycle after RVALID", port));
         end
-        handshake_q <= g_port[port].rvalid && g_port[port].rready;
+        handshake_q <= g_port[port].u_memory.rvalid && g_port[port].u_memory.rready;
         was_empty_q <= !port_mem[port].r_valid;
-        beat_q      <= g_port[port].rdata;
+        beat_q      <= g_port[port].u_memory.rdata;
       end
     end
   end
@@ -300,13 +209,13 @@ module tb_mnd_mem_port;
           rready_low_q <= 0;
           bready_low_q <= 0;
         end else begin
-          rready_low_q <= g_port[port].rready ? 0 : rready_low_q + 1;
-          bready_low_q <= g_port[port].bready ? 0 : bready_low_q + 1;
-          if (!g_port[port].rready) ready_drops++;
-          if (!g_port[port].rready && rready_low_q >= NUM_MEM_PORTS - 1) begin
+          rready_low_q <= g_port[port].u_memory.rready ? 0 : rready_low_q + 1;
+          bready_low_q <= g_port[port].u_memory.bready ? 0 : bready_low_q + 1;
+          if (!g_port[port].u_memory.rready) ready_drops++;
+          if (!g_port[port].u_memory.rready && rready_low_q >= NUM_MEM_PORTS - 1) begin
             check_fail($sformatf("port %0d: RREADY low for %0d cycles", port, rready_low_q + 1));
           end
-          if (!g_port[port].bready && bready_low_q >= NUM_MEM_PORTS - 1) begin
+          if (!g_port[port].u_memory.bready && bready_low_q >= NUM_MEM_PORTS - 1) begin
             check_fail($sformatf("port %0d: BREADY low for %0d cycles", port, bready_low_q + 1));
           end
         end
