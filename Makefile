@@ -17,7 +17,7 @@ VERILATOR_WAIVE := rtl/lint/verilator.vlt
 SLANG_WAIVE     := rtl/lint/slang.f
 MODEL_DIR       := dv/models
 MACRO_MODELS    := $(sort $(wildcard $(MODEL_DIR)/*.sv))
-SDC             := syn/mnd_llc.sdc
+SYNTH_SDC       := syn/mnd_llc_synth.sdc
 
 export BUILD_DIR JOBS TEST_TIMEOUT TESTS
 
@@ -99,5 +99,5 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME must name the flow scripts folder"; exit 1; }
 	@mkdir -p $(BUILD_DIR)/synth
-	$(call synth_run,$(full_TOP),$(full_PARAMS),$(full_LIST),$(SDC),$(BUILD_DIR)/synth,$(JOBS)) \
+	$(call synth_run,$(full_TOP),$(full_PARAMS),$(full_LIST),$(SYNTH_SDC),$(BUILD_DIR)/synth,$(JOBS)) \
 	  2>&1 | tee $(BUILD_DIR)/synth/synth.log; exit $${PIPESTATUS[0]}

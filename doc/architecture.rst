@@ -12,6 +12,15 @@ synchronous reset drive everything. What the ports and registers show is
 specified in the interface specification, and this document describes how the
 block produces it.
 
+The reset reaches the units through two register stages (mnd_reset_stage).
+The first sits in mnd_llc. The second has one copy for each port adapter,
+memory port, the router, the memory crossbar and the register file, and each
+slice makes its own, one copy for each large unit, so no copy drives more
+than one unit's registers. Every register therefore takes the reset at the
+same edge. While the stages catch up, mnd_llc holds the ready outputs, the
+response and memory valids, RREADY, BREADY and irq low with a register that
+follows rst_n directly.
+
 ::
 
           APB4                                                       irq

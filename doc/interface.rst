@@ -935,17 +935,20 @@ errors are counted (section 8.1).
 ===========================
 
 The block has one clock domain and one reset. rst_n is synchronous and active
-low, and it must be held low for at least one clock cycle. A reset clears all
-control state in one cycle. RAM contents are not reset. A reset of the block
-is also a reset of the AXI4 masters and memory models and of the APB4 master
-attached to it, as AXI4 requires, and transactions in flight are dropped on
-both sides.
+low, and it must be held low for at least one clock cycle. It is registered
+once at the top of the block and once more for each unit, so every register
+of the block takes the reset two cycles after rst_n. Reset ends at the second
+clock edge that samples rst_n high. A reset clears all control state in one
+cycle. RAM contents are not reset. A reset of the block is also a reset of the
+AXI4 masters and memory models and of the APB4 master attached to it, as AXI4
+requires, and transactions in flight are dropped on both sides.
 
 No port accepts a transfer while the logic behind it is in reset. While rst_n
 is low, ARREADY, AWREADY, WREADY and PREADY are low. From the first clock edge
-at which rst_n is sampled low until reset ends, RVALID, BVALID, all memory
-port VALID signals, RREADY and BREADY of the memory ports, and irq are low. The
-effect of a reset on each part of the block is listed below.
+at which rst_n is sampled low until reset ends, these ready outputs, RVALID,
+BVALID, all memory port VALID signals, RREADY and BREADY of the memory ports,
+and irq are low. The effect of a reset on each part of the block is listed
+below.
 
 ===================================  =========================================
 Part                                 After reset
@@ -953,8 +956,9 @@ Part                                 After reset
 Requester ports                      Idle. No transaction outstanding. AR and
                                      AW accepted only after INIT_DONE.
 Memory ports                         Idle. No operation outstanding.
-APB4                                 Accepts transfers from the first cycle
-                                     after reset.
+APB4                                 Accepts transfers from the end of reset.
+                                     PREADY is low in the first cycle after
+                                     rst_n rises.
 Registers                            Reset values of section 11
 QoS maps                             All entries partition 0
 Partition settings                   Shadow and active at reset values,
@@ -971,9 +975,11 @@ victim buffers, reorder buffers
 After reset each slice sweeps its tag and state arrays, writing one set
 invalid per cycle. The sweep takes NUM_SETS cycles (512 at full size, 64 in
 the layout build), and all slices sweep in parallel. STATUS.INIT_DONE rises no
-later than NUM_SETS + 4 cycles after rst_n rises. ARREADY and AWREADY stay low
+later than NUM_SETS + 6 cycles after rst_n rises. ARREADY and AWREADY stay low
 until then, so an AR or AW presented in the first cycle after reset is
-accepted only after INIT_DONE and then completes normally.
+accepted only after INIT_DONE and then completes normally. Such an AR or AW is
+accepted NUM_SETS + 3 cycles after rst_n rises (515 cycles at full size, 67
+in the layout build).
 
 11 Register map
 ===============

@@ -450,10 +450,13 @@ module tb_top
 
   // While rst_n is low no port is ready.  From the first edge that samples it
   // low, no response, memory request, memory RREADY or BREADY, or irq is high.
-  // Out of reset a memory port may lower RREADY or BREADY while another
-  // memory port delivers to the same slice.  Which slice a held beat is for
-  // is not visible at the ports, so only the bound of NUM_MEM_PORTS - 1
-  // cycles in a row is checked.
+  // The block leaves reset RESET_STAGES edges after rst_n does.  Out of reset
+  // a memory port may lower RREADY or BREADY while another memory port
+  // delivers to the same slice.  Which slice a held beat is for is not visible
+  // at the ports, so only the bound of NUM_MEM_PORTS - 1 cycles in a row is
+  // checked.
+  localparam int unsigned RESET_STAGES = 2;
+
   int unsigned low_edges = 0;
   int unsigned high_edges = 0;
   int unsigned rready_low_run[NUM_MEM_PORTS];
@@ -543,7 +546,7 @@ module tb_top
                    ));
       end
     end
-    if (rst_n && high_edges != 0) begin
+    if (rst_n && high_edges >= RESET_STAGES) begin
       for (int m = 0; m < NUM_MEM_PORTS; m++) begin
         if (m_rready[m] !== 1'b1) rready_low_run[m]++;
         else rready_low_run[m] = 0;

@@ -35,30 +35,36 @@ module mnd_chk_data_array
     input logic [           1:0] merge_issued
 );
 
+  // An unknown reset counts as asserted, because the reset stages start
+  // unknown in a four-state run.
+  logic reset;
+
+  assign reset = rst_n !== 1'b1;
+
   // ==========================================================================
   // Hits
   // ==========================================================================
   a_hit_queue_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) hit_queue_push |-> !hit_queue_full)
+  assert property (@(posedge clk) disable iff (reset) hit_queue_push |-> !hit_queue_full)
   else $error("hit arrived with the hit queue full");
 
   a_read_has_beats :
-  assert property (@(posedge clk) disable iff (!rst_n) hit_valid && !hit_write |-> hit_beats != '0)
+  assert property (@(posedge clk) disable iff (reset) hit_valid && !hit_write |-> hit_beats != '0)
   else $error("hit read asks for no beat");
 
   a_merge_follows_read :
-  assert property (@(posedge clk) disable iff (!rst_n) merge_due == merge_issued)
+  assert property (@(posedge clk) disable iff (reset) merge_due == merge_issued)
   else $error("merge write not issued in the cycle after its read");
 
   // ==========================================================================
   // Beat output
   // ==========================================================================
   a_rdata_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) rdata_valid |-> rdata_ready)
+  assert property (@(posedge clk) disable iff (reset) rdata_valid |-> rdata_ready)
   else $error("hit read beat refused");
 
   a_out_not_overwritten :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset)
       out_load |-> !rdata_valid || (out_send && out_last))
   else $error("hit read line overwrote beats still to be sent");
 
@@ -78,7 +84,7 @@ module mnd_chk_data_array
   end
 
   a_miss_wait_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) miss_waited <= MISS_WAIT_BOUND)
+  assert property (@(posedge clk) disable iff (reset) miss_waited <= MISS_WAIT_BOUND)
   else $error("miss-path operation waited %0d cycles", miss_waited);
 
   // ==========================================================================
@@ -101,11 +107,11 @@ module mnd_chk_data_array
   end
 
   a_hit_entry_free :
-  assert property (@(posedge clk) disable iff (!rst_n) hit_valid |-> !outstanding_q[hit_inflight])
+  assert property (@(posedge clk) disable iff (reset) hit_valid |-> !outstanding_q[hit_inflight])
   else $error("hit arrived on in-flight entry %0d already outstanding", hit_inflight);
 
   a_done_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> outstanding_q[done_inflight])
+  assert property (@(posedge clk) disable iff (reset) done_valid |-> outstanding_q[done_inflight])
   else $error("entry %0d released without an outstanding hit", done_inflight);
 
 endmodule

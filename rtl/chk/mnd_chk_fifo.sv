@@ -17,6 +17,12 @@ module mnd_chk_fifo #(
     input logic               full
 );
 
+  // An unknown reset counts as asserted, because the reset stages start
+  // unknown in a four-state run.
+  logic reset;
+
+  assign reset = rst_n !== 1'b1;
+
   logic               push;
   logic               pop;
   logic [COUNT_W-1:0] count_up;
@@ -29,42 +35,42 @@ module mnd_chk_fifo #(
 
   // Flow
   a_no_push_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> !full)
+  assert property (@(posedge clk) disable iff (reset) push |-> !full)
   else $error("push accepted while full");
 
   a_no_pop_when_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> !empty)
+  assert property (@(posedge clk) disable iff (reset) pop |-> !empty)
   else $error("pop taken while empty");
 
   // Occupancy
   if ((2 ** COUNT_W) - 1 > DEPTH) begin : g_count_range
     a_count_in_range :
-    assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_W'(DEPTH))
+    assert property (@(posedge clk) disable iff (reset) count <= COUNT_W'(DEPTH))
     else $error("count %0d above depth %0d", count, DEPTH);
   end
 
   a_empty_flag :
-  assert property (@(posedge clk) disable iff (!rst_n) empty == (count == '0))
+  assert property (@(posedge clk) disable iff (reset) empty == (count == '0))
   else $error("empty disagrees with count %0d", count);
 
   a_full_flag :
-  assert property (@(posedge clk) disable iff (!rst_n) full == (count == COUNT_W'(DEPTH)))
+  assert property (@(posedge clk) disable iff (reset) full == (count == COUNT_W'(DEPTH)))
   else $error("full disagrees with count %0d", count);
 
   a_count_after_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(rst_n) |-> count == '0)
+  assert property (@(posedge clk) disable iff (reset) $rose(rst_n) |-> count == '0)
   else $error("count %0d not zero after reset", count);
 
   a_count_up :
-  assert property (@(posedge clk) disable iff (!rst_n) push && !pop |=> count == $past(count_up))
+  assert property (@(posedge clk) disable iff (reset) push && !pop |=> count == $past(count_up))
   else $error("count %0d did not rise on a push", count);
 
   a_count_down :
-  assert property (@(posedge clk) disable iff (!rst_n) pop && !push |=> count == $past(count_down))
+  assert property (@(posedge clk) disable iff (reset) pop && !push |=> count == $past(count_down))
   else $error("count %0d did not fall on a pop", count);
 
   a_count_held :
-  assert property (@(posedge clk) disable iff (!rst_n) push == pop |=> $stable(count))
+  assert property (@(posedge clk) disable iff (reset) push == pop |=> $stable(count))
   else $error("count %0d moved without a lone push or pop", count);
 
 endmodule

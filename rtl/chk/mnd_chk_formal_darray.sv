@@ -22,6 +22,12 @@ module mnd_chk_formal_darray #(
     input logic [ENTRIES-1:0] release_pending
 );
 
+  // An unknown reset counts as asserted, because the reset stages start
+  // unknown in a four-state run.
+  logic reset;
+
+  assign reset = rst_n !== 1'b1;
+
   // ==========================================================================
   // Hits in flight and their age
   // ==========================================================================
@@ -65,16 +71,16 @@ module mnd_chk_formal_darray #(
   // Bounds
   // ==========================================================================
   a_done_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> held_q[done_inflight])
+  assert property (@(posedge clk) disable iff (reset) done_valid |-> held_q[done_inflight])
   else $error("in-flight entry %0d released twice", done_inflight);
 
   a_miss_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) miss_wait_q <= MISS_BOUND)
+  assert property (@(posedge clk) disable iff (reset) miss_wait_q <= MISS_BOUND)
   else $error("miss-path operation waited %0d cycles", miss_wait_q);
 
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_hit
     a_release_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) release_wait_q[entry] < ENTRIES)
+    assert property (@(posedge clk) disable iff (reset) release_wait_q[entry] < ENTRIES)
     else
       $error(
           "completed hit on in-flight entry %0d waited %0d cycles for its release",
@@ -83,7 +89,7 @@ module mnd_chk_formal_darray #(
       );
 
     a_hit_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) age_q[entry] <= HIT_BOUND)
+    assert property (@(posedge clk) disable iff (reset) age_q[entry] <= HIT_BOUND)
     else $error("hit held in-flight entry %0d for %0d cycles", entry, age_q[entry]);
   end
 

@@ -61,6 +61,12 @@ module mnd_chk_formal_mshr
     input logic [NUM_MSHRS-1:0] write_busy
 );
 
+  // An unknown reset counts as asserted, because the reset stages start
+  // unknown in a four-state run.
+  logic reset;
+
+  assign reset = rst_n !== 1'b1;
+
   // ==========================================================================
   // Command decode
   // ==========================================================================
@@ -243,37 +249,37 @@ module mnd_chk_formal_mshr
   end
 
   a_alloc_fresh :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> entry_free[alloc_entry])
+  assert property (@(posedge clk) disable iff (reset) alloc |-> entry_free[alloc_entry])
   else $error("MSHR %0d allocated while in use", alloc_entry);
 
   a_idle_free :
-  assert property (@(posedge clk) disable iff (!rst_n) (~busy_q & ~entry_free) == '0)
+  assert property (@(posedge clk) disable iff (reset) (~busy_q & ~entry_free) == '0)
   else $error("MSHR taken without an allocation (%b)", ~busy_q & ~entry_free);
 
   a_unique_line :
-  assert property (@(posedge clk) disable iff (!rst_n) !line_taken)
+  assert property (@(posedge clk) disable iff (reset) !line_taken)
   else $error("two MSHRs match the same line");
 
   a_retire_owned :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset)
       retire |-> matching_q[cmd_entry] && kind_q[cmd_entry] == SHADOW_ALLOC &&
                  !fill_owed_q[cmd_entry] && (fill_written_q[cmd_entry] || fill_error_q[cmd_entry]))
   else $error("MSHR %0d retired before its fill was written", cmd_entry);
 
   a_merge_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) merge |-> matching_q[cmd_entry])
+  assert property (@(posedge clk) disable iff (reset) merge |-> matching_q[cmd_entry])
   else $error("merge into MSHR %0d, which holds no line", cmd_entry);
 
   for (genvar entry = 0; entry < NUM_MSHRS; entry++) begin : g_entry
     a_free_complete :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (reset)
         freed[entry] |-> !fill_owed_q[entry] && !write_owed_q[entry] &&
                          entry_targets[entry] == '0 &&
                          (kind_q[entry] != SHADOW_ALLOC || retired_q[entry]))
     else $error("MSHR %0d freed with work outstanding", entry);
 
     a_targets_fit :
-    assert property (@(posedge clk) disable iff (!rst_n) entry_targets[entry] <= COUNT_W'(TARGETS))
+    assert property (@(posedge clk) disable iff (reset) entry_targets[entry] <= COUNT_W'(TARGETS))
     else $error("MSHR %0d holds more than %0d read targets", entry, TARGETS);
   end
 
@@ -281,15 +287,15 @@ module mnd_chk_formal_mshr
   // Every read answered exactly once
   // ==========================================================================
   a_answer_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) answer |-> owed_beats_q[rdata_key][rdata_beat])
+  assert property (@(posedge clk) disable iff (reset) answer |-> owed_beats_q[rdata_key][rdata_beat])
   else $error("read beat %0d of port %0d tag %0d not owed", rdata_beat, rdata_port, rdata_tag);
 
   a_answer_last :
-  assert property (@(posedge clk) disable iff (!rst_n) answer |-> rdata_last == (answer_left == '0))
+  assert property (@(posedge clk) disable iff (reset) answer |-> rdata_last == (answer_left == '0))
   else $error("last flag wrong on port %0d tag %0d", rdata_port, rdata_tag);
 
   a_answer_filled :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset)
       answer && needs_fill_q[rdata_key] |-> filled_q[rdata_key][rdata_beat])
   else
     $error("read beat of port %0d tag %0d sent before memory returned it", rdata_port, rdata_tag);
@@ -309,18 +315,18 @@ module mnd_chk_formal_mshr
   end
 
   a_no_match_free :
-  assert property (@(posedge clk) disable iff (!rst_n) s4_valid && !s4_match |=> holds_line == '0)
+  assert property (@(posedge clk) disable iff (reset) s4_valid && !s4_match |=> holds_line == '0)
   else $error("S4 missed an MSHR of its line");
 
   a_match_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset)
       s4_valid && s4_match && s4_merge_ok |=> holds_line[$past(
       INDEX_W'(s4_match_id)
   )])
   else $error("S4 merge answer names an MSHR without the line");
 
   a_merge_read_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset)
       s4_valid && s4_match && s4_merge_ok && !s4_write |=>
           entry_targets[$past(
       INDEX_W'(s4_match_id)
@@ -330,7 +336,7 @@ module mnd_chk_formal_mshr
   else $error("S4 read merge answer without room");
 
   a_merge_write_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset)
       s4_valid && s4_match && s4_merge_ok && s4_write |=>
           kind_q[$past(
       INDEX_W'(s4_match_id)
@@ -342,7 +348,7 @@ module mnd_chk_formal_mshr
   else $error("S4 write merge answer breaks the merge order");
 
   a_alloc_room :
-  assert property (@(posedge clk) disable iff (!rst_n) s4_valid && s4_alloc_ok |=> !(&busy_q))
+  assert property (@(posedge clk) disable iff (reset) s4_valid && s4_alloc_ok |=> !(&busy_q))
   else $error("S4 allocation answer with every MSHR taken");
 
 endmodule

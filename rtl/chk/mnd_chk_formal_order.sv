@@ -40,6 +40,12 @@ module mnd_chk_formal_order
     input logic [NUM_MSHRS-1:0] write_busy
 );
 
+  // An unknown reset counts as asserted, because the reset stages start
+  // unknown in a four-state run.
+  logic reset;
+
+  assign reset = rst_n !== 1'b1;
+
   // ==========================================================================
   // Requests and the earlier writes each one waits for
   // ==========================================================================
@@ -129,36 +135,35 @@ module mnd_chk_formal_order
   // Order rules
   // ==========================================================================
   a_read_after_writes :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_valid |-> read_wait_q[INDEX_W'(ar_id)] == '0)
+  assert property (@(posedge clk) disable iff (reset) ar_valid |-> read_wait_q[INDEX_W'(ar_id)] == '0)
   else $error("fill read of line %h issued before an earlier write of it was answered", ar_line);
 
   a_write_after_writes :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset)
       aw_valid |-> write_wait_q[INDEX_W'(aw_id)] == '0)
   else $error("write of line %h issued before an earlier write of it was answered", aw_line);
 
   a_read_requested :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset)
       ar_valid |-> read_owed_q[INDEX_W'(ar_id)] && read_line_q[INDEX_W'(ar_id)] == ar_line)
   else $error("fill read of line %h from slot %0d was not requested", ar_line, ar_id);
 
   a_write_requested :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset)
       aw_valid |-> write_open_q[INDEX_W'(aw_id)] && !write_sent_q[INDEX_W'(aw_id)] &&
                    write_line_q[INDEX_W'(aw_id)] == aw_line)
   else $error("write of line %h from slot %0d was not requested", aw_line, aw_id);
 
   a_busy_until_response :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (write_busy_q & ~write_busy & ~acked_q) == '0)
+  assert property (@(posedge clk) disable iff (reset) (write_busy_q & ~write_busy & ~acked_q) == '0)
   else $error("write slot released without its response");
 
   a_busy_while_open :
-  assert property (@(posedge clk) disable iff (!rst_n) (write_open_q & ~write_busy) == '0)
+  assert property (@(posedge clk) disable iff (reset) (write_open_q & ~write_busy) == '0)
   else $error("write slot not held while its write is open");
 
   a_response_owed :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset)
       b_valid && b_ready |-> write_open_q[INDEX_W'(b_id)] && write_sent_q[INDEX_W'(b_id)])
   else $error("write response for slot %0d with no write outstanding", b_id);
 

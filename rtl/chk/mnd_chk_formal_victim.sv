@@ -34,6 +34,12 @@ module mnd_chk_formal_victim
     input logic [   WAY_W-1:0]             select_way
 );
 
+  // An unknown reset counts as asserted, because the reset stages start
+  // unknown in a four-state run.
+  logic reset;
+
+  assign reset = rst_n !== 1'b1;
+
   // ==========================================================================
   // Ways the request may replace
   // ==========================================================================
@@ -56,13 +62,13 @@ module mnd_chk_formal_victim
   // Pipeline rules
   // ==========================================================================
   a_victim_allowed :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset)
       allocate |-> 32'(way) < NUM_WAYS && allowed[way])
   else
     $error("way %0d replaced although pending, protected, in flight or not the requester's", way);
 
   a_line_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) request |-> (~allowed & ~kept) == '0)
+  assert property (@(posedge clk) disable iff (reset) request |-> (~allowed & ~kept) == '0)
   else $error("line of a way the request may not replace was changed (%b)", ~allowed & ~kept);
 
   // ==========================================================================
@@ -83,28 +89,28 @@ module mnd_chk_formal_victim
   end
 
   a_select_found :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset)
       request |-> select_found == |select_candidates)
   else $error("victim found flag disagrees with the candidates");
 
   a_select_candidate :
-  assert property (@(posedge clk) disable iff (!rst_n) request |-> $onehot0(
+  assert property (@(posedge clk) disable iff (reset) request |-> $onehot0(
       select_onehot
   ) && (select_onehot & ~select_candidates) == '0)
   else $error("victim is not one candidate way");
 
   a_select_way :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset)
       request && select_found |-> select_onehot[select_way])
   else $error("victim way number disagrees with its one-hot select");
 
   a_select_empty_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset)
       request && |empty_candidates |-> |(select_onehot & empty_candidates))
   else $error("valid victim chosen over an invalid candidate");
 
   a_select_oldest :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset)
       request && select_found && select_valid[select_way] |-> select_rrpv[select_way] == top_rrpv)
   else $error("victim does not have the highest RRPV among the candidates");
 

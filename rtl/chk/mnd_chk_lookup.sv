@@ -47,6 +47,12 @@ module mnd_chk_lookup
     input logic                                                     init_done
 );
 
+  // An unknown reset counts as asserted, because the reset stages start
+  // unknown in a four-state run.
+  logic reset;
+
+  assign reset = rst_n !== 1'b1;
+
   logic                allocate;
   logic [NUM_WAYS-1:0] victim;
 
@@ -60,28 +66,26 @@ module mnd_chk_lookup
   // Outcome
   // ==========================================================================
   a_one_outcome :
-  assert property (@(posedge clk) disable iff (!rst_n) s4_valid |-> $onehot(
+  assert property (@(posedge clk) disable iff (reset) s4_valid |-> $onehot(
       {s4_go, s4_replay, s4_park}
   ))
   else $error("S4 op has not exactly one of go, replay, park");
 
   a_injected_never_refused :
-  assert property (@(posedge clk) disable iff (!rst_n) s4_valid && !s4_request |-> s4_go)
+  assert property (@(posedge clk) disable iff (reset) s4_valid && !s4_request |-> s4_go)
   else $error("injected operation replayed or parked");
 
   a_match_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) s4_valid && s4_request |-> $onehot0(
-      s4_match
-  ))
+  assert property (@(posedge clk) disable iff (reset) s4_valid && s4_request |-> $onehot0(s4_match))
   else $error("line matched %b, more than one way", s4_match);
 
   a_hit_way_usable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset)
       s4_go && s4_hit |-> s4_tags[s4_way].valid && !s4_states[s4_way].pending)
   else $error("hit in way %0d that is invalid or pending", s4_way);
 
   a_go_not_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) s4_go && s4_request |-> !line_busy)
+  assert property (@(posedge clk) disable iff (reset) s4_go && s4_request |-> !line_busy)
   else $error("request serialized while its line is in flight");
 
   // ==========================================================================
@@ -89,28 +93,28 @@ module mnd_chk_lookup
   // ==========================================================================
   for (genvar w = 0; w < NUM_WAYS; w++) begin : g_victim_rules
     a_victim_not_in_flight :
-    assert property (@(posedge clk) disable iff (!rst_n) victim[w] |-> !busy_ways[w])
+    assert property (@(posedge clk) disable iff (reset) victim[w] |-> !busy_ways[w])
     else $error("way %0d chosen as victim while in flight", w);
 
     a_victim_not_pending :
-    assert property (@(posedge clk) disable iff (!rst_n) victim[w] |-> !s4_states[w].pending)
+    assert property (@(posedge clk) disable iff (reset) victim[w] |-> !s4_states[w].pending)
     else $error("way %0d chosen as victim with a fill pending", w);
 
     a_victim_not_protected :
-    assert property (@(posedge clk) disable iff (!rst_n) victim[w] |-> !s4_states[w].prot)
+    assert property (@(posedge clk) disable iff (reset) victim[w] |-> !s4_states[w].prot)
     else $error("way %0d chosen as victim while protected", w);
 
     a_victim_in_mask :
-    assert property (@(posedge clk) disable iff (!rst_n) victim[w] |-> s4_way_mask[w])
+    assert property (@(posedge clk) disable iff (reset) victim[w] |-> s4_way_mask[w])
     else $error("way %0d chosen as victim outside the way mask", w);
 
     a_victim_owned :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (reset)
         victim[w] && s4_part_en |-> !s4_tags[w].valid || s4_tags[w].owner == s4_part)
     else $error("way %0d of another partition chosen as victim", w);
 
     a_victim_marked_pending :
-    assert property (@(posedge clk) disable iff (!rst_n) victim[w] |-> s4_next_states[w].pending)
+    assert property (@(posedge clk) disable iff (reset) victim[w] |-> s4_next_states[w].pending)
     else $error("allocated way %0d not marked pending", w);
   end
 
@@ -118,18 +122,18 @@ module mnd_chk_lookup
   // In-flight table
   // ==========================================================================
   a_alloc_not_full :
-  assert property (@(posedge clk) disable iff (!rst_n) inflight_alloc |-> !inflight_full)
+  assert property (@(posedge clk) disable iff (reset) inflight_alloc |-> !inflight_full)
   else $error("in-flight entry taken while the table is full");
 
   a_release_valid_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset)
       release_valid |-> inflight_valid[release_index])
   else $error("in-flight entry %0d released while free", release_index);
 
   for (genvar i = 0; i < INFLIGHT_ENTRIES; i++) begin : g_unique
     for (genvar j = i + 1; j < INFLIGHT_ENTRIES; j++) begin : g_pair
       a_unique_line :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (reset)
           !(inflight_valid[i] && inflight_valid[j] && inflight_line[i] == inflight_line[j]))
       else $error("in-flight entries %0d and %0d hold one line", i, j);
     end
@@ -139,20 +143,20 @@ module mnd_chk_lookup
   // S5 never refused
   // ==========================================================================
   a_wack_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) wack_valid |-> wack_ready)
+  assert property (@(posedge clk) disable iff (reset) wack_valid |-> wack_ready)
   else $error("write acknowledgement refused");
 
   a_ser_every_go :
-  assert property (@(posedge clk) disable iff (!rst_n) ser_valid == s5_valid)
+  assert property (@(posedge clk) disable iff (reset) ser_valid == s5_valid)
   else $error("serialization record missing or extra");
 
   a_dispatch_on_go :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset)
       (hit_valid || cmd_valid || wack_valid) |-> s5_valid)
   else $error("dispatch from S5 without a serialized operation");
 
   a_no_write_before_init :
-  assert property (@(posedge clk) disable iff (!rst_n) tag_write |-> init_done)
+  assert property (@(posedge clk) disable iff (reset) tag_write |-> init_done)
   else $error("row written from S5 during the initialization sweep");
 
 endmodule

@@ -44,6 +44,12 @@ module mnd_chk_mem_port
     input logic b_taken
 );
 
+  // An unknown reset counts as asserted, because the reset stages start
+  // unknown in a four-state run.
+  logic reset;
+
+  assign reset = rst_n !== 1'b1;
+
   localparam int unsigned IDS = 1 << M_ID_W;
   localparam int unsigned AR_W = M_ID_W + ADDR_W + LEN_W + SIZE_W + BURST_W + 4;
   localparam int unsigned AW_W = AR_W;
@@ -139,49 +145,49 @@ module mnd_chk_mem_port
   else $error("memory port drives a valid in reset");
 
   a_rready_cause :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && !m_rready |-> r_held && !r_taken)
+  assert property (@(posedge clk) disable iff (reset) rst_n && !m_rready |-> r_held && !r_taken)
   else $error("RREADY low while the read data register is free");
 
   a_bready_cause :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && !m_bready |-> b_held && !b_taken)
+  assert property (@(posedge clk) disable iff (reset) rst_n && !m_bready |-> b_held && !b_taken)
   else $error("BREADY low while the write response register is free");
 
   a_line_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset)
       m_arvalid |-> m_arlen == LEN_W'(BEATS - 1) && m_arsize == SIZE_W'($clog2(
       STRB_W
   )) && m_arburst == BURST_INCR && m_araddr[LINE_OFFSET_W-1:0] == '0 && m_arcache == 4'b0011)
   else $error("read address %h is not one whole line", m_araddr);
 
   a_line_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset)
       m_awvalid |-> m_awlen == LEN_W'(BEATS - 1) && m_awsize == SIZE_W'($clog2(
       STRB_W
   )) && m_awburst == BURST_INCR && m_awaddr[LINE_OFFSET_W-1:0] == '0 && m_awcache == 4'b0011)
   else $error("write address %h is not one whole line", m_awaddr);
 
   a_read_id_unique :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_fire |-> !read_open_q[m_arid])
+  assert property (@(posedge clk) disable iff (reset) ar_fire |-> !read_open_q[m_arid])
   else $error("read ID %h reused while outstanding", m_arid);
 
   a_write_id_unique :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_fire |-> !write_open_q[m_awid])
+  assert property (@(posedge clk) disable iff (reset) aw_fire |-> !write_open_q[m_awid])
   else $error("write ID %h reused while outstanding", m_awid);
 
   a_read_data_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) r_fire |-> read_open_q[m_rid])
+  assert property (@(posedge clk) disable iff (reset) r_fire |-> read_open_q[m_rid])
   else $error("read data for ID %h with no read outstanding", m_rid);
 
   a_read_last :
-  assert property (@(posedge clk) disable iff (!rst_n) r_fire |-> m_rlast == read_second_q[m_rid])
+  assert property (@(posedge clk) disable iff (reset) r_fire |-> m_rlast == read_second_q[m_rid])
   else $error("RLAST %b on the wrong beat of ID %h", m_rlast, m_rid);
 
   a_write_response_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) b_fire |-> write_open_q[m_bid])
+  assert property (@(posedge clk) disable iff (reset) b_fire |-> write_open_q[m_bid])
   else $error("write response for ID %h with no write outstanding", m_bid);
 
   a_write_last :
-  assert property (@(posedge clk) disable iff (!rst_n) w_fire |-> m_wlast == write_beat_q)
+  assert property (@(posedge clk) disable iff (reset) w_fire |-> m_wlast == write_beat_q)
   else $error("WLAST %b on the wrong beat", m_wlast);
 
 endmodule

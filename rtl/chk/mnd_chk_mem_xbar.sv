@@ -21,6 +21,12 @@ module mnd_chk_mem_xbar
     input logic [NUM_SLICES-1:0] slice_ready
 );
 
+  // An unknown reset counts as asserted, because the reset stages start
+  // unknown in a four-state run.
+  logic reset;
+
+  assign reset = rst_n !== 1'b1;
+
   localparam int WAIT_BOUND = int'(NUM_MEM_PORTS) - 1;
   localparam int unsigned WAIT_W = $clog2(NUM_MEM_PORTS + 1);
 
@@ -86,23 +92,23 @@ module mnd_chk_mem_xbar
   for (genvar port = 0; port < NUM_MEM_PORTS; port++) begin : g_port
 
     a_taken_held :
-    assert property (@(posedge clk) disable iff (!rst_n) port_taken[port] |-> port_valid[port])
+    assert property (@(posedge clk) disable iff (reset) port_taken[port] |-> port_valid[port])
     else $error("%s: memory port %0d taken with nothing held", CHANNEL, port);
 
     a_wait_cause :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (reset)
         waiting[port] && slice_open[port] |-> other_taken[port])
     else $error("%s: memory port %0d held back with no other port delivering", CHANNEL, port);
 
     a_wait_bound :
-    assert property (@(posedge clk) disable iff (!rst_n)        waiting[port] && slice_open[port] |-> int'(wait_q[port]) < WAIT_BOUND)
+    assert property (@(posedge clk) disable iff (reset)        waiting[port] && slice_open[port] |-> int'(wait_q[port]) < WAIT_BOUND)
     else
       $error("%s: memory port %0d held back for more than %0d cycles", CHANNEL, port, WAIT_BOUND);
 
   end
 
   a_one_per_slice :
-  assert property (@(posedge clk) disable iff (!rst_n) taken_twice == '0)
+  assert property (@(posedge clk) disable iff (reset) taken_twice == '0)
   else $error("%s: a slice took two memory ports in one cycle: %b", CHANNEL, taken_twice);
 
 endmodule

@@ -58,6 +58,12 @@ module mnd_chk_mshr
     input logic [     MSHR_W-1:0] b_id
 );
 
+  // An unknown reset counts as asserted, because the reset stages start
+  // unknown in a four-state run.
+  logic reset;
+
+  assign reset = rst_n !== 1'b1;
+
   localparam int unsigned COUNT_W = $clog2(FREE_BOUND + 1);
 
   // ==========================================================================
@@ -199,46 +205,46 @@ module mnd_chk_mshr
   // Assertions
   // ==========================================================================
   a_alloc_free :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> entry_free[alloc_entry])
+  assert property (@(posedge clk) disable iff (reset) alloc |-> entry_free[alloc_entry])
   else $error("MSHR %0d allocated while in use", alloc_entry);
 
   a_alloc_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc |=> !entry_free[$past(alloc_entry)])
+  assert property (@(posedge clk) disable iff (reset) alloc |=> !entry_free[$past(alloc_entry)])
   else $error("MSHR allocation did not take the entry");
 
   a_one_line_one_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) !same_line_active)
+  assert property (@(posedge clk) disable iff (reset) !same_line_active)
   else $error("two active MSHRs hold the same line");
 
   a_victim_before_fill :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset)
       miss_fire && miss_fill |-> !victim_owed_q[INDEX_W'(miss_mshr)])
   else $error("MSHR %0d fill written before its victim was read", miss_mshr);
 
   a_fill_to_own_way :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset)
       miss_fire |-> miss_set == alloc_set_q[INDEX_W'(miss_mshr)] &&
                     miss_way == alloc_way_q[INDEX_W'(miss_mshr)])
   else $error("MSHR %0d miss operation on a way it does not own", miss_mshr);
 
   a_read_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_fire |-> read_owed_q[INDEX_W'(ar_id)])
+  assert property (@(posedge clk) disable iff (reset) ar_fire |-> read_owed_q[INDEX_W'(ar_id)])
   else $error("fill read for MSHR %0d that has none outstanding", ar_id);
 
   a_read_after_writes :
-  assert property (@(posedge clk) disable iff (!rst_n) !read_before_write)
+  assert property (@(posedge clk) disable iff (reset) !read_before_write)
   else $error("fill read of line %h passed an earlier write of the line", ar_line);
 
   a_write_after_writes :
-  assert property (@(posedge clk) disable iff (!rst_n) !write_before_write)
+  assert property (@(posedge clk) disable iff (reset) !write_before_write)
   else $error("write of line %h passed an earlier write of the line", aw_line);
 
   a_write_announced :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_fire |-> write_open_q[INDEX_W'(aw_id)])
+  assert property (@(posedge clk) disable iff (reset) aw_fire |-> write_open_q[INDEX_W'(aw_id)])
   else $error("write from MSHR %0d with no write outstanding", aw_id);
 
   a_entry_freed :
-  assert property (@(posedge clk) disable iff (!rst_n) !stuck_entry)
+  assert property (@(posedge clk) disable iff (reset) !stuck_entry)
   else $error("an MSHR stayed allocated for %0d cycles", FREE_BOUND);
 
 endmodule

@@ -12,17 +12,23 @@ module mnd_chk_onehot #(
     input logic [N-1:0] bits
 );
 
+  // An unknown reset counts as asserted, because the reset stages start
+  // unknown in a four-state run.
+  logic reset;
+
+  assign reset = rst_n !== 1'b1;
+
   a_bits_known :
-  assert property (@(posedge clk) disable iff (!rst_n) valid |-> !$isunknown(bits))
+  assert property (@(posedge clk) disable iff (reset) valid |-> !$isunknown(bits))
   else $error("vector is unknown");
 
   if (ALLOW_ZERO) begin : g_onehot0
     a_onehot0 :
-    assert property (@(posedge clk) disable iff (!rst_n) valid |-> $onehot0(bits))
+    assert property (@(posedge clk) disable iff (reset) valid |-> $onehot0(bits))
     else $error("vector %b has more than one bit set", bits);
   end else begin : g_onehot
     a_onehot :
-    assert property (@(posedge clk) disable iff (!rst_n) valid |-> $onehot(bits))
+    assert property (@(posedge clk) disable iff (reset) valid |-> $onehot(bits))
     else $error("vector %b is not one-hot", bits);
   end
 

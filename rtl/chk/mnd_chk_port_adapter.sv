@@ -49,6 +49,12 @@ module mnd_chk_port_adapter
     input logic [    BEATS-1:0] rob_arrived[ROB_LINES]
 );
 
+  // An unknown reset counts as asserted, because the reset stages start
+  // unknown in a four-state run.
+  logic reset;
+
+  assign reset = rst_n !== 1'b1;
+
   localparam int unsigned IDS = 1 << S_ID_W;
 
   // ==========================================================================
@@ -140,14 +146,14 @@ module mnd_chk_port_adapter
   else $error("port active while in reset");
 
   a_no_accept :
-  assert property (@(posedge clk) disable iff (!rst_n) !accept |-> !s_arready && !s_awready)
+  assert property (@(posedge clk) disable iff (reset) !accept |-> !s_arready && !s_awready)
   else $error("AR or AW ready while accept is low");
 
   // ==========================================================================
   // Handshake rules on the adapter's outputs
   // ==========================================================================
   a_handshake_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (reset) !$isunknown(
       {s_arready, s_awready, s_wready, s_rvalid, s_bvalid}
   ))
   else
@@ -172,16 +178,15 @@ module mnd_chk_port_adapter
 
   // A transaction waiting in an address register holds its channel
   a_ar_wait_holds :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_wait |-> !s_arready)
+  assert property (@(posedge clk) disable iff (reset) ar_wait |-> !s_arready)
   else $error("AR accepted while the address register could not empty");
 
   a_aw_wait_holds :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_wait |-> !s_awready)
+  assert property (@(posedge clk) disable iff (reset) aw_wait |-> !s_awready)
   else $error("AW accepted while the address register could not empty");
 
   a_r_held :
-  assert property (@(posedge clk) disable iff (!rst_n) s_rvalid && !s_rready |=> s_rvalid &&
-                   $stable(
+  assert property (@(posedge clk) disable iff (reset) s_rvalid && !s_rready |=> s_rvalid && $stable(
       s_rid
   ) && $stable(
       s_rdata
@@ -193,8 +198,7 @@ module mnd_chk_port_adapter
   else $error("R changed before RREADY");
 
   a_b_held :
-  assert property (@(posedge clk) disable iff (!rst_n) s_bvalid && !s_bready |=> s_bvalid &&
-                   $stable(
+  assert property (@(posedge clk) disable iff (reset) s_bvalid && !s_bready |=> s_bvalid && $stable(
       s_bid
   ) && $stable(
       s_bresp
@@ -205,23 +209,23 @@ module mnd_chk_port_adapter
   // Responses match outstanding transactions
   // ==========================================================================
   a_rid_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n) s_rvalid |-> r_id_known)
+  assert property (@(posedge clk) disable iff (reset) s_rvalid |-> r_id_known)
   else $error("RID %0h has no outstanding read", s_rid);
 
   a_rlast :
-  assert property (@(posedge clk) disable iff (!rst_n) s_rvalid |-> (s_rlast == r_last_expected))
+  assert property (@(posedge clk) disable iff (reset) s_rvalid |-> (s_rlast == r_last_expected))
   else $error("RLAST %0b wrong for RID %0h", s_rlast, s_rid);
 
   a_bid_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n) s_bvalid |-> b_id_known)
+  assert property (@(posedge clk) disable iff (reset) s_bvalid |-> b_id_known)
   else $error("BID %0h has no write with complete data", s_bid);
 
   a_w_after_aw :
-  assert property (@(posedge clk) disable iff (!rst_n) s_wvalid && s_wready |-> w_has_aw)
+  assert property (@(posedge clk) disable iff (reset) s_wvalid && s_wready |-> w_has_aw)
   else $error("W beat taken before its AW");
 
   a_wlast :
-  assert property (@(posedge clk) disable iff (!rst_n) s_wvalid && s_wready |->
+  assert property (@(posedge clk) disable iff (reset) s_wvalid && s_wready |->
                    (s_wlast == w_last_expected))
   else $error("WLAST does not match AWLEN");
 
@@ -229,11 +233,11 @@ module mnd_chk_port_adapter
   // Limits
   // ==========================================================================
   a_read_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) read_total <= RD_TXNS)
+  assert property (@(posedge clk) disable iff (reset) read_total <= RD_TXNS)
   else $error("%0d reads outstanding", read_total);
 
   a_write_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) write_total <= WR_TXNS)
+  assert property (@(posedge clk) disable iff (reset) write_total <= WR_TXNS)
   else $error("%0d writes outstanding", write_total);
 
   // ==========================================================================
@@ -241,7 +245,7 @@ module mnd_chk_port_adapter
   // ==========================================================================
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
     a_first_beat_wanted :
-    assert property (@(posedge clk) disable iff (!rst_n) req_valid[c] && !req_write[c] |->
+    assert property (@(posedge clk) disable iff (reset) req_valid[c] && !req_write[c] |->
                      req_beats[c][req_first_beat[c]])
     else
       $error(
@@ -260,12 +264,11 @@ module mnd_chk_port_adapter
   // Reorder buffer
   // ==========================================================================
   a_rsp_slot_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> rob_busy[rsp_tag])
+  assert property (@(posedge clk) disable iff (reset) rsp_valid |-> rob_busy[rsp_tag])
   else $error("line data for free slot %0d", rsp_tag);
 
   a_rsp_beat_once :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |->
-                   !rob_arrived[rsp_tag][rsp_beat])
+  assert property (@(posedge clk) disable iff (reset) rsp_valid |-> !rob_arrived[rsp_tag][rsp_beat])
   else $error("beat %0d of slot %0d arrived twice", rsp_beat, rsp_tag);
 
 endmodule

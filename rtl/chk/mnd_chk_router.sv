@@ -16,33 +16,39 @@ module mnd_chk_router
     input logic [ NUM_INPUTS-1:0]               grant
 );
 
+  // An unknown reset counts as asserted, because the reset stages start
+  // unknown in a four-state run.
+  logic reset;
+
+  assign reset = rst_n !== 1'b1;
+
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
 
     a_credit_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) credit[c] <= CREDIT_W'(SLICE_QUEUE_DEPTH))
+    assert property (@(posedge clk) disable iff (reset) credit[c] <= CREDIT_W'(SLICE_QUEUE_DEPTH))
     else $error("class %0d holds %0d credits", c, credit[c]);
 
     a_grant_has_credit :
-    assert property (@(posedge clk) disable iff (!rst_n) class_grant[c] |-> credit[c] != '0)
+    assert property (@(posedge clk) disable iff (reset) class_grant[c] |-> credit[c] != '0)
     else $error("class %0d granted without a credit", c);
 
     a_no_extra_return :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (reset)
                      credit_return[c] && credit[c] == CREDIT_W'(SLICE_QUEUE_DEPTH) |-> class_grant[c])
     else $error("class %0d credit returned while all credits are held", c);
 
   end
 
   a_one_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant))
+  assert property (@(posedge clk) disable iff (reset) $onehot0(grant))
   else $error("more than one grant in a cycle: %b", grant);
 
   a_grant_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) (grant & ~request) == '0)
+  assert property (@(posedge clk) disable iff (reset) (grant & ~request) == '0)
   else $error("grant %b without request %b", grant, request);
 
   a_class_order :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(class_grant))
+  assert property (@(posedge clk) disable iff (reset) $onehot0(class_grant))
   else $error("more than one class granted: %b", class_grant);
 
 endmodule

@@ -42,6 +42,12 @@ module mnd_chk_sched
     input logic                        decide_park
 );
 
+  // An unknown reset counts as asserted, because the reset stages start
+  // unknown in a four-state run.
+  logic reset;
+
+  assign reset = rst_n !== 1'b1;
+
   // ==========================================================================
   // Slot state decode
   // ==========================================================================
@@ -72,45 +78,45 @@ module mnd_chk_sched
   // Issue rules
   // ==========================================================================
   a_no_issue_before_init :
-  assert property (@(posedge clk) disable iff (!rst_n) issue_valid |-> init_done)
+  assert property (@(posedge clk) disable iff (reset) issue_valid |-> init_done)
   else $error("issue before the initialization sweep finished");
 
   a_one_issue_source :
-  assert property (@(posedge clk) disable iff (!rst_n) !(bypass && issue_pick))
+  assert property (@(posedge clk) disable iff (reset) !(bypass && issue_pick))
   else $error("bypass and pool pick issued together");
 
   a_issue_from_eligible :
-  assert property (@(posedge clk) disable iff (!rst_n) issue_pick |-> slot_issuable[issue_slot])
+  assert property (@(posedge clk) disable iff (reset) issue_pick |-> slot_issuable[issue_slot])
   else $error("slot %0d issued from a state that cannot issue", issue_slot);
 
   a_bypass_into_free :
-  assert property (@(posedge clk) disable iff (!rst_n) bypass |-> slot_free[issue_slot])
+  assert property (@(posedge clk) disable iff (reset) bypass |-> slot_free[issue_slot])
   else $error("bypass issued into occupied slot %0d", issue_slot);
 
   a_take_with_space :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset)
       take_valid |-> (take_read ? rd_space[take_port] : wr_space[take_port]))
   else $error("response space taken for port %0d without space", take_port);
 
   a_take_only_on_issue :
-  assert property (@(posedge clk) disable iff (!rst_n) take_valid |-> issue_valid)
+  assert property (@(posedge clk) disable iff (reset) take_valid |-> issue_valid)
   else $error("response space taken without an issue");
 
   // ==========================================================================
   // Arrivals and credits
   // ==========================================================================
   a_arrival_has_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) arrival_valid |-> arrival_slot_found)
+  assert property (@(posedge clk) disable iff (reset) arrival_valid |-> arrival_slot_found)
   else $error("arrival found its class group full");
 
   a_arrival_class_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) arrival_valid |-> $onehot(
+  assert property (@(posedge clk) disable iff (reset) arrival_valid |-> $onehot(
       arrival_class_onehot
   ))
   else $error("arrival class is not one-hot");
 
   a_credit_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(credit))
+  assert property (@(posedge clk) disable iff (reset) $onehot0(credit))
   else $error("more than one credit returned in a cycle");
 
   // Requests of one class not yet credited back never exceed the queue depth
@@ -126,7 +132,7 @@ module mnd_chk_sched
     end
 
     a_credits_in_range :
-    assert property (@(posedge clk) disable iff (!rst_n) uncredited <= SLICE_QUEUE_DEPTH)
+    assert property (@(posedge clk) disable iff (reset) uncredited <= SLICE_QUEUE_DEPTH)
     else $error("class %0d holds %0d requests without credit", c, uncredited);
   end
 
@@ -134,19 +140,19 @@ module mnd_chk_sched
   // Pick and slot states
   // ==========================================================================
   a_pick_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pick_onehot))
+  assert property (@(posedge clk) disable iff (reset) $onehot0(pick_onehot))
   else $error("registered pick is not one-hot");
 
   a_next_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(next_onehot))
+  assert property (@(posedge clk) disable iff (reset) $onehot0(next_onehot))
   else $error("next pick is not one-hot");
 
   a_decide_in_pipe :
-  assert property (@(posedge clk) disable iff (!rst_n) decide_valid |-> slot_in_pipe[decide_slot])
+  assert property (@(posedge clk) disable iff (reset) decide_valid |-> slot_in_pipe[decide_slot])
   else $error("S4 decided slot %0d that is not in the pipeline", decide_slot);
 
   a_decide_single :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset)
       decide_valid |-> !(decide_replay && decide_park))
   else $error("S4 both replayed and parked slot %0d", decide_slot);
 
@@ -165,11 +171,11 @@ module mnd_chk_sched
     end
 
     a_held_count :
-    assert property (@(posedge clk) disable iff (!rst_n) held_count[c] == 8'(held))
+    assert property (@(posedge clk) disable iff (reset) held_count[c] == 8'(held))
     else $error("class %0d held count %0d, slots say %0d", c, held_count[c], held);
 
     a_queued_count :
-    assert property (@(posedge clk) disable iff (!rst_n) queued_count[c] == 8'(queued))
+    assert property (@(posedge clk) disable iff (reset) queued_count[c] == 8'(queued))
     else $error("class %0d queued count %0d, slots say %0d", c, queued_count[c], queued);
   end
 
@@ -192,7 +198,7 @@ module mnd_chk_sched
     end
 
     a_wait_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) waited <= WAIT_BOUND)
+    assert property (@(posedge clk) disable iff (reset) waited <= WAIT_BOUND)
     else $error("slot %0d waited %0d cycles able to issue", i, waited);
   end
 

@@ -12,24 +12,30 @@ module mnd_chk_valid_ready #(
     input logic [WIDTH-1:0] payload
 );
 
+  // An unknown reset counts as asserted, because the reset stages start
+  // unknown in a four-state run.
+  logic reset;
+
+  assign reset = rst_n !== 1'b1;
+
   // Valid known out of reset
   a_valid_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(valid))
+  assert property (@(posedge clk) disable iff (reset) !$isunknown(valid))
   else $error("valid is unknown");
 
   // Ready known while offered
   a_ready_known :
-  assert property (@(posedge clk) disable iff (!rst_n) valid |-> !$isunknown(ready))
+  assert property (@(posedge clk) disable iff (reset) valid |-> !$isunknown(ready))
   else $error("ready is unknown while valid is asserted");
 
   // Offer held until taken
   a_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) valid && !ready |=> valid)
+  assert property (@(posedge clk) disable iff (reset) valid && !ready |=> valid)
   else $error("valid dropped before ready");
 
   // Payload stable while stalled
   a_payload_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) valid && !ready |=> $stable(payload))
+  assert property (@(posedge clk) disable iff (reset) valid && !ready |=> $stable(payload))
   else $error("payload changed while valid and not ready");
 
 endmodule

@@ -12,7 +12,7 @@ module mnd_slice
     parameter int unsigned SLICE_INDEX = 0
 ) (
     input logic clk,
-    input logic rst_n,
+    input logic rst_top_n,
 
     mnd_slice_req_if.slice slice_req,
     mnd_rdata_if.src       port_rdata[NUM_PORTS],
@@ -24,6 +24,33 @@ module mnd_slice
 );
 
   localparam int unsigned INDEX_W = (NUM_MSHRS > 1) ? $clog2(NUM_MSHRS) : 1;
+
+  // ==========================================================================
+  // Reset copies
+  // ==========================================================================
+  // Second stage of the reset tree: one copy for each large unit and rst_n
+  // for the rest of the slice.
+  localparam int unsigned RESET_COPIES = 7;
+
+  logic [RESET_COPIES-1:0] rst_copy_n;
+  logic                    rst_n;
+  logic                    rst_sched_n;
+  logic                    rst_pipe_n;
+  logic                    rst_array_n;
+  logic                    rst_mshr_n;
+  logic                    rst_writeback_n;
+  logic                    rst_rsp_n;
+
+  mnd_reset_stage #(
+      .COPIES(RESET_COPIES)
+  ) u_reset (
+      .clk     (clk),
+      .rst_in_n(rst_top_n),
+      .rst_n   (rst_copy_n)
+  );
+
+  assign {rst_n, rst_sched_n, rst_pipe_n, rst_array_n, rst_mshr_n, rst_writeback_n, rst_rsp_n} =
+      rst_copy_n;
 
   // ==========================================================================
   // Internal channels
@@ -68,7 +95,7 @@ module mnd_slice
       .NUM_PORTS(NUM_PORTS)
   ) u_sched (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (rst_sched_n),
       .slice_req   (slice_req),
       .fixup_mshr  (fixup_mshr),
       .fixup_darray(fixup_darray),
@@ -84,7 +111,7 @@ module mnd_slice
       .NUM_WAYS(NUM_WAYS)
   ) u_pipe (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (rst_pipe_n),
       .sched     (sched_pipe),
       .mshr      (mshr),
       .darray    (darray),
@@ -107,7 +134,7 @@ module mnd_slice
       .NUM_WAYS(NUM_WAYS)
   ) u_array (
       .clk    (clk),
-      .rst_n  (rst_n),
+      .rst_n  (rst_array_n),
       .darray (darray),
       .rdata  (hit_rdata),
       .err_evt(array_err)
@@ -147,7 +174,7 @@ module mnd_slice
       .NUM_PORTS(NUM_PORTS)
   ) u_mshr (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (rst_mshr_n),
       .mshr            (mshr),
       .darray          (darray),
       .inject          (fixup_mshr),
@@ -184,7 +211,7 @@ module mnd_slice
       .SLICE_INDEX(SLICE_INDEX)
   ) u_writeback (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (rst_writeback_n),
       .mem             (mem),
       .darray          (darray),
       .s4_line         (mshr.s4_line),
@@ -223,7 +250,7 @@ module mnd_slice
       .NUM_PORTS(NUM_PORTS)
   ) u_rsp (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (rst_rsp_n),
       .credit    (rsp_credit),
       .hit_rdata (hit_rdata),
       .miss_rdata(miss_rdata),

@@ -145,6 +145,76 @@ module mnd_llc
   logic [NUM_PORTS-1:0] old_gen_busy;
 
   // ==========================================================================
+  // Reset tree
+  // ==========================================================================
+  // rst_n is registered once here and once more per unit; each slice makes
+  // the second stage itself, one copy per large unit. Every register of the
+  // block therefore takes the reset at the same edge, two cycles after rst_n.
+  localparam int unsigned RESET_UNITS = NUM_PORTS + NUM_MEM_PORTS + 3;
+  localparam int unsigned RESET_ROUTER = NUM_PORTS + NUM_MEM_PORTS;
+  localparam int unsigned RESET_XBAR = RESET_ROUTER + 1;
+  localparam int unsigned RESET_REGFILE = RESET_ROUTER + 2;
+
+  logic                   rst_top_n;
+  logic [RESET_UNITS-1:0] rst_unit_n;
+
+  mnd_reset_stage u_reset_top (
+      .clk     (clk),
+      .rst_in_n(rst_n),
+      .rst_n   (rst_top_n)
+  );
+
+  mnd_reset_stage #(
+      .COPIES(RESET_UNITS)
+  ) u_reset_unit (
+      .clk     (clk),
+      .rst_in_n(rst_top_n),
+      .rst_n   (rst_unit_n)
+  );
+
+  // The ports stay closed from the first edge that samples rst_n low until
+  // the units hold their reset state, because the units take the reset two
+  // edges late. Ready outputs also follow rst_n itself, so they are low in
+  // the cycle in which rst_n falls.
+  logic ports_open_q;
+  logic ports_open;
+
+  always_ff @(posedge clk) begin
+    ports_open_q <= rst_n & rst_top_n;
+  end
+
+  assign ports_open = rst_n & ports_open_q;
+
+  // ==========================================================================
+  // Port gates
+  // ==========================================================================
+  logic [    NUM_PORTS-1:0] unit_awready;
+  logic [    NUM_PORTS-1:0] unit_wready;
+  logic [    NUM_PORTS-1:0] unit_bvalid;
+  logic [    NUM_PORTS-1:0] unit_arready;
+  logic [    NUM_PORTS-1:0] unit_rvalid;
+  logic [NUM_MEM_PORTS-1:0] unit_m_awvalid;
+  logic [NUM_MEM_PORTS-1:0] unit_m_wvalid;
+  logic [NUM_MEM_PORTS-1:0] unit_m_bready;
+  logic [NUM_MEM_PORTS-1:0] unit_m_arvalid;
+  logic [NUM_MEM_PORTS-1:0] unit_m_rready;
+  logic                     unit_pready;
+  logic                     unit_irq;
+
+  assign s_awready = unit_awready & {NUM_PORTS{ports_open}};
+  assign s_wready  = unit_wready & {NUM_PORTS{ports_open}};
+  assign s_bvalid  = unit_bvalid & {NUM_PORTS{ports_open}};
+  assign s_arready = unit_arready & {NUM_PORTS{ports_open}};
+  assign s_rvalid  = unit_rvalid & {NUM_PORTS{ports_open}};
+  assign m_awvalid = unit_m_awvalid & {NUM_MEM_PORTS{ports_open}};
+  assign m_wvalid  = unit_m_wvalid & {NUM_MEM_PORTS{ports_open}};
+  assign m_bready  = unit_m_bready & {NUM_MEM_PORTS{ports_open}};
+  assign m_arvalid = unit_m_arvalid & {NUM_MEM_PORTS{ports_open}};
+  assign m_rready  = unit_m_rready & {NUM_MEM_PORTS{ports_open}};
+  assign pready    = unit_pready & ports_open;
+  assign irq       = unit_irq & ports_open;
+
+  // ==========================================================================
   // Port adapters
   // ==========================================================================
 
@@ -153,7 +223,7 @@ module mnd_llc
         .PORT_INDEX(port)
     ) u_port_adapter (
         .clk         (clk),
-        .rst_n       (rst_n),
+        .rst_n       (rst_unit_n[port]),
         .cfg         (cfg),
         .s_awid      (s_awid[port]),
         .s_awaddr    (s_awaddr[port]),
@@ -166,15 +236,15 @@ module mnd_llc
         .s_awqos     (s_awqos[port]),
         .s_awuser    (s_awuser[port]),
         .s_awvalid   (s_awvalid[port]),
-        .s_awready   (s_awready[port]),
+        .s_awready   (unit_awready[port]),
         .s_wdata     (s_wdata[port]),
         .s_wstrb     (s_wstrb[port]),
         .s_wlast     (s_wlast[port]),
         .s_wvalid    (s_wvalid[port]),
-        .s_wready    (s_wready[port]),
+        .s_wready    (unit_wready[port]),
         .s_bid       (s_bid[port]),
         .s_bresp     (s_bresp[port]),
-        .s_bvalid    (s_bvalid[port]),
+        .s_bvalid    (unit_bvalid[port]),
         .s_bready    (s_bready[port]),
         .s_arid      (s_arid[port]),
         .s_araddr    (s_araddr[port]),
@@ -187,12 +257,12 @@ module mnd_llc
         .s_arqos     (s_arqos[port]),
         .s_aruser    (s_aruser[port]),
         .s_arvalid   (s_arvalid[port]),
-        .s_arready   (s_arready[port]),
+        .s_arready   (unit_arready[port]),
         .s_rid       (s_rid[port]),
         .s_rdata     (s_rdata[port]),
         .s_rresp     (s_rresp[port]),
         .s_rlast     (s_rlast[port]),
-        .s_rvalid    (s_rvalid[port]),
+        .s_rvalid    (unit_rvalid[port]),
         .s_rready    (s_rready[port]),
         .req         (port_req[port*NUM_CLASSES+:NUM_CLASSES]),
         .rdata       (port_rdata[port]),
@@ -210,7 +280,7 @@ module mnd_llc
       .NUM_SLICES(NUM_SLICES)
   ) u_slice_router (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (rst_unit_n[RESET_ROUTER]),
       .cfg        (cfg),
       .port_req   (port_req),
       .slice_req  (slice_req),
@@ -233,7 +303,7 @@ module mnd_llc
         .SLICE_INDEX(slice)
     ) u_slice (
         .clk       (clk),
-        .rst_n     (rst_n),
+        .rst_top_n (rst_top_n),
         .slice_req (slice_req[slice]),
         .port_rdata(slice_rdata[slice*NUM_PORTS+:NUM_PORTS]),
         .port_wack (slice_wack[slice*NUM_PORTS+:NUM_PORTS]),
@@ -253,7 +323,7 @@ module mnd_llc
       .NUM_MEM_PORTS(NUM_MEM_PORTS)
   ) u_mem_xbar (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (rst_unit_n[RESET_XBAR]),
       .slice_mem(slice_mem),
       .port_mem (port_mem)
   );
@@ -261,7 +331,7 @@ module mnd_llc
   for (genvar mem_port = 0; mem_port < NUM_MEM_PORTS; mem_port++) begin : mem_port_gen
     mnd_mem_port u_mem_port (
         .clk      (clk),
-        .rst_n    (rst_n),
+        .rst_n    (rst_unit_n[NUM_PORTS+mem_port]),
         .mem      (port_mem[mem_port]),
         .m_awid   (m_awid[mem_port]),
         .m_awaddr (m_awaddr[mem_port]),
@@ -272,17 +342,17 @@ module mnd_llc
         .m_awcache(m_awcache[mem_port]),
         .m_awprot (m_awprot[mem_port]),
         .m_awqos  (m_awqos[mem_port]),
-        .m_awvalid(m_awvalid[mem_port]),
+        .m_awvalid(unit_m_awvalid[mem_port]),
         .m_awready(m_awready[mem_port]),
         .m_wdata  (m_wdata[mem_port]),
         .m_wstrb  (m_wstrb[mem_port]),
         .m_wlast  (m_wlast[mem_port]),
-        .m_wvalid (m_wvalid[mem_port]),
+        .m_wvalid (unit_m_wvalid[mem_port]),
         .m_wready (m_wready[mem_port]),
         .m_bid    (m_bid[mem_port]),
         .m_bresp  (m_bresp[mem_port]),
         .m_bvalid (m_bvalid[mem_port]),
-        .m_bready (m_bready[mem_port]),
+        .m_bready (unit_m_bready[mem_port]),
         .m_arid   (m_arid[mem_port]),
         .m_araddr (m_araddr[mem_port]),
         .m_arlen  (m_arlen[mem_port]),
@@ -292,14 +362,14 @@ module mnd_llc
         .m_arcache(m_arcache[mem_port]),
         .m_arprot (m_arprot[mem_port]),
         .m_arqos  (m_arqos[mem_port]),
-        .m_arvalid(m_arvalid[mem_port]),
+        .m_arvalid(unit_m_arvalid[mem_port]),
         .m_arready(m_arready[mem_port]),
         .m_rid    (m_rid[mem_port]),
         .m_rdata  (m_rdata[mem_port]),
         .m_rresp  (m_rresp[mem_port]),
         .m_rlast  (m_rlast[mem_port]),
         .m_rvalid (m_rvalid[mem_port]),
-        .m_rready (m_rready[mem_port])
+        .m_rready (unit_m_rready[mem_port])
     );
   end
 
@@ -339,7 +409,7 @@ module mnd_llc
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_unit_n[RESET_REGFILE]) begin
       remap_clean_done_q <= 1'b0;
     end else begin
       remap_clean_done_q <= remap_clean_start;
@@ -355,7 +425,7 @@ module mnd_llc
       .NUM_MSHRS    (NUM_MSHRS)
   ) u_regfile (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (rst_unit_n[RESET_REGFILE]),
       .paddr            (paddr),
       .psel             (psel),
       .penable          (penable),
@@ -364,7 +434,7 @@ module mnd_llc
       .pstrb            (pstrb),
       .pprot            (pprot),
       .prdata           (prdata),
-      .pready           (pready),
+      .pready           (unit_pready),
       .pslverr          (pslverr),
       .cfg              (cfg),
       .count_evt        (count_evt),
@@ -387,7 +457,7 @@ module mnd_llc
       .remap_new_limit  (remap_new_limit),
       .remap_new_enable (remap_new_enable),
       .remap_clean_done (remap_clean_done_q),
-      .irq              (irq)
+      .irq              (unit_irq)
   );
 
 endmodule

@@ -47,7 +47,7 @@ module tb_mnd_slice;
       .SLICE_INDEX(0)
   ) dut (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_top_n (rst_n),
       .slice_req (slice_req),
       .port_rdata(port_rdata),
       .port_wack (port_wack),
