@@ -74,11 +74,13 @@ module mnd_pa_rob
   // Slot table
   // ==========================================================================
   // Slots of one AXI ID form a list in issue order. head marks the oldest
-  // slot of its ID, the only one whose beats may be returned.
+  // slot of its ID, the only one whose beats may be returned. Each slot
+  // behind a head keeps its predecessor, so the successor of a slot is found
+  // by compares rather than by a read at that slot.
   logic     [SLOTS-1:0] busy_q;
   logic     [SLOTS-1:0] head_q;
   logic     [SLOTS-1:0] has_next_q;
-  logic     [ROB_W-1:0] next_q        [SLOTS];
+  logic     [ROB_W-1:0] prev_q        [SLOTS];
   logic     [BEATS-1:0] arrived_q     [SLOTS];
   segment_t             segment_q     [SLOTS];
 
@@ -91,17 +93,27 @@ module mnd_pa_rob
   // ==========================================================================
   // Reservation
   // ==========================================================================
+  // The slot is handed out at once, but the slot table takes the reservation
+  // a cycle later from a register, which keeps the burst split off the table
+  // update. No line data can come back for a slot that early.
   logic     [SLOTS-1:0] alloc_onehot;
   logic                 alloc_fire;
   logic     [SLOTS-1:0] tail_hit;
   logic                 tail_any;
+  logic     [ROB_W-1:0] tail_slot;
   logic     [SLOTS-1:0] free_onehot;
   segment_t             alloc_segment;
+  logic                 pend_valid_q;
+  logic     [SLOTS-1:0] pend_onehot_q;
+  segment_t             pend_segment_q;
+  logic     [SLOTS-1:0] taken;
+
+  assign taken = busy_q | ({SLOTS{pend_valid_q}} & pend_onehot_q);
 
   mnd_prio_enc #(
       .N(SLOTS)
   ) u_free_slot (
-      .bits  (~busy_q),
+      .bits  (~taken),
       .onehot(alloc_onehot),
       .index (alloc_slot),
       .valid (alloc_ready)
@@ -109,14 +121,36 @@ module mnd_pa_rob
 
   assign alloc_fire = alloc_valid & alloc_ready;
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pend_valid_q <= 1'b0;
+    end else begin
+      pend_valid_q <= alloc_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc_fire) begin
+      pend_onehot_q  <= alloc_onehot;
+      pend_segment_q <= alloc_segment;
+    end
+  end
+
   // The tail of the same ID gets the new slot as its successor. A tail freed
   // in this cycle is skipped, so the new slot becomes head at once.
   for (genvar s = 0; s < SLOTS; s++) begin : g_tail
     assign tail_hit[s] = busy_q[s] & ~has_next_q[s] & ~free_onehot[s] &
-        (segment_q[s].id == alloc_id);
+        (segment_q[s].id == pend_segment_q.id);
   end
 
-  assign tail_any                = |tail_hit;
+  assign tail_any = |tail_hit;
+
+  mnd_onehot_to_bin #(
+      .N(SLOTS)
+  ) u_tail_slot (
+      .onehot(tail_hit),
+      .index (tail_slot)
+  );
 
   assign alloc_segment.id        = alloc_id;
   assign alloc_segment.txn       = alloc_txn;
@@ -208,8 +242,12 @@ module mnd_pa_rob
   // Next segment
   // ==========================================================================
   // When a slot finishes, its successor of the same ID may follow in the next
-  // cycle, so it counts as head already.
+  // cycle, so it counts as head already. The successor of the segment in
+  // service is offered to the pick whether or not the segment finishes now,
+  // which keeps the arriving beat off the pick; load uses the pick only at a
+  // finish.
   logic [SLOTS-1:0] promote_onehot;
+  logic [SLOTS-1:0] successor;
   logic [SLOTS-1:0] chain;
   logic [SLOTS-1:0] ready_select;
   logic [SLOTS-1:0] select_onehot;
@@ -219,8 +257,9 @@ module mnd_pa_rob
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_chain
     assign free_onehot[s]    = finish & (view_slot == ROB_W'(s));
-    assign promote_onehot[s] = finish & has_next_q[view_slot] & (next_q[view_slot] == ROB_W'(s));
-    assign chain[s]          = seg_valid_q & promote_onehot[s] & busy_q[s] & first_arrived[s];
+    assign successor[s]      = ~head_q[s] & (prev_q[s] == seg_slot_q);
+    assign promote_onehot[s] = finish & busy_q[s] & ~head_q[s] & (prev_q[s] == view_slot);
+    assign chain[s]          = seg_valid_q & successor[s] & busy_q[s] & first_arrived[s];
   end
 
   assign ready_select = ready_base | chain;
@@ -271,8 +310,8 @@ module mnd_pa_rob
     logic link;
     logic arrive;
 
-    assign allocate = alloc_fire & alloc_onehot[s];
-    assign link     = alloc_fire & tail_hit[s];
+    assign allocate = pend_valid_q & pend_onehot_q[s];
+    assign link     = pend_valid_q & tail_hit[s];
     assign arrive   = rsp_valid & (rsp_beat.tag == ROB_W'(s));
 
     always_ff @(posedge clk) begin
@@ -305,10 +344,8 @@ module mnd_pa_rob
 
     always_ff @(posedge clk) begin
       if (allocate) begin
-        segment_q[s] <= alloc_segment;
-      end
-      if (link) begin
-        next_q[s] <= alloc_slot;
+        segment_q[s] <= pend_segment_q;
+        prev_q[s]    <= tail_slot;
       end
     end
   end
