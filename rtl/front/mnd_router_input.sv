@@ -40,11 +40,32 @@ module mnd_router_input
   logic [   TARGET_W-1:0] target_index;
   logic [ NUM_SLICES-1:0] target;
 
+  // Unsigned a >= b as a tree: each bit gives greater and equal, and pairs of
+  // spans are joined in log2(PAGE_W) steps. Written as the operator, the
+  // compare was built as a chain as long as the page number.
+  function automatic logic not_below(input logic [PAGE_W-1:0] a, input logic [PAGE_W-1:0] b);
+    logic [PAGE_W-1:0] greater;
+    logic [PAGE_W-1:0] equal;
+    greater = a & ~b;
+    equal   = ~(a ^ b);
+    for (int span = 1; span < PAGE_W; span = span * 2) begin
+      for (int low = 0; low + span < PAGE_W; low = low + 2 * span) begin
+        greater[low] = greater[low+span] | (equal[low+span] & greater[low]);
+        equal[low]   = equal[low+span] & equal[low];
+      end
+    end
+    return greater[0] | equal[0];
+  endfunction
+
   assign page = port_req.req.line[LINE_ADDR_W-1-:PAGE_W];
 
   for (genvar r = 0; r < NUM_REGIONS; r++) begin : g_region
-    assign region_hit[r] = cfg.region[r].enable & (page >= cfg.region[r].base) &
-        (page <= cfg.region[r].limit);
+    logic from_base;
+    logic to_limit;
+
+    assign from_base     = not_below(page, cfg.region[r].base);
+    assign to_limit      = not_below(cfg.region[r].limit, page);
+    assign region_hit[r] = cfg.region[r].enable & from_base & to_limit;
   end
 
   mnd_prio_enc #(
