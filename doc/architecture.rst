@@ -231,7 +231,7 @@ cycle. The port adapter drives RVALID combinationally from the router's
 register when the ID has nothing older in the reorder buffer.
 
 On a miss, the memory port raises ARVALID at most 3 cycles after S5, and a
-fill beat reaches RVALID at most 4 cycles after the memory's RVALID.
+fill beat reaches RVALID at most 5 cycles after the memory's RVALID.
 
 4 Front end
 ===========
@@ -498,7 +498,9 @@ from the byte enables. R and B each pass through one register per memory
 port. Each slice takes one R beat and one B per cycle, chosen round robin
 among the memory ports, so a register that waits for its slice lowers RREADY
 or BREADY for at most NUM_MEM_PORTS - 1 cycles. Because each fill has a
-reserved line buffer, the slice itself never refuses R.
+reserved line buffer, the slice itself never refuses R. The slice registers
+each R beat once more before the MSHR file, because the crossbar's pick and
+the MSHR file's bookkeeping of the beat do not fit in one cycle.
 
 7 Configuration and maintenance
 ===============================
@@ -605,9 +607,9 @@ Total                                                12
 ===================================================  ======
 
 A miss leaves S5 in cycle 8, the memory port raises ARVALID by cycle 11, and
-the first fill beat reaches RVALID at most 4 cycles after the memory's first R
+the first fill beat reaches RVALID at most 5 cycles after the memory's first R
 beat. An unloaded miss therefore takes at most the hit latency plus the DRAM
-latency plus 3 cycles, against the allowance of 8.
+latency plus 4 cycles, against the allowance of 8.
 
 9.2 Bandwidth
 -------------

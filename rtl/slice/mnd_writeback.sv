@@ -382,9 +382,29 @@ module mnd_writeback
   // Read data to the MSHR file
   // ==========================================================================
   // Every fill has its line buffer reserved, so read data is always taken.
-  assign mem.r_ready  = 1'b1;
-  assign mem_r_valid  = mem.r_valid;
-  assign mem_r        = mem.r;
+  // The beat is registered here, because the crossbar's pick and the MSHR
+  // file's target bookkeeping do not fit in one cycle.
+  logic       mem_r_valid_q;
+  mnd_mem_r_t mem_r_q;
+
+  assign mem.r_ready = 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mem_r_valid_q <= 1'b0;
+    end else begin
+      mem_r_valid_q <= mem.r_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mem.r_valid) begin
+      mem_r_q <= mem.r;
+    end
+  end
+
+  assign mem_r_valid = mem_r_valid_q;
+  assign mem_r       = mem_r_q;
 
   // ==========================================================================
   // Write errors
