@@ -173,12 +173,20 @@ module mnd_ram_1r1w #(
 
     // Tiles
     // The wrapper has no write mask, so every macro mask bit is tied high.
+    // Each row of macros takes its own copy of the addresses, because one net
+    // to the address pins of every macro is too slow for a late read address.
     for (genvar r = 0; r < ROWS; r++) begin : g_row
-      logic row_read;
-      logic row_write;
+      logic                   row_read;
+      logic                   row_write;
+      (* dont_touch *)
+      logic [TILE_ADDR_W-1:0] row_raddr;
+      (* dont_touch *)
+      logic [TILE_ADDR_W-1:0] row_waddr;
 
       assign row_read  = ren & read_select[r];
       assign row_write = wen & write_select[r];
+      assign row_raddr = tile_raddr;
+      assign row_waddr = tile_waddr;
 
       for (genvar c = 0; c < COLUMNS; c++) begin : g_column
         case (KIND)
@@ -186,11 +194,11 @@ module mnd_ram_1r1w #(
             fakeregfile_128x64 u_macro (
                 .rclk     (clk),
                 .ren_in   (row_read),
-                .raddr_in (tile_raddr),
+                .raddr_in (row_raddr),
                 .rdata_out(row_rdata[r][c*TILE_WIDTH+:TILE_WIDTH]),
                 .wclk     (clk),
                 .wen_in   (row_write),
-                .waddr_in (tile_waddr),
+                .waddr_in (row_waddr),
                 .wdata_in (padded_wdata[c*TILE_WIDTH+:TILE_WIDTH]),
                 .wmask_in ('1)
             );
@@ -199,11 +207,11 @@ module mnd_ram_1r1w #(
             fakeregfile_64x64 u_macro (
                 .rclk     (clk),
                 .ren_in   (row_read),
-                .raddr_in (tile_raddr),
+                .raddr_in (row_raddr),
                 .rdata_out(row_rdata[r][c*TILE_WIDTH+:TILE_WIDTH]),
                 .wclk     (clk),
                 .wen_in   (row_write),
-                .waddr_in (tile_waddr),
+                .waddr_in (row_waddr),
                 .wdata_in (padded_wdata[c*TILE_WIDTH+:TILE_WIDTH]),
                 .wmask_in ('1)
             );
@@ -212,11 +220,11 @@ module mnd_ram_1r1w #(
             fakeregfile_32x46 u_macro (
                 .rclk     (clk),
                 .ren_in   (row_read),
-                .raddr_in (tile_raddr),
+                .raddr_in (row_raddr),
                 .rdata_out(row_rdata[r][c*TILE_WIDTH+:TILE_WIDTH]),
                 .wclk     (clk),
                 .wen_in   (row_write),
-                .waddr_in (tile_waddr),
+                .waddr_in (row_waddr),
                 .wdata_in (padded_wdata[c*TILE_WIDTH+:TILE_WIDTH]),
                 .wmask_in ('1)
             );
