@@ -238,6 +238,7 @@ module mnd_lookup_pipe
   mnd_req_t                      s4_req;
   mnd_inject_t                   s4_inject;
   logic        [LINE_ADDR_W-1:0] s4_line;
+  logic        [LINE_ADDR_W-1:0] s4_line_mshr;
   logic        [      SET_W-1:0] s4_set;
   mnd_tag_t    [   NUM_WAYS-1:0] s4_tags_q;
   mnd_state_t  [   NUM_WAYS-1:0] s4_states_q;
@@ -267,6 +268,13 @@ module mnd_lookup_pipe
     s4_tags_q   <= s3_tags;
     s4_states_q <= s3_states;
     s4_match_q  <= s3_match;
+  end
+
+  // The MSHR and poison compares take their own copy of the line, so that
+  // neither copy drives every line compare of S4.
+  (* keep *)
+  always_ff @(posedge clk) begin
+    s4_line_mshr <= s3_line;
   end
 
   // The op in S5 wrote its rows after this op's compare, so the compare is
@@ -362,7 +370,7 @@ module mnd_lookup_pipe
 
   // MSHR lookup
   assign mshr.s4_valid = s4_valid & s4_request;
-  assign mshr.s4_line  = s4_line;
+  assign mshr.s4_line  = s4_line_mshr;
   assign mshr.s4_write = s4_req.write;
   assign mshr.s4_full  = s4_req.full;
 
