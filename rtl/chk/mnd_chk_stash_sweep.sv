@@ -24,6 +24,12 @@ module mnd_chk_stash_sweep
     input logic [$clog2(OUTSTANDING+1)-1:0] credit
 );
 
+  // An unknown reset counts as asserted, because the reset stages start
+  // unknown in a four-state run.
+  logic reset;
+
+  assign reset = rst_n !== 1'b1;
+
   logic accepted;
 
   assign accepted = inject_valid & inject_ready;
@@ -32,40 +38,40 @@ module mnd_chk_stash_sweep
   // Operations
   // ==========================================================================
   a_sweep_op :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset)
       inject_valid |-> inject_op.op == OP_SWEEP && inject_op.sweep_parts != '0)
   else $error("sweep offers an operation that is not a sweep of some partition");
 
   a_set_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset)
       inject_valid |-> 32'(inject_op.set) < NUM_SETS)
   else $error("sweep set %0d beyond the build", inject_op.set);
 
   // Sets in order, one operation each, the partitions fixed for the pass
   a_next_set :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset)
       accepted && 32'(inject_op.set) != NUM_SETS - 1 |=>
       inject_op.set == SET_W'($past(inject_op.set) + 1'b1))
   else $error("sweep skipped or repeated a set");
 
   a_set_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset)
       !accepted && !pass_start |=> $stable(inject_op.set))
   else $error("sweep set moved without an accepted operation");
 
   a_pass_end :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset)
       accepted && 32'(inject_op.set) == NUM_SETS - 1 |=> !active)
   else $error("sweep pass ran past the last set");
 
   a_parts_fixed :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset)
       active && !pass_start && $past(active) && !$past(pass_start) |->
       $stable(inject_op.sweep_parts))
   else $error("sweep partitions changed during a pass");
 
   a_pass_starts_at_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset)
       pass_start |=> inject_op.set == '0)
   else $error("sweep pass did not start at set 0");
 
@@ -73,16 +79,16 @@ module mnd_chk_stash_sweep
   // Credit
   // ==========================================================================
   a_credit_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(credit) <= OUTSTANDING)
+  assert property (@(posedge clk) disable iff (reset) 32'(credit) <= OUTSTANDING)
   else $error("sweep holds %0d operations in the scheduler", credit);
 
   a_no_offer_without_credit :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset)
       32'(credit) == OUTSTANDING |-> !inject_valid)
   else $error("sweep offered with every credit taken");
 
   a_issue_has_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) issued |-> credit != '0)
+  assert property (@(posedge clk) disable iff (reset) issued |-> credit != '0)
   else $error("sweep operation issued that the sweep did not offer");
 
   // ==========================================================================
@@ -90,14 +96,14 @@ module mnd_chk_stash_sweep
   // ==========================================================================
   // A boundary always leads to a pass: one is running or starts next cycle
   a_boundary_taken :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset)
       epoch_pulse_any |=> active || pass_start)
   else $error("epoch boundary left without a sweep pass");
 
   c_pulse_during_pass :
-  cover property (@(posedge clk) disable iff (!rst_n) active && epoch_pulse_any);
+  cover property (@(posedge clk) disable iff (reset) active && epoch_pulse_any);
 
   c_credit_full :
-  cover property (@(posedge clk) disable iff (!rst_n) 32'(credit) == OUTSTANDING);
+  cover property (@(posedge clk) disable iff (reset) 32'(credit) == OUTSTANDING);
 
 endmodule
