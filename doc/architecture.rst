@@ -432,8 +432,8 @@ boundary during a pass is counted and served by the next pass.
 Injected operations have the lowest priority but age like requests, so an
 unlimited sweep would fill the eight injected slots and hold back the
 fill-done fix-ups that free MSHRs. The unit therefore keeps at most two
-operations in the scheduler and regains a credit when one of its operations
-is issued into S1.
+operations in the scheduler and regains a credit when the serialization
+record shows one of them leaving S4, which is when its injected slot frees.
 
 5.6 Data array
 --------------

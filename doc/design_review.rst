@@ -211,7 +211,8 @@ and the test or run that covers it.
        free stay held.
      - Throughput
      - The sweep keeps at most two operations in the scheduler and regains a
-       credit when one of them is issued.
+       credit when one of them leaves S4, so it never holds more than two
+       injected slots.
      - sweep (credit bound with a stalled scheduler)
    * - 24
      - An epoch boundary arrives while the sweep of the partition's previous

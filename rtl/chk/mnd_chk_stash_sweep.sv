@@ -18,7 +18,7 @@ module mnd_chk_stash_sweep
     // The whole record is passed; the checks read the sweep fields
     input mnd_inject_t                inject_op,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                       issued,
+    input logic                       visited,
     input logic                       active,
     input logic                       pass_start,
     input logic [$clog2(OUTSTANDING+1)-1:0] credit
@@ -81,9 +81,9 @@ module mnd_chk_stash_sweep
       32'(credit) == OUTSTANDING |-> !inject_valid)
   else $error("sweep offered with every credit taken");
 
-  a_issue_has_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) issued |-> credit != '0)
-  else $error("sweep operation issued that the sweep did not offer");
+  a_visit_has_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) visited |-> credit != '0)
+  else $error("sweep visit recorded that the sweep did not offer");
 
   // ==========================================================================
   // Progress

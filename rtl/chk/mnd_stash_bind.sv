@@ -12,7 +12,7 @@ bind mnd_stash_sweep mnd_chk_stash_sweep #(
     .inject_valid   (inject.valid),
     .inject_ready   (inject.ready),
     .inject_op      (inject.op),
-    .issued         (issued),
+    .visited        (visited),
     .active         (active_q),
     .pass_start     (pass_start),
     .credit         (credit_q)

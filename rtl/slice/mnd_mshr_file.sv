@@ -502,13 +502,18 @@ module mnd_mshr_file
   assign error_candidate = active & kind_alloc & fill_error & closed_q & ~victim_wait_q &
       ~injected_q & (~has_write_q | (send_done_q & ~write_busy));
 
-  mnd_prio_enc #(
+  // Round robin, so that a steady stream of fills in low entries cannot
+  // keep a high entry's fix-up waiting
+  mnd_rr_arb #(
       .N(NUM_MSHRS)
   ) u_inject_pick (
-      .bits  (done_candidate | error_candidate),
-      .onehot(inject_onehot),
-      .index (inject_entry),
-      .valid (inject_any)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (done_candidate | error_candidate),
+      .advance    (inject_load),
+      .grant      (inject_onehot),
+      .grant_index(inject_entry),
+      .any        (inject_any)
   );
 
   assign inject_held = |(inject_onehot & error_candidate & merge_event);
@@ -662,11 +667,9 @@ module mnd_mshr_file
   // Reads of other partitions merged after the owner's last stash, applied
   // to the line's reader count by the fill-done fix-up. A stash of another
   // partition does not protect the line, so only the owner's counts.
-  logic [NUM_MSHRS-1:0] merge_owner;
+  logic merge_owner;
 
-  for (genvar entry = 0; entry < NUM_MSHRS; entry++) begin : g_merge_owner
-    assign merge_owner[entry] = (command.req.stamp.part == part_q[entry]);
-  end
+  assign merge_owner = (command.req.stamp.part == part_q[command_entry]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -680,10 +683,10 @@ module mnd_mshr_file
           stash_q[entry]        <= command_stash;
           merged_reads_q[entry] <= '0;
         end else if (merge_event[entry]) begin
-          if (command_stash && merge_owner[entry]) begin
+          if (command_stash && merge_owner) begin
             stash_q[entry]        <= 1'b1;
             merged_reads_q[entry] <= '0;
-          end else if (!command_write && stash_q[entry] && !merge_owner[entry] &&
+          end else if (!command_write && stash_q[entry] && !merge_owner &&
                        merged_reads_q[entry] != '1) begin
             merged_reads_q[entry] <= merged_reads_q[entry] + 1'b1;
           end

@@ -98,9 +98,9 @@ module mnd_slice
   // ==========================================================================
   // Aging sweep
   // ==========================================================================
-  logic sweep_issued;
+  logic sweep_visited;
 
-  assign sweep_issued = sched_pipe.issue_valid & (sched_pipe.issue_op == OP_SWEEP);
+  assign sweep_visited = ser.valid & (ser.rec.op == OP_SWEEP);
 
   mnd_stash_sweep #(
       .NUM_SETS(NUM_SETS)
@@ -109,7 +109,7 @@ module mnd_slice
       .rst_n      (rst_n),
       .epoch_pulse(cfg.epoch_pulse),
       .inject     (sweep),
-      .issued     (sweep_issued)
+      .visited    (sweep_visited)
   );
 
   // ==========================================================================

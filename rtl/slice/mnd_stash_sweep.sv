@@ -17,8 +17,8 @@ module mnd_stash_sweep
     // One sweep operation per set into the scheduler
     mnd_inject_if.src inject,
 
-    // A sweep operation entered S1
-    input logic issued
+    // A sweep operation left S4 (its serialization record)
+    input logic visited
 );
 
   localparam int unsigned SET_BITS = $clog2(NUM_SETS);
@@ -94,15 +94,15 @@ module mnd_stash_sweep
     end
   end
 
-  // Operations accepted by the scheduler and not yet issued. Keeping this
-  // small stops the sweep from filling the injected slots that fill fix-ups
-  // need.
+  // Operations accepted by the scheduler and not yet through S4, which is
+  // when their injected slot frees. Keeping this small stops the sweep from
+  // taking the injected slots that fill fix-ups need.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       credit_q <= '0;
-    end else if (accepted && !issued) begin
+    end else if (accepted && !visited) begin
       credit_q <= credit_q + 1'b1;
-    end else if (issued && !accepted) begin
+    end else if (visited && !accepted) begin
       credit_q <= credit_q - 1'b1;
     end
   end

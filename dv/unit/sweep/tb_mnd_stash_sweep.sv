@@ -13,7 +13,7 @@ module tb_mnd_stash_sweep;
   logic                 clk;
   logic                 rst_n;
   logic [NUM_PARTS-1:0] epoch_pulse;
-  logic                 issued;
+  logic                 visited;
   int                   cycle;
   int unsigned          errors;
 
@@ -27,7 +27,7 @@ module tb_mnd_stash_sweep;
       .rst_n      (rst_n),
       .epoch_pulse(epoch_pulse),
       .inject     (sweep.src),
-      .issued     (issued)
+      .visited    (visited)
   );
 
   initial begin
@@ -45,8 +45,8 @@ module tb_mnd_stash_sweep;
   // ==========================================================================
   // Scheduler stand-in
   // ==========================================================================
-  // Accepts with a chosen probability and issues each accepted operation in
-  // order after a random delay.
+  // Accepts with a chosen probability and passes each accepted operation
+  // through S4 in order after a random delay.
   int          ready_percent;
   int          issue_delay_max;
   bit          issue_hold;
@@ -56,12 +56,12 @@ module tb_mnd_stash_sweep;
 
   always @(negedge clk) begin
     sweep.ready <= rst_n && ($urandom_range(1, 100) <= ready_percent);
-    issued      <= rst_n && !issue_hold && issue_at.size() != 0 && issue_at[0] <= cycle + 1;
+    visited     <= rst_n && !issue_hold && issue_at.size() != 0 && issue_at[0] <= cycle + 1;
   end
 
   // Updated after the model has looked at the cycle, see below
   task automatic scheduler_step();
-    if (issued) begin
+    if (visited) begin
       void'(issue_at.pop_front());
       in_scheduler--;
     end
@@ -74,7 +74,7 @@ module tb_mnd_stash_sweep;
       errors++;
     end
     if (in_scheduler < 0) begin
-      $error("sweep issue without an accepted operation");
+      $error("sweep visit without an accepted operation");
       errors++;
     end
   endtask
@@ -201,7 +201,7 @@ module tb_mnd_stash_sweep;
     issue_hold      = 1'b0;
     epoch_pulse     = '0;
     sweep.ready     = 1'b0;
-    issued          = 1'b0;
+    visited         = 1'b0;
     foreach (passes_of[p]) passes_of[p] = 0;
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
