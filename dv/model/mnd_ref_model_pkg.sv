@@ -25,6 +25,9 @@ package mnd_ref_model_pkg;
     line_data_t       snapshot;
     mnd_resp_e        expect_resp;
     longint           ser_cycle;
+    mnd_resp_e        ecc_resp;
+    bit               data_unknown;
+    bit               write_lost;
 
     function new(line_addr_t line_address, int beat);
       line        = line_address;
@@ -38,6 +41,9 @@ package mnd_ref_model_pkg;
       snapshot    = '0;
       expect_resp = RESP_OKAY;
       ser_cycle   = -1;
+      ecc_resp    = RESP_OKAY;
+      data_unknown = 1'b0;
+      write_lost  = 1'b0;
     endfunction
   endclass
 
@@ -142,11 +148,7 @@ package mnd_ref_model_pkg;
     bit                all_hit;
   } read_summary_t;
 
-  // Way of a slice as the model last saw it allocated
-  typedef struct {
-    line_addr_t line;
-    int         owner;
-  } way_entry_t;
+  `include "mnd_line_model.svh"
 
   // ==========================================================================
   // The model
@@ -174,9 +176,8 @@ package mnd_ref_model_pkg;
 
     // Configuration the tests have programmed
     int            qos_map                 [        MAX_PORTS] [QOS_MAP_ENTRIES];
-    bit            part_en;
     mnd_region_t   regions                 [      NUM_REGIONS];
-    way_entry_t    ways[int unsigned];
+    mnd_line_model lines;
 
     // Completion bound of one line request (T_req) in cycles, and cycles of
     // requester backpressure on R and B per port, which extend it
@@ -203,7 +204,6 @@ package mnd_ref_model_pkg;
       num_mem_ports = mem_ports;
       num_sets      = sets;
       next_serial   = 0;
-      part_en       = 1'b0;
       bound         = 10000;
       extra_bound   = 0;
       foreach (backpressure[p]) backpressure[p] = 0;
@@ -218,7 +218,11 @@ package mnd_ref_model_pkg;
         for (int i = 0; i < QOS_MAP_ENTRIES; i++) qos_map[p][i] = -1;
       end
       foreach (regions[r]) regions[r] = '0;
+      lines = new(slices, sets, MAX_WAYS);
+      ecc_reset();
     endfunction
+
+    `include "dv/model/mnd_ref_model_ecc.svh"
 
     // ========================================================================
     // Memory image
@@ -379,6 +383,8 @@ package mnd_ref_model_pkg;
 
       if (rec.op != OP_READ && rec.op != OP_WRITE) begin
         other_records++;
+        lines.injected(slice, rec, cycle);
+        ecc_other_record(slice, rec, cycle);
         return;
       end
 
@@ -458,6 +464,7 @@ package mnd_ref_model_pkg;
       visit.outcome    = mnd_ser_outcome_e'(rec.outcome);
       visit.ser_cycle  = cycle;
       count_slice_outcome(slice, visit.outcome);
+      ecc_request(slice, rec, visit, cycle);
 
       if (rec.op == OP_WRITE) begin
         if (txn.w_beats <= visit.last_beat) begin
@@ -477,52 +484,24 @@ package mnd_ref_model_pkg;
                    visit.wbe
                    ));
         end
-        write_line(rec.line, visit.wdata, visit.wbe);
+        if (!visit.write_lost) write_line(rec.line, visit.wdata, visit.wbe);
         write_outcomes[visit.outcome] = write_outcomes.exists(visit.outcome) ?
             write_outcomes[visit.outcome] + 1 : 1;
       end else begin
         visit.snapshot = read_line(rec.line);
         visit.expect_resp = expected_read_resp(rec.line, visit.outcome);
+        if (visit.ecc_resp != RESP_OKAY) visit.expect_resp = visit.ecc_resp;
         read_outcomes[visit.outcome] = read_outcomes.exists(visit.outcome) ?
             read_outcomes[visit.outcome] + 1 : 1;
       end
 
-      track_allocation(slice, rec, txn);
-    endfunction
-
-    // The way a miss allocates takes the line; with partitioning on it must
-    // not have held another partition's line.
-    function void track_allocation(int slice, mnd_ser_t rec, mnd_model_txn txn);
-      int unsigned key;
-      if (rec.outcome != SER_MISS_ALLOC) return;
-      key = (slice * MAX_SETS + set_of(rec.line)) * MAX_WAYS + int'(rec.way);
-      if (part_en && ways.exists(
-              key
-          ) && ways[key].owner != int'(rec.part) && ways[key].line != rec.line) begin
-        tb_error($sformatf(
-                 "model: partition %0d evicted line %09h of partition %0d (slice %0d set %0d way %0d) for %s",
-                 rec.part,
-                 ways[key].line,
-                 ways[key].owner,
-                 slice,
-                 set_of(
-                     rec.line
-                 ),
-                 rec.way,
-                 txn.describe()
-                 ));
-      end
-      ways[key].line  = rec.line;
-      ways[key].owner = int'(rec.part);
+      lines.request(slice, rec, txn.user, txn.accept_cycle, cycle, txn.describe());
     endfunction
 
     // Way of a slice whose last allocation record took the line, or -1
     function int way_of(int slice, line_addr_t line);
-      for (int way = 0; way < MAX_WAYS; way++) begin
-        int unsigned key = (slice * MAX_SETS + set_of(line)) * MAX_WAYS + way;
-        if (ways.exists(key) && ways[key].line == line) return way;
-      end
-      return -1;
+      mnd_line_state state = lines.find(slice, line);
+      return state == null ? -1 : state.way;
     endfunction
 
     // ========================================================================
@@ -584,7 +563,7 @@ package mnd_ref_model_pkg;
                    cycle
                    ));
         end
-        if (visit.expect_resp == RESP_OKAY) begin
+        if (visit.expect_resp == RESP_OKAY && !visit.data_unknown) begin
           expected = visit.snapshot[address[LINE_OFFSET_W-1]*DATA_W+:DATA_W];
           for (int lane = 0; lane < STRB_W; lane++) mask[lane*8+:8] = {8{lanes[lane]}};
           if (((data ^ expected) & mask) != '0) begin
@@ -740,12 +719,12 @@ package mnd_ref_model_pkg;
         early_last[port].delete();
         locked_txn[port] = -1;
       end
-      ways.delete();
+      lines.reset();
       for (int p = 0; p < MAX_PORTS; p++) begin
         for (int i = 0; i < QOS_MAP_ENTRIES; i++) qos_map[p][i] = -1;
       end
       foreach (regions[r]) regions[r] = '0;
-      part_en = 1'b0;
+      ecc_reset();
     endfunction
 
     function void final_check();
@@ -798,6 +777,7 @@ package mnd_ref_model_pkg;
       $display("model: write lines hit %0d, miss %0d, merged %0d, bypass %0d, other records %0d",
                outcome_count(1, SER_HIT), outcome_count(1, SER_MISS_ALLOC), outcome_count(
                1, SER_MISS_MERGE), outcome_count(1, SER_BYPASS), other_records);
+      lines.report();
     endfunction
   endclass
 endpackage

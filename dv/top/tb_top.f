@@ -3,6 +3,7 @@
 -y dv/models
 +libext+.sv
 +incdir+dv/top
++incdir+dv/model
 dv/bfm/mnd_tb_pkg.sv
 dv/inject/mnd_inject_pkg.sv
 dv/inject/mnd_macro_tap_1rw.sv
