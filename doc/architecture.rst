@@ -12,6 +12,15 @@ synchronous reset drive everything. What the ports and registers show is
 specified in the interface specification, and this document describes how the
 block produces it.
 
+The reset reaches the units through two register stages (mnd_reset_stage).
+The first sits in mnd_llc. The second has one copy for each port adapter,
+memory port, the router, the memory crossbar and the register file, and each
+slice makes its own, one copy for each large unit, so no copy drives more
+than one unit's registers. Every register therefore takes the reset at the
+same edge. While the stages catch up, mnd_llc holds the ready outputs, the
+response and memory valids, RREADY, BREADY and irq low with a register that
+follows rst_n directly.
+
 ::
 
           APB4                                                       irq
@@ -91,6 +100,11 @@ size.
      - mnd_mshr_file
      - 8
      - 32 miss entries with merging, line buffers, fill forwarding
+   * - Aging sweep
+     - mnd_stash_sweep
+     - 8
+     - Counts epoch boundaries per partition and injects one aging operation
+       per set for each pass
    * - Write-back
      - mnd_writeback
      - 8
@@ -222,7 +236,7 @@ cycle. The port adapter drives RVALID combinationally from the router's
 register when the ID has nothing older in the reorder buffer.
 
 On a miss, the memory port raises ARVALID at most 3 cycles after S5, and a
-fill beat reaches RVALID at most 4 cycles after the memory's RVALID.
+fill beat reaches RVALID at most 5 cycles after the memory's RVALID.
 
 4 Front end
 ===========
@@ -401,14 +415,38 @@ the difference in the same row write. A new line is inserted with RRPV 2 and a
 hit sets RRPV 0. The pick is a priority encode over a 16-bit mask, with no
 search loop. An empty candidate mask turns the miss into a bypass.
 
-A stash sets prot, readers and age 0 in S5 unless the partition already holds
-PROT_CAP protected lines in the set, which S5 counts from the state and tag
-rows. Reads of other partitions decrement readers in S5, or at the fill-done
-fix-up for reads merged into the fill. The aging sweep injects one operation
-per set after an epoch boundary of a partition with protected lines and
-advances their ages.
+A stash that allocates, or that hits or merges into a fill of a line its
+partition owns, writes prot, readers and age 0 in the S5 row unless the
+partition already holds PROT_CAP protected lines in the set. The count of
+the partition's protected ways is taken in S3 on the row that S3 compared
+and registered as two flags (below the cap, at most the cap), so S4 only
+selects between them. When S5 writes the set of the operation in S4, S4
+counts again on the S5 row, which comes from flops. A hit by a read of
+another partition decrements readers in S5. Reads merged into a stash's fill
+are counted in the MSHR entry (the reads of other partitions merged after
+the owner's last stash) and the fill-done fix-up carries the count, so the
+decrement is applied in the fix-up's own row write and costs no lookup.
 
-5.5 Data array
+5.5 Aging sweep
+---------------
+
+Each slice has one mnd_stash_sweep unit on the scheduler's sweep port. It
+keeps a 4-bit count of waiting epoch boundaries per partition, incremented
+by cfg.epoch_pulse and saturating at 15. When no pass runs and a count is
+not zero, a pass starts, takes the set of partitions with a waiting
+boundary as its mask, decrements their counts and offers OP_SWEEP for sets 0
+to NUM_SETS-1 in order, each carrying the mask. S4 ages the protected lines
+of the masked partitions in the set and clears those that reach their
+owner's MAX_AGE (read from cfg, so a commit applies at the next visit). A
+boundary during a pass is counted and served by the next pass.
+
+Injected operations have the lowest priority but age like requests, so an
+unlimited sweep would fill the eight injected slots and hold back the
+fill-done fix-ups that free MSHRs. The unit therefore keeps at most two
+operations in the scheduler and regains a credit when the serialization
+record shows one of them leaving S4, which is when its injected slot frees.
+
+5.6 Data array
 --------------
 
 The data array has four single-port banks of NUM_SETS x 8 rows of 288 bits,
@@ -441,14 +479,15 @@ MSHR_REFETCH with the read's target (kept by the pipeline per in-flight
 entry), gives back the read's response space and releases the entry. The
 refetch then completes as a fill into the same way.
 
-5.6 MSHR file
+5.7 MSHR file
 -------------
 
 The MSHR file has 32 entries. An entry is FREE, ACTIVE (it matches its line),
 or RETIRED (the line is back in the tags and only its write-back is
 outstanding). It holds the line, set and way, whether it allocates or
 bypasses, the victim's line and dirty bit, a list of up to four merged reads
-in order (port, reorder slot, beats and an after-write flag), and a line
+in order (port, reorder slot, beats and an after-write flag), the count of
+reads of other partitions merged after a stash of the owner, and a line
 buffer of 512 data bits and 64 byte enables in a 32 x 576 mnd_ram_1r1w.
 
 Merges follow the order reads, writes, reads. A write after a read that
@@ -470,7 +509,7 @@ response, FIXUP_FILL_ERROR invalidates the way, and merged bytes are written
 to memory with their byte enables once the entry's victim-buffer slot is free.
 The wake pulse fires whenever an entry retires or frees.
 
-5.7 Write-back
+5.8 Write-back
 --------------
 
 The victim buffer has one entry per MSHR (mnd_ram_1r1w of 32 x 648). It holds
@@ -496,7 +535,7 @@ mnd_err_merge registers the first record for the error log together with the
 number of corrected and uncorrectable events of each partition, the kinds
 seen and a several-flag, so the register file counts every event.
 
-5.8 Slice response
+5.9 Slice response
 ------------------
 
 The response unit keeps one read-beat queue and one acknowledgement queue per
@@ -517,7 +556,9 @@ from the byte enables. R and B each pass through one register per memory
 port. Each slice takes one R beat and one B per cycle, chosen round robin
 among the memory ports, so a register that waits for its slice lowers RREADY
 or BREADY for at most NUM_MEM_PORTS - 1 cycles. Because each fill has a
-reserved line buffer, the slice itself never refuses R.
+reserved line buffer, the slice itself never refuses R. The slice registers
+each R beat once more before the MSHR file, because the crossbar's pick and
+the MSHR file's bookkeeping of the beat do not fit in one cycle.
 
 7 Configuration and maintenance
 ===============================
@@ -624,9 +665,9 @@ Total                                                12
 ===================================================  ======
 
 A miss leaves S5 in cycle 8, the memory port raises ARVALID by cycle 11, and
-the first fill beat reaches RVALID at most 4 cycles after the memory's first R
+the first fill beat reaches RVALID at most 5 cycles after the memory's first R
 beat. An unloaded miss therefore takes at most the hit latency plus the DRAM
-latency plus 3 cycles, against the allowance of 8.
+latency plus 4 cycles, against the allowance of 8.
 
 9.2 Bandwidth
 -------------

@@ -21,6 +21,7 @@ rtl/common/mnd_prio_enc.sv
 rtl/common/mnd_popcount.sv
 rtl/common/mnd_fifo.sv
 rtl/common/mnd_rr_arb.sv
+rtl/common/mnd_reset_stage.sv
 rtl/common/mnd_age_matrix.sv
 rtl/common/mnd_secded_enc.sv
 rtl/common/mnd_secded_dec.sv
@@ -46,6 +47,7 @@ rtl/slice/mnd_poison_table.sv
 rtl/slice/mnd_writeback.sv
 rtl/slice/mnd_slice_rsp.sv
 rtl/slice/mnd_err_merge.sv
+rtl/slice/mnd_stash_sweep.sv
 rtl/slice/mnd_slice.sv
 rtl/mem/mnd_mem_xbar.sv
 rtl/mem/mnd_mem_port.sv

@@ -36,6 +36,12 @@ module mnd_chk_poison
     input mnd_err_sum_t                   err_sum
 );
 
+  // An unknown reset counts as asserted, because the reset stages start
+  // unknown
+  logic reset;
+
+  assign reset = rst_n !== 1'b1;
+
   // ==========================================================================
   // Table
   // ==========================================================================
@@ -54,23 +60,23 @@ module mnd_chk_poison
   end
 
   a_no_duplicate :
-  assert property (@(posedge clk) disable iff (!rst_n) !duplicate)
+  assert property (@(posedge clk) disable iff (reset) !duplicate)
   else $error("poison table holds a line twice");
 
   a_full :
-  assert property (@(posedge clk) disable iff (!rst_n) full == &entry_valid)
+  assert property (@(posedge clk) disable iff (reset) full == &entry_valid)
   else $error("poison full flag disagrees with the entries");
 
   a_offer_outcome :
-  assert property (@(posedge clk) disable iff (!rst_n) add_entered || add_full |-> add_valid)
+  assert property (@(posedge clk) disable iff (reset) add_entered || add_full |-> add_valid)
   else $error("poison offer outcome without an offer");
 
   a_offer_single_outcome :
-  assert property (@(posedge clk) disable iff (!rst_n) !(add_entered && add_full))
+  assert property (@(posedge clk) disable iff (reset) !(add_entered && add_full))
   else $error("poison offer both entered and dropped");
 
   a_dropped_only_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n) add_full |-> full)
+  assert property (@(posedge clk) disable iff (reset) add_full |-> full)
   else $error("poison offer dropped while the table had room");
 
   logic [POISON_ENTRIES-1:0] clear_match;
@@ -80,7 +86,7 @@ module mnd_chk_poison
   end
 
   a_clear_removes :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset)
       clear_valid && |clear_match |=> !(|(entry_valid & $past(
       clear_match
   ))))
@@ -98,7 +104,7 @@ module mnd_chk_poison
   logic                 ar_new;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (reset) begin
       ar_waiting_q <= 1'b0;
     end else begin
       ar_waiting_q <= ar_valid & ~ar_ready;
@@ -117,7 +123,7 @@ module mnd_chk_poison
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (reset) begin
       issued_poisoned_q <= '0;
     end else if (ar_new) begin
       issued_poisoned_q[ar_id[$clog2(NUM_MSHRS)-1:0]] <= ar_poisoned;
@@ -125,13 +131,13 @@ module mnd_chk_poison
   end
 
   a_poisoned_fill :
-  assert property (@(posedge clk) disable iff (!rst_n) r_valid && issued_poisoned_q[r_id[$clog2(
+  assert property (@(posedge clk) disable iff (reset) r_valid && issued_poisoned_q[r_id[$clog2(
       NUM_MSHRS
   )-1:0]] |-> r_resp == RESP_SLVERR)
   else $error("beat of a poisoned fill for MSHR %0d answered %s", r_id, r_resp.name());
 
   a_clean_fill_untouched :
-  assert property (@(posedge clk) disable iff (!rst_n) r_valid && !issued_poisoned_q[r_id[$clog2(
+  assert property (@(posedge clk) disable iff (reset) r_valid && !issued_poisoned_q[r_id[$clog2(
       NUM_MSHRS
   )-1:0]] |-> r_resp == r_resp_in)
   else $error("beat of an unpoisoned fill for MSHR %0d changed its response", r_id);
@@ -181,7 +187,7 @@ module mnd_chk_poison
   end
 
   a_every_record_counted :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset)
       ##1 (counted_corrected == corrected_total_q &&
            counted_uncorrectable == uncorrectable_total_q))
   else
@@ -194,7 +200,7 @@ module mnd_chk_poison
     );
 
   a_log_record :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset)
       ##1 (err_sum.several == (records_q > 1) && err_valid == (records_q != 0) &&
            err_sum.kinds == kinds_q))
   else $error("slice log record, kinds or several-flag disagree with %0d records", records_q);

@@ -204,7 +204,7 @@ bind mnd_slice mnd_chk_poison #(
     .r_valid    (mem_r_valid),
     .r_id       (mem_r.id),
     .r_resp     (mem_r.resp),
-    .r_resp_in  (mem.r.resp),
+    .r_resp_in  (u_writeback.mem_r_q.resp),
     .err_in     (err_in),
     .err_valid  (evt.err.valid),
     .err_sum    (evt.err_sum)

@@ -18,6 +18,7 @@ rtl/common/mnd_prio_enc.sv
 rtl/common/mnd_popcount.sv
 rtl/common/mnd_fifo.sv
 rtl/common/mnd_rr_arb.sv
+rtl/common/mnd_reset_stage.sv
 rtl/common/mnd_age_matrix.sv
 rtl/common/mnd_secded_enc.sv
 rtl/common/mnd_secded_dec.sv
@@ -40,6 +41,7 @@ rtl/slice/mnd_poison_table.sv
 rtl/slice/mnd_writeback.sv
 rtl/slice/mnd_slice_rsp.sv
 rtl/slice/mnd_err_merge.sv
+rtl/slice/mnd_stash_sweep.sv
 rtl/slice/mnd_slice.sv
 rtl/mem/mnd_mem_xbar.sv
 rtl/mem/mnd_mem_port.sv
@@ -55,6 +57,8 @@ rtl/chk/mnd_chk_mem_xbar.sv
 rtl/chk/mnd_common_bind.sv
 rtl/chk/mnd_slice_core_bind.sv
 rtl/chk/mnd_chk_poison.sv
+rtl/chk/mnd_chk_stash_sweep.sv
+rtl/chk/mnd_stash_bind.sv
 rtl/chk/mnd_miss_bind.sv
 dv/unit/mem_port/mnd_miss_tb_pkg.sv
 dv/unit/mem_port/mnd_miss_dram.sv
