@@ -566,7 +566,8 @@ Field        Content
 op           OP_READ, OP_WRITE, or an injected operation (OP_FIXUP, OP_MAINT,
              OP_SWEEP, OP_SCRUB)
 outcome      SER_HIT, SER_MISS_ALLOC, SER_MISS_MERGE, SER_BYPASS, SER_POISONED
-             or SER_OTHER
+             or SER_OTHER. A scrub has SER_HIT when it rewrites its row and
+             SER_OTHER when it is a no-op (section 9).
 line         Line address. For OP_SWEEP the set visited is in the set bits and
              the other bits are zero.
 write        Write request
