@@ -294,8 +294,12 @@ order:
 
 1. Aged operations that can proceed, oldest first.
 2. The replay queue. Replayed operations keep their age.
-3. Critical, then real-time, then bulk input queues.
-4. Injected operations.
+3. The critical input queue.
+4. Fix-ups, oldest first. Each completes a fill or an error and frees the
+   MSHR and the line that requests wait for, so a stream of real-time or
+   bulk requests must not hold them back until they age.
+5. The real-time, then the bulk input queue.
+6. Other injected operations (maintenance, aging sweep, scrub).
 
 An operation is aged when its wait reaches the aging threshold. The threshold
 sits below 64 cycles by a margin that covers all other operations that can
@@ -429,7 +433,7 @@ of the masked partitions in the set and clears those that reach their
 owner's MAX_AGE (read from cfg, so a commit applies at the next visit). A
 boundary during a pass is counted and served by the next pass.
 
-Injected operations have the lowest priority but age like requests, so an
+Sweep operations have the lowest priority but age like requests, so an
 unlimited sweep would fill the eight injected slots and hold back the
 fill-done fix-ups that free MSHRs. The unit therefore keeps at most two
 operations in the scheduler and regains a credit when the serialization

@@ -119,7 +119,11 @@ and the test or run that covers it.
      - Throughput
      - Tag and state are one-read one-write row arrays, written only in S5,
        so no write takes a lookup slot.
-     - not yet written (stash engine not built)
+     - top_stash_rate, which fails: a stash stream alone reaches 0.39 line
+       per cycle against the port's 0.5, and 0.89 records per cycle with the
+       NPU reading. Each allocating stash also takes its fill-done fix-up,
+       and its MSHR is held until the dirty victim's write-back B
+       (finding 12).
    * - 12
      - The MSHR count covered read misses only. Write misses with dirty
        victims also hold an MSHR until the write-back's B, so a full read and
@@ -223,3 +227,14 @@ and the test or run that covers it.
        largest age), and each pass takes one waiting boundary of every
        partition, so every set is aged once per boundary.
      - sweep (second boundary during a pass, 20 boundaries while stalled)
+   * - 25
+     - A stash stream keeps the slice's issue busy with stashes that park for
+       an MSHR and retry. Fill-done fix-ups, injected at the lowest priority,
+       then issue only once aged, every MSHR is held that much longer, and
+       the lowest-index fix-up pick of the MSHR file left high entries
+       waiting for tens of thousands of cycles.
+     - Throughput and progress bound
+     - Fix-ups issue after critical requests and ahead of the real-time and
+       bulk classes, and the MSHR file picks its next fix-up in round robin.
+     - core_sched (fix-up between the classes), top_stash_rate,
+       top_stash_target (MSHR free bound)

@@ -65,15 +65,18 @@ module mnd_slice_sched
     SLOT_WOKEN_ISSUED  = 3'd7
   } slot_state_e;
 
-  // Lower value wins
+  // Lower value wins. Fix-ups go ahead of the real-time and bulk classes
+  // because each one completes a fill and frees the MSHR and line that
+  // requests wait for; critical requests keep their place ahead of them.
   typedef enum logic [2:0] {
     LEVEL_AGED   = 3'd0,
     LEVEL_REPLAY = 3'd1,
     LEVEL_WOKEN  = 3'd2,
     LEVEL_CRIT   = 3'd3,
-    LEVEL_RT     = 3'd4,
-    LEVEL_BULK   = 3'd5,
-    LEVEL_INJECT = 3'd6
+    LEVEL_FIXUP  = 3'd4,
+    LEVEL_RT     = 3'd5,
+    LEVEL_BULK   = 3'd6,
+    LEVEL_INJECT = 3'd7
   } level_e;
 
   // ==========================================================================
@@ -94,6 +97,7 @@ module mnd_slice_sched
   logic        [REQ_SLOTS-1:0] park_marked;
   logic        [    SLOTS-1:0] in_class      [ NUM_CLASSES];
   logic        [    SLOTS-1:0] in_inject;
+  logic        [    SLOTS-1:0] is_fixup;
 
   for (genvar i = 0; i < SLOTS; i++) begin : g_state_decode
     assign is_free[i]   = (state_q[i] == SLOT_FREE);
@@ -102,6 +106,14 @@ module mnd_slice_sched
     assign is_woken[i]  = (state_q[i] == SLOT_WOKEN);
     assign is_aged[i]   = is_queued[i] & (wait_q[i] == AGED);
     assign in_inject[i] = (i >= REQ_SLOTS);
+  end
+
+  for (genvar i = 0; i < SLOTS; i++) begin : g_fixup_decode
+    if (i < REQ_SLOTS) begin : g_request
+      assign is_fixup[i] = 1'b0;
+    end else begin : g_injected
+      assign is_fixup[i] = (inject_q[i-REQ_SLOTS].op == OP_FIXUP);
+    end
   end
 
   // Only requests replay or park, so only request slots carry markers
@@ -209,7 +221,8 @@ module mnd_slice_sched
 
   assign arrival_class = arrival_class_onehot[0] ? CLASS_W'(0) :
       arrival_class_onehot[1] ? CLASS_W'(1) : CLASS_W'(2);
-  assign arrival_level = level_e'(LEVEL_CRIT + 3'(arrival_class));
+  assign arrival_level = arrival_class_onehot[0] ? LEVEL_CRIT :
+      arrival_class_onehot[1] ? LEVEL_RT : LEVEL_BULK;
 
   /* verilator lint_off PINCONNECTEMPTY */
   // Only the index of the free slot is needed.
@@ -414,12 +427,13 @@ module mnd_slice_sched
     end
 
     assign level_vector[LEVEL_AGED]   = is_aged & candidates;
+    assign level_vector[LEVEL_FIXUP]  = is_queued & is_fixup & candidates;
     assign level_vector[LEVEL_REPLAY] = is_replay & candidates;
     assign level_vector[LEVEL_WOKEN]  = is_woken & candidates;
     assign level_vector[LEVEL_CRIT]   = is_queued & in_class[0] & candidates;
     assign level_vector[LEVEL_RT]     = is_queued & in_class[1] & candidates;
     assign level_vector[LEVEL_BULK]   = is_queued & in_class[2] & candidates;
-    assign level_vector[LEVEL_INJECT] = is_queued & in_inject & candidates;
+    assign level_vector[LEVEL_INJECT] = is_queued & in_inject & ~is_fixup & candidates;
 
     for (genvar l = 0; l <= LEVEL_INJECT; l++) begin : g_level_any
       assign level_any[l] = |level_vector[l];

@@ -24,7 +24,13 @@ module tb_mnd_slice_sched;
   localparam int LEVEL_REPLAY = 1;
   localparam int LEVEL_WOKEN = 2;
   localparam int LEVEL_CLASS = 3;
-  localparam int LEVEL_INJECT = 6;
+  localparam int LEVEL_FIXUP = 4;
+  localparam int LEVEL_INJECT = 7;
+
+  // Critical, then fix-ups, then real-time and bulk
+  function automatic int class_level(input int class_index);
+    return (class_index == 0) ? LEVEL_CLASS : LEVEL_FIXUP + class_index;
+  endfunction
   localparam int LEVEL_NONE = 99;
 
   // Model states
@@ -229,6 +235,8 @@ module tb_mnd_slice_sched;
   logic [  INJECTORS-1:0] inj_ready;
   logic [LINE_ADDR_W-1:0] inj_line    [INJECTORS];
 
+  bit inject_fixup[int];
+
   function automatic int new_inject(input int port, input logic [LINE_ADDR_W-1:0] line);
     int id;
     id              = INJECT_ID_BASE + next_inject++;
@@ -243,6 +251,8 @@ module tb_mnd_slice_sched;
     holds_mshr[id]  = 1'b0;
     since[id]       = -1;
     since_level[id] = LEVEL_NONE;
+    // The two fix-up ports go ahead of requests
+    inject_fixup[id] = (port <= 1);
     inject_queue[port].push_back(id);
     return id;
   endfunction
@@ -468,7 +478,8 @@ module tb_mnd_slice_sched;
         if (cycle - (is_inject(id) ? valid_cycle[id] : arrive_cycle[id]) >= AGE_THRESHOLD + 1) begin
           return LEVEL_AGED;
         end
-        return is_inject(id) ? LEVEL_INJECT : LEVEL_CLASS + req_class[id];
+        if (is_inject(id)) return inject_fixup[id] ? LEVEL_FIXUP : LEVEL_INJECT;
+        return class_level(req_class[id]);
       end
       default:  return LEVEL_NONE;
     endcase
@@ -545,7 +556,7 @@ module tb_mnd_slice_sched;
           issued_level = levels[issued_index];
           if (state[issued_id] == R_QUEUED && issued_level == LEVEL_NONE &&
               cycle == arrive_cycle[issued_id]) begin
-            issued_level = LEVEL_CLASS + req_class[issued_id];
+            issued_level = class_level(req_class[issued_id]);
           end
           if (!(state[issued_id] inside {R_QUEUED, R_REPLAY, R_WOKEN})) begin
             $error("request %0d issued from state %s", issued_id, state[issued_id].name());
@@ -753,10 +764,12 @@ module tb_mnd_slice_sched;
     @(negedge clk);
     sched_pipe.init_done = 1'b1;
     wait_drained(500);
-    // Critical, real-time, bulk, then injected, each in arrival order
+    // Critical, the fix-up, real-time, bulk, then the scrub, each class in
+    // arrival order
     for (int i = 0; i < 4; i++) begin
-      if (!(first_issue[ids[8+i]] < first_issue[ids[4]] && first_issue[ids[4+i]] <
-            first_issue[ids[0]] && first_issue[ids[i]] < first_issue[INJECT_ID_BASE])) begin
+      if (!(first_issue[ids[8+i]] < first_issue[INJECT_ID_BASE] &&
+            first_issue[INJECT_ID_BASE] < first_issue[ids[4]] && first_issue[ids[4+i]] <
+            first_issue[ids[0]] && first_issue[ids[i]] < first_issue[INJECT_ID_BASE+1])) begin
         $error("class order broken after the sweep");
         errors++;
       end
