@@ -121,6 +121,7 @@ task automatic stash_and_read(addr_t base, int unsigned count, int unsigned lead
         end
         stashes[j] = make_stash(base + addr_t'(j) * LINE_BYTES, readers, STASH_PART, j % 16);
         isp_master.send(stashes[j]);
+        if (j % 2048 == 2047) $display("stash stream: %0d lines sent at cycle %0d", j + 1, cycle);
       end
     end
     begin
