@@ -58,10 +58,22 @@ module mnd_lookup_pipe
   logic       [LINE_ADDR_W-1:0] s1_line;
   logic       [      SET_W-1:0] s1_set;
 
+  // The set's last gate is copied for every macro row of the tag store, so
+  // the inputs of that gate are kept and the copies stop there.
+  (* keep *)
+  logic                         s1_set_request;
+  (* keep *)
+  logic       [      SET_W-1:0] s1_request_set;
+  (* keep *)
+  logic       [      SET_W-1:0] s1_inject_set;
+
   assign s1_valid = sched.issue_valid;
   assign s1_request = (sched.issue_op == OP_READ) | (sched.issue_op == OP_WRITE);
   assign s1_line = s1_request ? sched.issue_req.line : sched.issue_inject.line;
-  assign s1_set = s1_request ? line_set(sched.issue_req.line, SET_BITS) : sched.issue_inject.set;
+  assign s1_set_request = s1_request;
+  assign s1_request_set = line_set(sched.issue_req.line, SET_BITS);
+  assign s1_inject_set = sched.issue_inject.set;
+  assign s1_set = s1_set_request ? s1_request_set : s1_inject_set;
 
   // ==========================================================================
   // Tag store
@@ -253,6 +265,7 @@ module mnd_lookup_pipe
   mnd_req_t                      s4_req;
   mnd_inject_t                   s4_inject;
   logic        [LINE_ADDR_W-1:0] s4_line;
+  logic        [LINE_ADDR_W-1:0] s4_line_mshr;
   logic        [      SET_W-1:0] s4_set;
   mnd_tag_t    [   NUM_WAYS-1:0] s4_tags_q;
   mnd_state_t  [   NUM_WAYS-1:0] s4_states_q;
@@ -286,6 +299,13 @@ module mnd_lookup_pipe
     s4_match_q  <= s3_match;
     s4_cap_room_q      <= (s3_owned_protected < s3_cap);
     s4_cap_room_held_q <= (s3_owned_protected <= s3_cap);
+  end
+
+  // The MSHR and poison compares take their own copy of the line, so that
+  // neither copy drives every line compare of S4.
+  (* keep *)
+  always_ff @(posedge clk) begin
+    s4_line_mshr <= s3_line;
   end
 
   // The op in S5 wrote its rows after this op's compare, so the compare is
@@ -372,7 +392,7 @@ module mnd_lookup_pipe
 
   // MSHR lookup
   assign mshr.s4_valid = s4_valid & s4_request;
-  assign mshr.s4_line  = s4_line;
+  assign mshr.s4_line  = s4_line_mshr;
   assign mshr.s4_write = s4_req.write;
   assign mshr.s4_full  = s4_req.full;
 
