@@ -168,12 +168,14 @@ endtask
 // than PROT_CAP x NUM_SETS lines, while the bulk port streams 4-line bursts
 // at 60% load in a third partition on the NPU's ways.  A read hits when no
 // memory read of its line is issued between the stash's serialization and
-// its own.
+// its own.  The stream covers the partition's protected capacity in the slice
+// twice, so the second half stashes into sets whose ways all hold protected
+// or already read lines; STASH_LINES sets a longer stream.
 task automatic test_stash_target();
   int          slice = NUM_SLICES > 5 ? 5 : NUM_SLICES - 1;
   int          bulk = role_port(PROFILE_BULK);
   addr_t       base = 40'h30_0000_0000;
-  int unsigned count = 16384;
+  int unsigned count = 2 * 8 * NUM_SETS;
   int unsigned lag = 8 * NUM_SETS - 32;
   int unsigned lead = 8 * NUM_SETS - 256;
   int unsigned reads_in_flight = 16;
