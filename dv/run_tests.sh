@@ -41,10 +41,13 @@ run_one() {
     fi
   done
 
-  (cd "$dir" && exec timeout -k 10 "$limit" $SIM $SIM_FLAGS $SIM_LIST_OPT "$file_list" \
-    $SIM_TOP_OPT "$top" $SIM_SEED_OPT "$seed" $SIM_STATUS_OPT status.txt "${extra[@]}") \
-    > "$dir/sim.log" 2>&1 < /dev/null
+  # The CPU seconds (user and system) of the run go to the folder's cpu file.
+  local TIMEFORMAT='%U %S'
+  { time (cd "$dir" && timeout -k 10 "$limit" $SIM $SIM_FLAGS $SIM_LIST_OPT "$file_list" \
+      $SIM_TOP_OPT "$top" $SIM_SEED_OPT "$seed" $SIM_STATUS_OPT status.txt "${extra[@]}" \
+      > sim.log 2>&1 < /dev/null); } 2> "$dir/cpu.raw"
   code=$?
+  awk '{ printf "%.1f\n", $1 + $2 }' "$dir/cpu.raw" > "$dir/cpu" && rm -f "$dir/cpu.raw"
 
   if ((code == 0)); then
     grep -qx 'TEST PASSED' "$dir/sim.log" && result=pass || result=no-pass-line
@@ -120,6 +123,13 @@ for name in "${names[@]}"; do
     echo "FAIL   $name ($result, see ${out#"$root"/}/$name/sim.log)"
   fi
 done
+
+# CPU seconds of every test, longest first
+for name in "${names[@]}"; do
+  printf '%8s  %s\n' "$(cat "$out/$name/cpu" 2>/dev/null || echo -)" "$name"
+done | sort -rn > "$out/cpu.txt"
+awk '{ total += $1 } END { printf "CPU time: %.0f s in %d tests, listed in %s\n", total, NR, FILENAME }' \
+  "$out/cpu.txt" | sed "s|$root/||"
 
 ((${#names[@]})) || echo "no test ran"
 line="$passed passed, $failed failed"
