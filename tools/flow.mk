@@ -27,9 +27,11 @@ elab_check = gatesyn lint --rules chip --no-latches --top $(1) \
 # ============================================================================
 
 # Assertions are on by default and stay on.  The status file tells a refused
-# build apart from a run that failed a check.
+# build apart from a run that failed a check.  The runner starts one test per
+# core, so each run keeps to one thread: the default of one thread per core for
+# build and run oversubscribes the machine and costs about a third more CPU.
 SIM             := poppy sim
-SIM_FLAGS       :=
+SIM_FLAGS       := --threads 1 --build-threads 1
 SIM_LIST_OPT    := -f
 SIM_TOP_OPT     := --top
 SIM_SEED_OPT    := --seed
