@@ -8,5 +8,6 @@ dv/model/mnd_ref_model_pkg.sv
 dv/bfm/mnd_axi_master_bfm.sv
 dv/bfm/mnd_axi_mem_model.sv
 dv/bfm/mnd_apb_master_bfm.sv
+dv/top/tb_cover.sv
 dv/top/tb_top.sv
 dv/top/mnd_regs_dpi.c

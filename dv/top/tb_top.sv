@@ -356,6 +356,60 @@ module tb_top
   end
 
   // ==========================================================================
+  // Cover points
+  // ==========================================================================
+
+  logic           request_valid[NUM_SLICES];
+  mnd_req_t       request      [NUM_SLICES];
+  logic           decide_valid [NUM_SLICES];
+  logic           decide_replay[NUM_SLICES];
+  logic           decide_park  [NUM_SLICES];
+  logic           decide_mshr  [NUM_SLICES];
+  mnd_count_evt_t count_event  [NUM_SLICES];
+  mnd_err_evt_t   error_event  [NUM_SLICES];
+
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : cover_tap_gen
+    assign request_valid[s] = dut.slice_req[s].valid;
+    assign request[s]       = dut.slice_req[s].req;
+    assign decide_valid[s]  = dut.slice_gen[s].u_slice.sched_pipe.decide_valid;
+    assign decide_replay[s] = dut.slice_gen[s].u_slice.sched_pipe.decide_replay;
+    assign decide_park[s]   = dut.slice_gen[s].u_slice.sched_pipe.decide_park;
+    assign decide_mshr[s]   = dut.slice_gen[s].u_slice.sched_pipe.decide_park_mshr;
+    assign count_event[s]   = dut.slice_evt[s].count;
+    assign error_event[s]   = dut.slice_evt[s].err;
+  end
+
+  tb_cover #(
+      .NUM_PORTS (NUM_PORTS),
+      .NUM_SLICES(NUM_SLICES)
+  ) u_cover (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .arvalid      (s_arvalid),
+      .arready      (s_arready),
+      .arburst      (s_arburst),
+      .awvalid      (s_awvalid),
+      .awready      (s_awready),
+      .awburst      (s_awburst),
+      .rvalid       (s_rvalid),
+      .rready       (s_rready),
+      .rresp        (s_rresp),
+      .apb_write    (psel && penable && pready && pwrite),
+      .paddr        (paddr),
+      .pwdata       (pwdata),
+      .ser_valid    (ser_valid),
+      .ser_rec      (ser_rec),
+      .request_valid(request_valid),
+      .request      (request),
+      .decide_valid (decide_valid),
+      .decide_replay(decide_replay),
+      .decide_park  (decide_park),
+      .decide_mshr  (decide_mshr),
+      .count_event  (count_event),
+      .error_event  (error_event)
+  );
+
+  // ==========================================================================
   // Reference model and monitors
   // ==========================================================================
 

@@ -1,0 +1,211 @@
+// ============================================================================
+// tb_cover.sv : cover points of the top-level test plan
+// ============================================================================
+
+module tb_cover
+  import mnd_pkg::*;
+#(
+    parameter int NUM_PORTS  = DEF_PORTS,
+    parameter int NUM_SLICES = DEF_SLICES
+) (
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic         [NUM_PORTS-1:0]        arvalid,
+    input logic         [NUM_PORTS-1:0]        arready,
+    input logic         [NUM_PORTS-1:0][1:0]   arburst,
+    input logic         [NUM_PORTS-1:0]        awvalid,
+    input logic         [NUM_PORTS-1:0]        awready,
+    input logic         [NUM_PORTS-1:0][1:0]   awburst,
+    input logic         [NUM_PORTS-1:0]        rvalid,
+    input logic         [NUM_PORTS-1:0]        rready,
+    input logic         [NUM_PORTS-1:0][1:0]   rresp,
+    input logic                                apb_write,
+    input logic         [APB_ADDR_W-1:0]       paddr,
+    input logic         [APB_DATA_W-1:0]       pwdata,
+    input logic                                ser_valid     [NUM_SLICES],
+    input mnd_ser_t                            ser_rec       [NUM_SLICES],
+    input logic                                request_valid [NUM_SLICES],
+    input mnd_req_t                            request       [NUM_SLICES],
+    input logic                                decide_valid  [NUM_SLICES],
+    input logic                                decide_replay [NUM_SLICES],
+    input logic                                decide_park   [NUM_SLICES],
+    input logic                                decide_mshr   [NUM_SLICES],
+    input mnd_count_evt_t                      count_event   [NUM_SLICES],
+    input mnd_err_evt_t                        error_event   [NUM_SLICES]
+);
+
+  // ==========================================================================
+  // Requester ports
+  // ==========================================================================
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : port_gen
+    covergroup cg_read_burst @(posedge clk iff (rst_n && arvalid[p] && arready[p]));
+      option.per_instance = 0;
+      burst: coverpoint arburst[p] {
+        bins fixed = {BURST_FIXED};
+        bins incr = {BURST_INCR};
+        bins wrap = {BURST_WRAP};
+      }
+    endgroup
+
+    covergroup cg_write_burst @(posedge clk iff (rst_n && awvalid[p] && awready[p]));
+      option.per_instance = 0;
+      burst: coverpoint awburst[p] {
+        bins fixed = {BURST_FIXED};
+        bins incr = {BURST_INCR};
+        bins wrap = {BURST_WRAP};
+      }
+    endgroup
+
+    covergroup cg_read_resp @(posedge clk iff (rst_n && rvalid[p] && rready[p]));
+      option.per_instance = 0;
+      resp: coverpoint rresp[p] {
+        bins okay = {RESP_OKAY};
+        bins slverr = {RESP_SLVERR};
+        bins decerr = {RESP_DECERR};
+      }
+    endgroup
+
+    cg_read_burst  read_burst_cg = new();
+    cg_write_burst write_burst_cg = new();
+    cg_read_resp   read_resp_cg = new();
+  end
+
+  // ==========================================================================
+  // Slices
+  // ==========================================================================
+
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : slice_gen
+    covergroup cg_request @(posedge clk iff (rst_n && request_valid[s]));
+      option.per_instance = 0;
+      lat_class: coverpoint request[s].stamp.cfg.lat_class {
+        bins critical = {CLASS_CRIT};
+        bins real_time = {CLASS_RT};
+        bins bulk = {CLASS_BULK};
+      }
+      write: coverpoint request[s].write {bins read = {1'b0}; bins write = {1'b1};}
+      class_by_write: cross lat_class, write;
+    endgroup
+
+    covergroup cg_stash @(posedge clk iff (rst_n && request_valid[s] && request[s].stash));
+      option.per_instance = 0;
+      readers: coverpoint request[s].readers {
+        bins unprotected = {0};
+        bins readers[] = {[1 : 3]};
+      }
+    endgroup
+
+    covergroup cg_outcome @(posedge clk iff (rst_n && ser_valid[s]));
+      option.per_instance = 0;
+      op: coverpoint ser_rec[s].op {
+        bins read = {OP_READ};
+        bins write = {OP_WRITE};
+        bins fixup = {OP_FIXUP};
+        bins maint = {OP_MAINT};
+      }
+      outcome: coverpoint ser_rec[s].outcome iff (ser_rec[s].op inside {OP_READ, OP_WRITE}) {
+        bins hit = {SER_HIT};
+        bins miss_alloc = {SER_MISS_ALLOC};
+        bins miss_merge = {SER_MISS_MERGE};
+        bins bypass = {SER_BYPASS};
+        bins poisoned = {SER_POISONED};
+      }
+      stash: coverpoint ser_rec[s].outcome iff (ser_rec[s].stash) {
+        bins hit = {SER_HIT};
+        bins miss_alloc = {SER_MISS_ALLOC};
+        bins miss_merge = {SER_MISS_MERGE};
+        bins bypass = {SER_BYPASS};
+      }
+    endgroup
+
+    covergroup cg_decide @(posedge clk iff (rst_n && decide_valid[s]));
+      option.per_instance = 0;
+      decision: coverpoint {decide_replay[s], decide_park[s], decide_mshr[s]} {
+        bins replay = {3'b100};
+        bins park = {3'b010};
+        bins park_mshr = {3'b011};
+      }
+    endgroup
+
+    covergroup cg_event @(posedge clk iff (rst_n && (error_event[s].valid ||
+                                                      count_event[s].valid)));
+      option.per_instance = 0;
+      error: coverpoint error_event[s].kind iff (error_event[s].valid) {
+        bins data_corr = {ERR_DATA_CORR};
+        bins tag_corr = {ERR_TAG_CORR};
+        bins data_uncorr_clean = {ERR_DATA_UNCORR_CLEAN};
+        bins data_uncorr_dirty = {ERR_DATA_UNCORR_DIRTY};
+        bins tag_uncorr = {ERR_TAG_UNCORR};
+        bins poison_enter = {ERR_POISON_ENTER};
+        bins poison_full = {ERR_POISON_FULL};
+        bins fill_resp = {ERR_FILL_RESP};
+        bins wb_resp = {ERR_WB_RESP};
+        bins merge_lost = {ERR_MERGE_LOST};
+      }
+      prot_overflow: coverpoint count_event[s].prot_overflow iff (count_event[s].valid) {
+        bins seen = {1'b1};
+      }
+    endgroup
+
+    cg_request request_cg = new();
+    cg_stash   stash_cg = new();
+    cg_outcome outcome_cg = new();
+    cg_decide  decide_cg = new();
+    cg_event   event_cg = new();
+  end
+
+  // ==========================================================================
+  // Maintenance operations started over APB
+  // ==========================================================================
+
+  import "DPI-C" function int unsigned mnd_reg_value(
+    input string name,
+    output int known
+  );
+
+  function automatic int unsigned field(string name);
+    int known;
+    int unsigned value = mnd_reg_value(name, known);
+    if (known == 0) $fatal(1, "register header has no %s", name);
+    return value;
+  endfunction
+
+  logic                       maint_start;
+  logic [1:0]                 maint_op;
+  logic [1:0]                 maint_kind;
+  int unsigned                maint_ctrl_addr;
+  int unsigned                maint_start_bit;
+  int unsigned                maint_op_shift;
+  int unsigned                maint_kind_shift;
+
+  initial begin
+    maint_ctrl_addr  = field("MND_MAINT_CTRL");
+    maint_start_bit  = field("MND_MAINT_CTRL_START");
+    maint_op_shift   = field("MND_MAINT_CTRL_OP_SHIFT");
+    maint_kind_shift = field("MND_MAINT_CTRL_KIND_SHIFT");
+  end
+
+  always_comb begin
+    maint_start = apb_write && (int'(paddr) == maint_ctrl_addr) && ((pwdata & maint_start_bit) != 0);
+    maint_op    = 2'(pwdata >> maint_op_shift);
+    maint_kind  = 2'(pwdata >> maint_kind_shift);
+  end
+
+  covergroup cg_maint @(posedge clk iff (rst_n && maint_start));
+    option.per_instance = 0;
+    op: coverpoint maint_op {
+      bins clean = {MAINT_CLEAN};
+      bins invalidate = {MAINT_INVALIDATE};
+      bins clean_inv = {MAINT_CLEAN_INV};
+    }
+    kind: coverpoint maint_kind {
+      bins range = {MAINT_BY_RANGE};
+      bins part = {MAINT_BY_PART};
+      bins set_way = {MAINT_BY_SET_WAY};
+    }
+    op_by_kind: cross op, kind;
+  endgroup
+
+  cg_maint maint_cg = new();
+
+endmodule
