@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : lint, tests, elaboration check, synthesis and mutants
+# Makefile : checks, coverage, proofs and synthesis
 # ============================================================================
 
 SHELL := bash
@@ -33,7 +33,7 @@ NOT_READY  := $(filter-out $(READY),$(BUILDS))
 not_checked = $(foreach build,$(NOT_READY),\
   echo "NOT CHECKED: $(1) of build $(build), top $($(build)_TOP) is not in $($(build)_LIST) yet";)
 
-.PHONY: help lint test elab model synth mutants formal
+.PHONY: help lint test elab model synth mutants formal formal-ci formal-listed coverage
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 help:
@@ -41,8 +41,9 @@ help:
 	@echo "make test      all tests of dv/tests.list (TESTS='name ..' picks some)"
 	@echo "make elab      synthesis lint: no latch, loop, undriven or multiply driven net"
 	@echo "make mutants   run the mutant table dv/mutants/mutants.tsv"
+	@echo "make coverage  line, branch and cover point coverage in Verilator (dv/coverage)"
+	@echo "make formal    SymbiYosys proofs (formal/), formal-ci those that CI runs"
 	@echo "make model     protocol models (model/)"
-	@echo "make formal    SymbiYosys proofs (formal/)"
 	@echo "make synth     full-size synthesis at the slow corner into $(BUILD_DIR)/synth"
 	@echo "JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) s per test"
 
@@ -79,22 +80,52 @@ test:
 mutants:
 	dv/mutants/run.sh
 
+coverage:
+	dv/coverage/run.sh
+
+# ============================================================================
+# Formal proofs
+# ============================================================================
+
+# SymbiYosys proofs of the miss path, victim choice and data-array bounds.
+# Every proof of formal/ must be listed, so none is left out unnoticed.  CI
+# leaves out dhit, whose 32 steps take about half an hour of one core.
+FORMAL_PROOFS  := victim mshr answers order dmiss drelease dhit
+FORMAL_CI      := $(filter-out dhit,$(FORMAL_PROOFS))
+FORMAL_TIMEOUT ?= 3600
+FORMAL_FILES   := $(basename $(notdir $(wildcard formal/*.sby)))
+
+formal: formal-listed $(addprefix formal-,$(FORMAL_PROOFS))
+
+formal-ci: formal-listed $(addprefix formal-,$(FORMAL_CI))
+
+formal-listed:
+	@test -z "$(filter-out $(FORMAL_PROOFS),$(FORMAL_FILES))" || \
+	  { echo "formal: $(filter-out $(FORMAL_PROOFS),$(FORMAL_FILES)) not in FORMAL_PROOFS"; exit 1; }
+
+# A proof passes only when sby exits 0 and its status reads PASS, so a time-out,
+# an undecided proof or an error fails.  The abc engine hangs with a long
+# TMPDIR, so it gets /tmp.
+$(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
+	@mkdir -p $(BUILD_DIR)/formal
+	@start=$$(date +%s); \
+	TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) sby -f -d $(BUILD_DIR)/formal/$* formal/$*.sby \
+	  > $(BUILD_DIR)/formal/$*.log 2>&1; code=$$?; \
+	status=$$(head -n 1 $(BUILD_DIR)/formal/$*/status 2> /dev/null); \
+	seconds=$$(($$(date +%s) - start)); \
+	if [[ $$code == 0 && $$status == PASS* ]]; then \
+	  echo "PASS   formal $* in $$seconds s"; \
+	else \
+	  echo "FAIL   formal $* (exit $$code, status '$$status') in $$seconds s, see $(BUILD_DIR)/formal/$*.log"; \
+	  exit 1; \
+	fi
+
 # ============================================================================
 # Outside CI
 # ============================================================================
 
 model:
 	$(MAKE) -C model
-
-# SymbiYosys proofs of the miss path, victim choice and data-array bounds.
-# The abc engine hangs with a long TMPDIR, so it gets /tmp.
-FORMAL_PROOFS := victim mshr answers order dmiss dhit
-
-formal: $(addprefix formal-,$(FORMAL_PROOFS))
-
-$(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
-	@mkdir -p $(BUILD_DIR)/formal
-	TMPDIR=/tmp sby -f -d $(BUILD_DIR)/formal/$* formal/$*.sby
 
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME must name the flow scripts folder"; exit 1; }

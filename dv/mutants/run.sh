@@ -99,6 +99,8 @@ if [[ ${PRUNE:-0} == 1 && -n $stale_ids ]]; then
   awk -F '\t' -v ids="$stale_ids" 'index(ids, " " $1 " ") == 0' "$table" > "$table.new" && mv "$table.new" "$table"
   echo "mutants: removed stale rows$stale_ids"
 fi
+for id in "${ids[@]}"; do cat "$out/$id"/run/*/cpu 2> /dev/null; done |
+  awk '{ total += $1 } END { printf "CPU time of the mutant runs: %.0f s\n", total }'
 ((${#ids[@]})) || echo "mutants: the table has no rows yet"
 echo "mutants: $killed killed, $survived survived, $stale stale"
 ((survived == 0 && stale == 0))
