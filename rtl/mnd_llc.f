@@ -1,5 +1,7 @@
 rtl/pkg/mnd_pkg.sv
+rtl/front/mnd_reg_pkg.sv
 rtl/if/mnd_cfg_if.sv
+rtl/if/mnd_reg_write_if.sv
 rtl/if/mnd_darray_if.sv
 rtl/if/mnd_evt_if.sv
 rtl/if/mnd_inject_if.sv
@@ -19,11 +21,15 @@ rtl/common/mnd_prio_enc.sv
 rtl/common/mnd_popcount.sv
 rtl/common/mnd_fifo.sv
 rtl/common/mnd_rr_arb.sv
+rtl/common/mnd_reset_stage.sv
 rtl/common/mnd_age_matrix.sv
 rtl/common/mnd_secded_enc.sv
 rtl/common/mnd_secded_dec.sv
 rtl/ram/mnd_ram_1rw.sv
 rtl/ram/mnd_ram_1r1w.sv
+rtl/front/mnd_reg_apb.sv
+rtl/front/mnd_reg_control.sv
+rtl/front/mnd_reg_counters.sv
 rtl/front/mnd_regfile.sv
 rtl/slice/mnd_slice_sched.sv
 rtl/slice/mnd_tag_store.sv
@@ -39,6 +45,7 @@ rtl/slice/mnd_mshr_lookup.sv
 rtl/slice/mnd_mshr_file.sv
 rtl/slice/mnd_writeback.sv
 rtl/slice/mnd_slice_rsp.sv
+rtl/slice/mnd_stash_sweep.sv
 rtl/slice/mnd_slice.sv
 rtl/mem/mnd_mem_xbar.sv
 rtl/mem/mnd_mem_port.sv
