@@ -1,0 +1,144 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run.sh : line, branch and cover point coverage in Verilator
+# ============================================================================
+
+set -uo pipefail
+
+root=$(cd "$(dirname "$0")/../.." && pwd)
+here=$root/dv/coverage
+run_list=${COVERAGE_LIST:-$here/runs.list}
+out=${BUILD_DIR:-build}/coverage
+[[ $out == /* ]] || out=$root/$out
+jobs=${JOBS:-$(nproc)}
+limit=${TEST_TIMEOUT:-300}
+cd "$root"
+
+command -v verilator > /dev/null || { echo "coverage: verilator not found"; exit 1; }
+command -v python3 > /dev/null || { echo "coverage: python3 not found"; exit 1; }
+# Builds are kept, so an unchanged build only verilates again
+rm -rf "$out/runs" && mkdir -p "$out"
+
+# ============================================================================
+# Runs and builds
+# ============================================================================
+
+# A row is name, file list, top, seed, then parameters (-G NAME=VALUE) and C
+# sources, which select the build, and plusargs, which go to the run.  Every
+# run starts from random register values, so random-init= is taken as read.
+#
+# The injection taps reach the macro models by an upward function reference
+# from a bound module, which Verilator cannot link, so the bind is left out of
+# the file lists and the runs that inject are not listed.
+drop=dv/inject/mnd_macro_bind.sv
+names=() builds=() seeds=() plusargs=()
+declare -A build_args=()
+mkdir -p "$out/lists"
+while read -r row; do
+  read -ra fields <<< "$row"
+  name=${fields[0]:-}
+  [[ -z $name || $name == \#* ]] && continue
+  ((${#fields[@]} >= 4)) || { echo "$run_list: $name needs a file list, a top and a seed"; exit 1; }
+  file_list=$out/lists/$(basename "${fields[1]}")
+  grep -vxF "$drop" "${fields[1]}" > "$file_list" || { echo "$run_list: $name: no ${fields[1]}"; exit 1; }
+  args=(-f "$file_list" --top-module "${fields[2]}") run_args=()
+  for ((i = 4; i < ${#fields[@]}; i++)); do
+    case ${fields[i]} in
+      -G) args+=("-G${fields[i + 1]}"); i=$((i + 1)) ;;
+      *.c) args+=("${fields[i]}") ;;
+      +*) run_args+=("${fields[i]}") ;;
+      random-init=*) ;;
+      *) echo "$run_list: $name: cannot place ${fields[i]}"; exit 1 ;;
+    esac
+  done
+  key=$(echo "${args[*]}" | md5sum | cut -c1-12)
+  build_args[$key]="${args[*]}"
+  [[ " ${names[*]} " == *" $name "* ]] && { echo "$run_list: $name is listed twice"; exit 1; }
+  names+=("$name") builds+=("$key") seeds+=("${fields[3]}") plusargs+=("${run_args[*]}")
+done < "$run_list"
+((${#names[@]})) || { echo "coverage: $run_list lists no run"; exit 1; }
+
+# Code is compiled without optimization, because these runs are short and the
+# compile of the generated code is the larger cost.
+build_one() {
+  local key=$1 dir=$out/build/$1 code
+  local TIMEFORMAT='%U %S'
+  mkdir -p "$dir"
+  # shellcheck disable=SC2086
+  { time (verilator --binary --timing --assert --coverage-line --coverage-user \
+      --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+      -y dv/models ${build_args[$key]} --Mdir "$dir" -o sim -j "$jobs" \
+      -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" > "$dir/build.log" 2>&1); } 2> "$dir/cpu.raw"
+  code=$?
+  awk '{ printf "%.1f\n", $1 + $2 }' "$dir/cpu.raw" > "$dir/cpu" && rm -f "$dir/cpu.raw"
+  return $code
+}
+
+for key in "${!build_args[@]}"; do
+  echo "build $key: ${build_args[$key]}"
+  build_one "$key" || echo "coverage: build $key failed, see ${out#"$root"/}/build/$key/build.log"
+done
+
+# ============================================================================
+# One run in its own folder
+# ============================================================================
+
+run_one() {
+  local name=$1 key=$2 seed=$3 dir=$out/runs/$1 code result
+  shift 3
+  mkdir -p "$dir"
+  if [[ ! -x $out/build/$key/sim ]]; then
+    echo build-error > "$dir/result"
+    return
+  fi
+  local TIMEFORMAT='%U %S'
+  # shellcheck disable=SC2068
+  { time (cd "$root" && timeout -k 10 "$limit" "$out/build/$key/sim" +verilator+seed+"$seed" \
+      +verilator+rand+reset+2 +verilator+coverage+file+"$dir/coverage.dat" $@ \
+      > "$dir/sim.log" 2>&1 < /dev/null); } 2> "$dir/cpu.raw"
+  code=$?
+  awk '{ printf "%.1f\n", $1 + $2 }' "$dir/cpu.raw" > "$dir/cpu" && rm -f "$dir/cpu.raw"
+  if ((code == 124 || code == 137)); then
+    result=timeout
+  elif ((code != 0)); then
+    result=fail
+  elif ! grep -qx 'TEST PASSED' "$dir/sim.log"; then
+    result=no-pass-line
+  elif [[ ! -s $dir/coverage.dat ]]; then
+    result=no-coverage-file
+  else
+    result=pass
+  fi
+  echo "$result" > "$dir/result"
+}
+
+for i in "${!names[@]}"; do
+  while (($(jobs -rp | wc -l) >= jobs)); do wait -n; done
+  # shellcheck disable=SC2086
+  run_one "${names[i]}" "${builds[i]}" "${seeds[i]}" ${plusargs[i]} &
+done
+wait
+
+# ============================================================================
+# Summary
+# ============================================================================
+
+# Only the files of passed runs are merged, and any other run fails the target
+passed=() failed=0
+for name in "${names[@]}"; do
+  result=$(cat "$out/runs/$name/result" 2> /dev/null || echo crash)
+  if [[ $result == pass ]]; then
+    passed+=("$out/runs/$name/coverage.dat")
+    echo "PASS   $name"
+  else
+    failed=$((failed + 1))
+    echo "FAIL   $name ($result, see ${out#"$root"/}/runs/$name/sim.log)"
+  fi
+done
+cat "$out"/build/*/cpu "$out"/runs/*/cpu 2> /dev/null |
+  awk '{ total += $1 } END { printf "CPU time of the builds and runs: %.0f s\n", total }'
+
+python3 "$here/report.py" "$root" "$here/exclusions.list" "$here/known.list" "$out" "${passed[@]}"
+status=$?
+echo "${#passed[@]} passed, $failed failed"
+((failed == 0 && status == 0))
