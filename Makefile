@@ -33,7 +33,7 @@ NOT_READY  := $(filter-out $(READY),$(BUILDS))
 not_checked = $(foreach build,$(NOT_READY),\
   echo "NOT CHECKED: $(1) of build $(build), top $($(build)_TOP) is not in $($(build)_LIST) yet";)
 
-.PHONY: help lint test elab model synth mutants formal formal-ci formal-listed coverage
+.PHONY: help lint test elab model synth mutants formal formal-listed coverage
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 help:
@@ -42,7 +42,7 @@ help:
 	@echo "make elab      synthesis lint: no latch, loop, undriven or multiply driven net"
 	@echo "make mutants   run the mutant table dv/mutants/mutants.tsv"
 	@echo "make coverage  line, branch and cover point coverage in Verilator (dv/coverage)"
-	@echo "make formal    SymbiYosys proofs (formal/), formal-ci those that CI runs"
+	@echo "make formal    SymbiYosys proofs (formal/)"
 	@echo "make model     protocol models (model/)"
 	@echo "make synth     full-size synthesis at the slow corner into $(BUILD_DIR)/synth"
 	@echo "JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) s per test"
@@ -87,17 +87,14 @@ coverage:
 # Formal proofs
 # ============================================================================
 
-# SymbiYosys proofs of the miss path, victim choice and data-array bounds.
-# Every proof of formal/ must be listed, so none is left out unnoticed.  CI
-# leaves out dhit, whose 32 steps take about half an hour of one core.
-FORMAL_PROOFS  := victim mshr answers order dmiss drelease dhit
-FORMAL_CI      := $(filter-out dhit,$(FORMAL_PROOFS))
+# SymbiYosys proofs of the miss path, victim choice and data-array bounds,
+# longest first, so make -j starts it at once.  Every proof of formal/ must be
+# listed, so none is left out unnoticed.
+FORMAL_PROOFS  := dhit drelease dmiss mshr order answers victim
 FORMAL_TIMEOUT ?= 3600
 FORMAL_FILES   := $(basename $(notdir $(wildcard formal/*.sby)))
 
 formal: formal-listed $(addprefix formal-,$(FORMAL_PROOFS))
-
-formal-ci: formal-listed $(addprefix formal-,$(FORMAL_CI))
 
 formal-listed:
 	@test -z "$(filter-out $(FORMAL_PROOFS),$(FORMAL_FILES))" || \
