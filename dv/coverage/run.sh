@@ -138,7 +138,7 @@ done
 cat "$out"/build/*/cpu "$out"/runs/*/cpu 2> /dev/null |
   awk '{ total += $1 } END { printf "CPU time of the builds and runs: %.0f s\n", total }'
 
+echo "coverage runs: ${#passed[@]} passed, $failed failed"
 python3 "$here/report.py" "$root" "$here/exclusions.list" "$here/known.list" "$out" "${passed[@]}"
 status=$?
-echo "${#passed[@]} passed, $failed failed"
 ((failed == 0 && status == 0))
