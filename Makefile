@@ -9,7 +9,10 @@ include rtl/builds.mk
 
 BUILD_DIR       ?= build
 JOBS            ?= $(shell nproc)
-TEST_TIMEOUT    ?= 300
+# Wall-clock guard of one run.  Each run keeps to one thread, so a long test on
+# a busy 2-core machine needs the margin; hangs are caught in cycles by the
+# testbenches themselves.
+TEST_TIMEOUT    ?= 900
 TESTS           ?=
 
 CHECKER_LIST    := rtl/mnd_chk.f
