@@ -174,11 +174,12 @@ function bit poison_table_full();
   return 1'b0;
 endfunction
 
-// IRQ_STATUS cleared by software; a full poison table sets its bit again
-function void clear_irq_expect();
-  expect_irq_uncorr      = 1'b0;
-  expect_irq_lost        = 1'b0;
-  expect_irq_poison_full = poison_table_full();
+// IRQ_STATUS bits cleared by software, in register order (ERR_UNCORR,
+// LOST_DATA, POISON_FULL); a full poison table sets its bit again
+function void clear_irq_expect(bit [2:0] cleared = 3'b111);
+  if (cleared[0]) expect_irq_uncorr = 1'b0;
+  if (cleared[1]) expect_irq_lost = 1'b0;
+  if (cleared[2]) expect_irq_poison_full = poison_table_full();
 endfunction
 
 function bit is_poisoned(int slice, line_addr_t line);
@@ -381,7 +382,9 @@ function void ecc_request(int slice, mnd_ser_t rec, mnd_model_visit visit, longi
   endcase
 endfunction
 
-// Injected operations: a scrub writes the corrected row back
+// Injected operations: a scrub with outcome SER_HIT writes the corrected row
+// back, one with SER_OTHER found the line gone, busy or rewritten and did
+// nothing, so a later read finds the error again
 function void ecc_other_record(int slice, mnd_ser_t rec, longint cycle);
   if (rec.op == OP_SCRUB || rec.op == OP_FIXUP) begin
     find_tag_faults(slice, set_of(rec.line), int'(rec.part), cycle);
@@ -390,8 +393,8 @@ function void ecc_other_record(int slice, mnd_ser_t rec, longint cycle);
     scrub_due.delete(rec.line);
     scrub_records[rec.line] = scrub_records.exists(rec.line) ? scrub_records[rec.line] + 1 : 1;
   end
-  if (rec.op == OP_SCRUB && data_faults.exists(rec.line) && !data_faults[rec.line].uncorrectable &&
-      data_faults[rec.line].found) begin
+  if (rec.op == OP_SCRUB && rec.outcome == SER_HIT && data_faults.exists(rec.line) &&
+      !data_faults[rec.line].uncorrectable && data_faults[rec.line].found) begin
     data_faults.delete(rec.line);
   end
 endfunction

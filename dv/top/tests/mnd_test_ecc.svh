@@ -410,7 +410,7 @@ task automatic test_ecc_dirty_read();
             model.expect_err_uncorr[ONE_WAY_PART]));
 
     apb_write(regs("MND_IRQ_STATUS"), regs("MND_IRQ_ERR_UNCORR"));
-    model.clear_irq_expect();
+    model.clear_irq_expect(3'b001);
     repeat (2) @(posedge clk);
     require(irq === 1'b0, $sformatf("%s: irq still high after IRQ_STATUS was cleared", where));
 
@@ -712,7 +712,7 @@ task automatic test_ecc_poison_full();
             $sformatf("poison_full: log kind %0d after the fifth line", log_field(status, "KIND")));
   end
   apb_write(regs("MND_IRQ_STATUS"), regs("MND_IRQ_POISON_FULL"));
-  model.clear_irq_expect();
+  model.clear_irq_expect(3'b100);
   check_irq("poison_full while full");
 
   write_line_now(2, lines[0], ANY_WAY_PART);
@@ -720,7 +720,7 @@ task automatic test_ecc_poison_full();
   read_line_now(3, lines[1], ANY_WAY_PART, RESP_SLVERR, "poison_full entry kept");
   check_err_state("poison_full after a full-line write");
   apb_write(regs("MND_IRQ_STATUS"), regs("MND_IRQ_POISON_FULL"));
-  model.clear_irq_expect();
+  model.clear_irq_expect(3'b100);
   check_irq("poison_full no longer full");
 endtask
 
