@@ -208,6 +208,9 @@ function void inject_data_fault(line_addr_t line, int beat, bit uncorrectable);
       (data_faults.exists(line) && data_faults[line].uncorrectable);
   fault.found         = 1'b0;
   data_faults[line]   = fault;
+  // A clean line with an uncorrectable word is invalidated and refetched,
+  // which no allocation record shows
+  if (uncorrectable && !cached_dirty(line)) lines.forget_line(slice_of(line), line);
 endfunction
 
 function void inject_tag_fault(int slice, int set, int way, bit uncorrectable);
@@ -215,6 +218,7 @@ function void inject_tag_fault(int slice, int set, int way, bit uncorrectable);
   fault.way           = way;
   fault.uncorrectable = uncorrectable;
   tag_faults[slice*MAX_SETS+set].push_back(fault);
+  if (uncorrectable) lines.forget_way(slice, set, way);
 endfunction
 
 // ============================================================================
