@@ -221,6 +221,25 @@ function void inject_tag_fault(int slice, int set, int way, bit uncorrectable);
   if (uncorrectable) lines.forget_way(slice, set, way);
 endfunction
 
+// A dirty victim already out of the array picks up a fault in the victim
+// buffer; it is found when the buffer is read for the write-back
+function void inject_victim_fault(int slice, int set, int way, line_addr_t line, int owner,
+                                  bit uncorrectable, longint cycle);
+  if (!uncorrectable) begin
+    log_event(ERR_DATA_CORR, slice, owner, line, set, way, cycle);
+    return;
+  end
+  log_event(ERR_DATA_UNCORR_DIRTY, slice, owner, line, set, way, cycle);
+  if (poison_tables[slice].size() < POISON_ENTRIES) begin
+    poison_tables[slice].push_back(line);
+    log_event(ERR_POISON_ENTER, slice, owner, line, set, way, cycle);
+    if (poison_tables[slice].size() == POISON_ENTRIES) expect_irq_poison_full = 1'b1;
+  end else begin
+    log_event(ERR_POISON_FULL, slice, owner, line, set, way, cycle);
+  end
+  data_unknown[line] = 1'b1;
+endfunction
+
 // ============================================================================
 // Serialization
 // ============================================================================

@@ -725,6 +725,66 @@ task automatic test_ecc_poison_full();
 endtask
 
 // ============================================================================
+// Victim buffer
+// ============================================================================
+
+// A write-back waits in the victim buffer while an earlier write-back of the
+// same line has no B (section 4.3). The memory delays that B, so the second
+// write-back of line X sits in the buffer while every entry takes the same
+// flip: a single-bit upset is corrected on the way to memory, a double-bit
+// one poisons X like an uncorrectable word in the array.
+task automatic test_ecc_victim_buffer();
+  ecc_setup();
+  for (int round = 0; round < 4; round++) begin
+    line_addr_t   lines[$];
+    line_addr_t   line;
+    line_addr_t   other;
+    line_place_t  place;
+    mnd_mem_state memory;
+    bit           uncorrectable = round >= 2;
+    string        where = $sformatf("victim_buffer round %0d (%s)", round,
+                                    uncorrectable ? "double" : "single");
+    ram_row_t     mask = '0;
+    int unsigned  writes_before;
+    fresh_set_lines(round % NUM_SLICES, 50 + round, 2, lines);
+    line   = lines[0];
+    other  = lines[1];
+    memory = get_memory(model.memory_port_of(line));
+    place_in_way0(line, 1'b1, where);
+    place = place_of(line);
+    extra_bound = 1000;
+    update_bound();
+
+    // First write-back of the line, its B held back
+    memory.commit_delay[line] = 800;
+    writes_before = memory.writes_seen.exists(line) ? memory.writes_seen[line] : 0;
+    write_line_now(1, other, ONE_WAY_PART);
+    write_line_now(2, line, ONE_WAY_PART);
+    send(3, make_line_write(addr_of(other), 4, ONE_WAY_PART));
+    repeat (100) @(posedge clk);
+    require(memory.writes_seen.exists(line) && memory.writes_seen[line] == writes_before + 1,
+            $sformatf("%s: the first write-back of line %09h is not at the memory", where, line));
+
+    // The second write-back waits in the buffer for the first one's B
+    mask[CODEWORD_W*(round%9)+DOUBLE_FIRST] = 1'b1;
+    if (uncorrectable) mask[CODEWORD_W*(round%9)+DOUBLE_SECOND] = 1'b1;
+    for (int entry = 0; entry < NUM_MSHRS; entry++) flip_ram(victim_ram(place.slice), entry, mask);
+    model.inject_victim_fault(place.slice, place.set, 0, line, ONE_WAY_PART, uncorrectable,
+                              cycle);
+    settle(900);
+    require(memory.writes_seen[line] == writes_before + 2, $sformatf(
+            "%s: %0d write-backs of line %09h, two expected", where,
+            memory.writes_seen[line] - writes_before, line));
+    check_err_state(where);
+    read_line_now(2, line, ANY_WAY_PART, uncorrectable ? RESP_SLVERR : RESP_OKAY,
+                  {where, " reread"});
+    extra_bound = 0;
+    update_bound();
+    clear_err_state();
+  end
+endtask
+
+// ============================================================================
 // Memory write errors
 // ============================================================================
 
@@ -775,6 +835,7 @@ task automatic run_ecc_case(string name, output bit known);
     "ecc_tag":           test_ecc_tag();
     "ecc_poison_full":   test_ecc_poison_full();
     "ecc_wb_error":      test_ecc_wb_error();
+    "ecc_victim_buffer": test_ecc_victim_buffer();
     default:             known = 1'b0;
   endcase
 endtask
