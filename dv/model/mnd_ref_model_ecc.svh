@@ -54,10 +54,6 @@ bit           expect_irq_uncorr;
 bit           expect_irq_lost;
 bit           expect_irq_poison_full;
 
-// A dirty victim with an uncorrectable word logs DATA_UNCORR_DIRTY, counted
-// in ERR_UNCORR, ahead of its POISON_ENTER or POISON_FULL
-bit           victim_uncorr_logged = 1'b1;
-
 // Tag and state errors go to the partition of the operation that found
 // them, since an uncorrectable entry holds no owner to trust
 
@@ -147,17 +143,23 @@ function int unsigned events_since_clear();
   return err_events.size() - err_log_start;
 endfunction
 
-// Event the error log must hold: the first since the last clear, and of
-// several in that cycle the one of the lowest slice
-function bit expected_log_event(output err_event_t first);
-  if (events_since_clear() == 0) return 1'b0;
+// Events the error log may hold: the first since the last clear, of several
+// in that cycle those of the lowest slice, any of them (section 8.2)
+function void expected_log_events(ref err_event_t candidates[$]);
+  err_event_t first;
+  candidates.delete();
+  if (events_since_clear() == 0) return;
   first = err_events[err_log_start];
   for (int i = err_log_start + 1; i < err_events.size(); i++) begin
     if (err_events[i].cycle == first.cycle && err_events[i].slice < first.slice) begin
       first = err_events[i];
     end
   end
-  return 1'b1;
+  for (int i = err_log_start; i < err_events.size(); i++) begin
+    if (err_events[i].cycle == first.cycle && err_events[i].slice == first.slice) begin
+      candidates.push_back(err_events[i]);
+    end
+  end
 endfunction
 
 function void clear_err_log();
@@ -277,9 +279,8 @@ function void evict(int slice, int set, int way, line_addr_t incoming, longint c
   if (victim.line == incoming) return;
   if (victim.dirty && data_faults.exists(victim.line)) begin
     if (data_faults[victim.line].uncorrectable) begin
-      if (victim_uncorr_logged) begin
-        log_event(ERR_DATA_UNCORR_DIRTY, slice, victim.owner, victim.line, set, way, cycle);
-      end
+      // DATA_UNCORR_DIRTY, counted in ERR_UNCORR, ahead of the poison event
+      log_event(ERR_DATA_UNCORR_DIRTY, slice, victim.owner, victim.line, set, way, cycle);
       if (poison_tables[slice].size() < POISON_ENTRIES) begin
         poison_tables[slice].push_back(victim.line);
         log_event(ERR_POISON_ENTER, slice, victim.owner, victim.line, set, way, cycle);

@@ -77,44 +77,49 @@ function automatic string event_text(int unsigned kind, int slice, int part, int
                    mnd_err_e'(kind).name(), slice, part, set, way, line);
 endfunction
 
-// The log against the model's first event since the last clear
+// The log against the model's first events since the last clear
 task automatic check_err_log(string where);
   int unsigned status;
   int unsigned address_low;
   int unsigned address_high;
   line_addr_t  line;
-  mnd_ref_model::err_event_t expected;
-  bit          present = model.expected_log_event(expected);
+  bit          matched = 1'b0;
+  string       expected_text = "";
+  mnd_ref_model::err_event_t candidates[$];
+  model.expected_log_events(candidates);
   apb_read(regs("MND_ERRLOG_STATUS"), status);
   apb_read(regs("MND_ERRLOG_ADDR_LO"), address_low);
   apb_read(regs("MND_ERRLOG_ADDR_HI"), address_high);
   line = {address_high[7:0], address_low[31:6]};
-  if (!present) begin
+  if (candidates.size() == 0) begin
     require((status & regs("MND_ERRLOG_VALID")) == 0, $sformatf(
             "%s: error log valid with %s, no error expected", where, event_text(
             log_field(status, "KIND"), log_field(status, "SLICE"), log_field(status, "PART"),
             log_field(status, "SET"), log_field(status, "WAY"), line)));
     return;
   end
+  foreach (candidates[i]) begin
+    mnd_ref_model::err_event_t expected = candidates[i];
+    expected_text = {expected_text, i == 0 ? "" : " or ", event_text(
+                     expected.kind, expected.slice, expected.part, expected.set, expected.way,
+                     expected.line)};
+    if (log_field(status, "KIND") == expected.kind && log_field(status, "SLICE") == expected.slice
+        && line == expected.line && (!kind_has_way(expected.kind) || (
+        log_field(status, "PART") == expected.part && log_field(status, "SET") == expected.set &&
+        log_field(status, "WAY") == expected.way))) begin
+      matched = 1'b1;
+    end
+  end
   if ((status & regs("MND_ERRLOG_VALID")) == 0) begin
-    tb_error($sformatf("%s: error log empty, expected %s", where, event_text(
-             expected.kind, expected.slice, expected.part, expected.set, expected.way,
-             expected.line)));
+    tb_error($sformatf("%s: error log empty, expected %s", where, expected_text));
     return;
   end
   require(((status & regs("MND_ERRLOG_OVERFLOW")) != 0) == (model.events_since_clear() > 1),
           $sformatf("%s: error log OVERFLOW=%0b after %0d errors", where,
                     (status & regs("MND_ERRLOG_OVERFLOW")) != 0, model.events_since_clear()));
-  if (log_field(status, "KIND") != expected.kind || log_field(status, "SLICE") != expected.slice ||
-      line != expected.line || (kind_has_way(expected.kind) && (
-      log_field(status, "PART") != expected.part || log_field(status, "SET") != expected.set ||
-      log_field(status, "WAY") != expected.way))) begin
-    tb_error($sformatf("%s: error log holds %s, expected %s", where, event_text(
-             log_field(status, "KIND"), log_field(status, "SLICE"), log_field(status, "PART"),
-             log_field(status, "SET"), log_field(status, "WAY"), line), event_text(
-             expected.kind, expected.slice, expected.part, expected.set, expected.way,
-             expected.line)));
-  end
+  require(matched, $sformatf("%s: error log holds %s, expected %s", where, event_text(
+          log_field(status, "KIND"), log_field(status, "SLICE"), log_field(status, "PART"),
+          log_field(status, "SET"), log_field(status, "WAY"), line), expected_text));
 endtask
 
 task automatic check_irq(string where);
@@ -707,9 +712,9 @@ task automatic test_ecc_poison_full();
   begin
     int unsigned status;
     apb_read(regs("MND_ERRLOG_STATUS"), status);
-    require(log_field(status, "KIND") == ERR_POISON_FULL ||
-            (model.victim_uncorr_logged && log_field(status, "KIND") == ERR_DATA_UNCORR_DIRTY),
+    require(log_field(status, "KIND") inside {ERR_POISON_FULL, ERR_DATA_UNCORR_DIRTY},
             $sformatf("poison_full: log kind %0d after the fifth line", log_field(status, "KIND")));
+    require(model.err_events[$].kind == ERR_POISON_FULL, "poison_full: model made no POISON_FULL");
   end
   apb_write(regs("MND_IRQ_STATUS"), regs("MND_IRQ_POISON_FULL"));
   model.clear_irq_expect(3'b100);
