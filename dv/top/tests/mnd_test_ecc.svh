@@ -73,8 +73,9 @@ endfunction
 
 function automatic string event_text(int unsigned kind, int slice, int part, int set, int way,
                                      line_addr_t line);
+  mnd_err_e kind_name = mnd_err_e'(kind);
   return $sformatf("%s slice %0d part %0d set %0d way %0d line %09h",
-                   mnd_err_e'(kind).name(), slice, part, set, way, line);
+                   kind_name.name(), slice, part, set, way, line);
 endfunction
 
 // The log against the model's first events since the last clear
