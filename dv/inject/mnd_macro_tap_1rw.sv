@@ -29,7 +29,7 @@ module mnd_macro_tap_1rw
     automatic string path = $sformatf("%m");
     handle.depth = DEPTH;
     handle.width = WIDTH;
-    handle.path  = path.substr(0, path.len() - 1 - TAP_SUFFIX.len());
+    handle.path  = path.substr(0, find_text(path, TAP_SUFFIX) - 1);
     register(handle);
   end
 
