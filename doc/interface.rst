@@ -566,7 +566,8 @@ Field        Content
 op           OP_READ, OP_WRITE, or an injected operation (OP_FIXUP, OP_MAINT,
              OP_SWEEP, OP_SCRUB)
 outcome      SER_HIT, SER_MISS_ALLOC, SER_MISS_MERGE, SER_BYPASS, SER_POISONED
-             or SER_OTHER
+             or SER_OTHER. A scrub has SER_HIT when it rewrites its row and
+             SER_OTHER when it is a no-op (section 9).
 line         Line address. For OP_SWEEP the set visited is in the set bits and
              the other bits are zero.
 write        Write request
@@ -840,17 +841,23 @@ ERR_UNCORR      Uncorrectable errors (kinds DATA_UNCORR_CLEAN,
                 DATA_UNCORR_DIRTY, TAG_UNCORR)
 ==============  ==============================================================
 
-Error counts go to the partition recorded with the error, which is the owner
-of the line concerned.
+Error counts go to the partition recorded with the error. For a data error
+this is the owner of the line concerned, also when it is found on a victim or
+in the victim buffer. A tag or state error is recorded for the partition of the
+operation that found it, since the owner field is part of the damaged entry.
+Every error event is counted, including several events of one slice in one
+cycle, so ERR_CORR and ERR_UNCORR equal the number of events of their kinds
+until they saturate.
 
 8.2 Error log
 -------------
 
 The error log holds the first error reported after it was last cleared. If
-several slices report in one cycle, the lowest slice index is held. Any
-further error sets OVERFLOW. Writing 1 to ERRLOG_STATUS.VALID clears VALID and
-OVERFLOW, after which the next error is held. The error kinds are listed
-below.
+several slices report in one cycle, the lowest slice index is held. Which of
+several errors of one slice in one cycle is held is not specified. Any further
+error sets OVERFLOW, including the others of the cycle in which the held error
+arrived. Writing 1 to ERRLOG_STATUS.VALID clears VALID and OVERFLOW, after
+which the next error is held. The error kinds are listed below.
 
 =====  ===================  ==================================================
 Kind   Name                 Event
@@ -873,14 +880,35 @@ Kind   Name                 Event
 
 Each slice has a poison table of four line addresses. A dirty line whose data
 is uncorrectable when it leaves the data array (as a victim or through a clean
-operation) is written to memory as read, and its address is entered in the
-table. While a line is in the table, all reads of it return SLVERR, whether
-it hits or misses. A write that covers the whole line clears the entry, and
-partial writes are performed and leave it. When the table is full, the line is
-written back without an entry, ERR_POISON_FULL is logged and
-IRQ_STATUS.POISON_FULL is set. STATUS.POISON_FULL is high while the table of
-any slice is full. Software treats it as fatal, since a later read of an
-unrecorded line can return the bad data with OKAY.
+operation), or when its row is read out of the victim buffer, is written to
+memory as read. Its address is entered in the table as that write is issued,
+and DATA_UNCORR_DIRTY and POISON_ENTER are reported in the same cycle. A line
+already in the table takes no second entry.
+
+While a line is in the table, all reads of it return SLVERR. A read that finds
+the line in the table at its serialization point has the outcome SER_POISONED
+and counts as MISS. If the line is cached (a cleaned line), the hit answers
+SLVERR. Otherwise the read is served as a miss whose fill answers SLVERR, so
+the line is never allocated from memory while it is poisoned. The fill read of a
+line always waits for the write-back of that line and is checked against the
+table when it is issued, so a read serialized after the eviction but before
+the entry also returns SLVERR.
+
+A write that covers the whole line clears the entry in its serialization
+cycle, whether it hits, allocates, merges or bypasses, and reads serialized
+after it return its data. If such a write is serialized while the poisoned
+write-back of its line is still waiting, no entry is made for that write-back.
+Partial writes are performed and leave the entry. A partial write of a line
+that is not cached is served as a miss whose fill answers SLVERR, so its bytes
+are written to memory with their byte enables as for a failed fill (section
+9). Each fill answered SLVERR this way is also reported as FILL_RESP.
+
+When the table is full, the line is written back without an entry,
+ERR_POISON_FULL is logged and IRQ_STATUS.POISON_FULL is set. The next
+poisoned line of that slice is treated the same way until an entry is
+cleared. STATUS.POISON_FULL is high while the table of any slice is full.
+Software treats it as fatal, since a later read of an unrecorded line can
+return the bad data with OKAY.
 
 8.4 Interrupt
 -------------
@@ -913,12 +941,30 @@ errors are counted (section 8.1).
    * - Event
      - Action
      - Interrupt
-   * - Single-bit error in a tag or state entry, or in a data word
-     - Corrected in use. A scrub operation writes the corrected value back.
+   * - Single-bit error in a tag or state entry
+     - Corrected in use. The next operation of the set that leaves S4 without
+       replay or park writes the corrected rows back in S5.
+     - None
+   * - Single-bit error in a data word
+     - Corrected in use. A read hit that corrects a word injects a scrub
+       operation, which is serialized with the requests to its line. If the
+       line is still in the way it was read from and no hit of it is in
+       flight, the scrub reads, corrects and rewrites both beats, and its
+       serialization record has outcome SER_HIT. Otherwise it is a no-op with
+       outcome SER_OTHER, and a write that reached the line first is kept. A
+       scrub reports no error of its own and leaves uncorrectable words as
+       they are. Up to four scrubs wait per slice, and a further one is
+       dropped until the next read of its row.
      - None
    * - Double-bit error in a data word of a clean line, read hit
      - The line is invalidated and the read is refetched in its own place.
-       The read completes with OKAY and the memory's data.
+       The read completes with OKAY and the memory's data. Its in-flight
+       entry holds the line until a refetch fix-up has passed S5, which
+       gives the way to an MSHR with the fill pending, so every later request
+       of the line merges into the refetch or waits for it. The fix-up waits
+       in the replay queue while no MSHR is free. DATA_UNCORR_CLEAN is
+       reported. An error only in a beat that the read does not request is
+       reported and the read is answered OKAY.
      - None
    * - Double-bit error in a data word of a clean line, partial store hit
      - The line is invalidated and the store becomes an allocating miss that
@@ -926,7 +972,10 @@ errors are counted (section 8.1).
      - None
    * - Double-bit error in a data word of a dirty line, read hit
      - The read returns SLVERR for that line request. The line stays valid
-       and dirty.
+       and dirty, so every later read of it returns SLVERR and reports again.
+       A later write that covers the whole word rewrites it with fresh check
+       bits, a whole-line write replaces the line, and an eviction or clean
+       poisons it (section 8.3).
      - ERR_UNCORR
    * - Double-bit error in a data word of a dirty line, partial store hit
      - The store's bytes are merged and the word is written back with its
@@ -941,8 +990,18 @@ errors are counted (section 8.1).
      - The line is written back without an entry. STATUS.POISON_FULL is set.
      - POISON_FULL
    * - Double-bit error in a tag or state entry
-     - The way is invalidated. Its data is lost if it was dirty. The request
-       that found it is served as a miss.
+     - The way reads as invalid with a cleared state, and the row write of the
+       next operation of the set that leaves S4 stores it invalid. Its data is
+       lost if it was dirty. The request that found it is served as a miss.
+       Because the dirty bit is not trusted, the loss is reported as
+       TAG_UNCORR and not as LOST_DATA.
+     - ERR_UNCORR
+   * - Single-bit error in a victim-buffer word
+     - Corrected on read-out, reported as DATA_CORR.
+     - None
+   * - Double-bit error in a victim-buffer word
+     - Handled as uncorrectable dirty data leaving the array: the row is
+       written as read and the line is poisoned.
      - ERR_UNCORR
    * - Memory SLVERR or DECERR on a fill read
      - Waiting reads get that response on the transfers that use the failed

@@ -5,16 +5,20 @@
 module mnd_data_array
   import mnd_pkg::*;
 #(
-    parameter int unsigned NUM_SETS        = DEF_SETS,
-    parameter int unsigned NUM_WAYS        = DEF_WAYS,
-    parameter int unsigned HIT_QUEUE_DEPTH = 8,
-    parameter int unsigned MISS_WAIT_LIMIT = 8
+    parameter int unsigned NUM_SETS          = DEF_SETS,
+    parameter int unsigned NUM_WAYS          = DEF_WAYS,
+    parameter int unsigned HIT_QUEUE_DEPTH   = 8,
+    parameter int unsigned MISS_WAIT_LIMIT   = 8,
+    parameter int unsigned SCRUB_QUEUE_DEPTH = 4
 ) (
-    input  logic               clk,
-    input  logic               rst_n,
-           mnd_darray_if.array darray,
-           mnd_rdata_if.src    rdata,
-    output mnd_err_evt_t       err_evt
+    input  logic                     clk,
+    input  logic                     rst_n,
+           mnd_darray_if.array       darray,
+           mnd_rdata_if.src          rdata,
+           mnd_inject_if.src         scrub,
+           mnd_inject_if.src         fixup,
+    // One record per bank pair, for hit reads and read-modify-writes
+    output mnd_err_evt_t       [1:0] err_evt
 );
 
   localparam int unsigned SET_BITS = $clog2(NUM_SETS);
@@ -63,6 +67,8 @@ module mnd_data_array
     logic [SET_W-1:0]                                  set;
     logic [WAY_W-1:0]                                  way;
     logic                                              dirty;
+    logic                                              scrub;
+    logic                                              poisoned;
   } bank_op_t;
 
   // Bank row {set >> 1, way}; set and way bits above the geometry are zero
@@ -186,7 +192,14 @@ module mnd_data_array
     hit_op.set        = hit_candidate.set;
     hit_op.way        = hit_candidate.way;
     hit_op.dirty      = hit_candidate.dirty;
-    if (hit_candidate.write) begin
+    hit_op.scrub      = hit_candidate.scrub;
+    hit_op.poisoned   = hit_candidate.poisoned;
+    if (hit_candidate.scrub) begin
+      // Read, correct and write back both beats with no bytes of its own
+      hit_op.kind       = BANK_HIT_WRITE;
+      hit_op.read_bank  = '1;
+      hit_op.merge_bank = '1;
+    end else if (hit_candidate.write) begin
       hit_op.kind = BANK_HIT_WRITE;
       hit_op.be   = hit_candidate.wdata.be;
       hit_op.data = hit_candidate.wdata.data;
@@ -343,6 +356,16 @@ module mnd_data_array
   logic                               out_beat;
   logic                               out_last;
 
+  // A clean line whose requested beats hold an uncorrectable word is not
+  // answered here. The read becomes a refetch from memory, and its in-flight
+  // entry stays taken until the refetch fix-up passes S5.
+  logic      [ PAIRS-1:0]             refetch;
+
+  for (genvar p = 0; p < PAIRS; p++) begin : g_refetch
+    assign refetch[p] = (ret_kind_q[p] == BANK_HIT_READ) & ~ret_q[p].dirty & ~ret_q[p].poisoned &
+        |(beat_uncorrectable[p] & ret_q[p].beats);
+  end
+
   assign out_load = (ret_kind_q[0] == BANK_HIT_READ) | (ret_kind_q[1] == BANK_HIT_READ);
   assign out_pair = (ret_kind_q[1] == BANK_HIT_READ);
   assign out_beat = (&out_beats_q) ? out_first_q : out_beats_q[1];
@@ -354,7 +377,7 @@ module mnd_data_array
       out_valid_q <= 1'b0;
       out_beats_q <= '0;
     end else if (out_load) begin
-      out_valid_q <= |ret_q[out_pair].beats;
+      out_valid_q <= |ret_q[out_pair].beats & ~refetch[out_pair];
       out_beats_q <= ret_q[out_pair].beats;
     end else if (out_send) begin
       out_valid_q <= ~out_last;
@@ -365,8 +388,9 @@ module mnd_data_array
   always_ff @(posedge clk) begin
     if (out_load) begin
       out_data_q <= read_corrected[out_pair];
-      out_resp_q <= |(beat_uncorrectable[out_pair] & ret_q[out_pair].beats) ? RESP_SLVERR :
-          RESP_OKAY;
+      // A read hit of a line in the poison table answers SLVERR as a miss would
+      out_resp_q <= (|(beat_uncorrectable[out_pair] & ret_q[out_pair].beats) ||
+                     ret_q[out_pair].poisoned) ? RESP_SLVERR : RESP_OKAY;
       out_port_q <= ret_q[out_pair].port;
       out_tag_q <= ret_q[out_pair].tag;
       out_first_q <= ret_q[out_pair].first_beat;
@@ -396,7 +420,7 @@ module mnd_data_array
   always_comb begin
     done_set = '0;
     for (int p = 0; p < PAIRS; p++) begin
-      if (ret_kind_q[p] == BANK_HIT_READ) begin
+      if (ret_kind_q[p] == BANK_HIT_READ && !refetch[p]) begin
         done_set[ret_q[p].inflight] = 1'b1;
       end
       if ((iss_kind_q[p] == BANK_HIT_WRITE && !(|iss_q[p].merge_bank)) ||
@@ -474,12 +498,112 @@ module mnd_data_array
   assign darray.victim         = victim_q;
 
   // ==========================================================================
+  // Scrub requests
+  // ==========================================================================
+  // A hit read that corrected a word asks for its row to be rewritten. The
+  // request is registered after the decode and then waits in a short queue
+  // for the scheduler. One that finds the queue full is dropped, because the
+  // next read of the row asks again.
+  logic        scrub_wanted_q;
+  mnd_inject_t scrub_request_q;
+  logic        scrub_push;
+  logic        scrub_full;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scrub_wanted_q <= 1'b0;
+    end else begin
+      scrub_wanted_q <= out_load & |beat_corrected[out_pair] & ~refetch[out_pair];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_load) begin
+      scrub_request_q      <= '0;
+      scrub_request_q.op   <= OP_SCRUB;
+      scrub_request_q.line <= ret_q[out_pair].line;
+      scrub_request_q.set  <= ret_q[out_pair].set;
+      scrub_request_q.way  <= ret_q[out_pair].way;
+      scrub_request_q.part <= ret_q[out_pair].part;
+    end
+  end
+
+  assign scrub_push = scrub_wanted_q & ~scrub_full;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  mnd_fifo #(
+      .WIDTH($bits(mnd_inject_t)),
+      .DEPTH(SCRUB_QUEUE_DEPTH)
+  ) u_scrub_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(scrub_push),
+      .push_ready(),
+      .push_data (scrub_request_q),
+      .pop_valid (scrub.valid),
+      .pop_ready (scrub.ready),
+      .pop_data  (scrub.op),
+      .count     (),
+      .empty     (),
+      .full      (scrub_full)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // ==========================================================================
+  // Refetch fix-ups
+  // ==========================================================================
+  // One per read turned into a refetch. Each holds an in-flight entry, so the
+  // queue, as deep as the in-flight table, never refuses one.
+  logic        refetch_wanted_q;
+  mnd_inject_t refetch_request_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      refetch_wanted_q <= 1'b0;
+    end else begin
+      refetch_wanted_q <= |refetch;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_load) begin
+      refetch_request_q       <= '0;
+      refetch_request_q.op    <= OP_FIXUP;
+      refetch_request_q.fixup <= FIXUP_REFETCH;
+      refetch_request_q.line  <= ret_q[out_pair].line;
+      refetch_request_q.set   <= ret_q[out_pair].set;
+      refetch_request_q.way   <= ret_q[out_pair].way;
+      refetch_request_q.part  <= ret_q[out_pair].part;
+      refetch_request_q.mshr  <= MSHR_W'(ret_q[out_pair].inflight);
+    end
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  mnd_fifo #(
+      .WIDTH($bits(mnd_inject_t)),
+      .DEPTH(INFLIGHT_ENTRIES)
+  ) u_fixup_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(refetch_wanted_q),
+      .push_ready(),
+      .push_data (refetch_request_q),
+      .pop_valid (fixup.valid),
+      .pop_ready (fixup.ready),
+      .pop_data  (fixup.op),
+      .count     (),
+      .empty     (),
+      .full      ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // ==========================================================================
   // Error events
   // ==========================================================================
-  // One event per cycle; an uncorrectable error is reported ahead of a
-  // corrected one. The flags and the operation's fields are registered
-  // before the pick, so the event leaves one cycle after the data. The
-  // decode fills the return cycle, and no unit waits for the event.
+  // Each pair reports one event per hit access, the worst word deciding its
+  // kind. The flags and the operation's fields are registered first, so the
+  // event leaves one cycle after the data. Victim reads report through the
+  // write-back unit, which knows the line.
   typedef struct packed {
     logic [PART_W-1:0]      part;
     logic [LINE_ADDR_W-1:0] line;
@@ -491,8 +615,6 @@ module mnd_data_array
   logic        [PAIRS-1:0] pair_corrected_q;
   logic        [PAIRS-1:0] pair_uncorrectable_q;
   error_site_t             error_site_q         [PAIRS];
-  logic                    error_pair;
-  mnd_err_e                error_kind;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -500,8 +622,10 @@ module mnd_data_array
       pair_uncorrectable_q <= '0;
     end else begin
       for (int p = 0; p < PAIRS; p++) begin
-        pair_corrected_q[p]     <= |beat_corrected[p];
-        pair_uncorrectable_q[p] <= |beat_uncorrectable[p];
+        pair_corrected_q[p]     <= |beat_corrected[p] & (ret_kind_q[p] != BANK_VICTIM) &
+            ~ret_q[p].scrub;
+        pair_uncorrectable_q[p] <= |beat_uncorrectable[p] & (ret_kind_q[p] != BANK_VICTIM) &
+            ~ret_q[p].scrub;
       end
     end
   end
@@ -518,33 +642,19 @@ module mnd_data_array
     end
   end
 
-  always_comb begin
-    error_pair = 1'b0;
-    if (pair_uncorrectable_q[1] && !pair_uncorrectable_q[0]) begin
-      error_pair = 1'b1;
-    end else if (!(|pair_uncorrectable_q) && pair_corrected_q[1] && !pair_corrected_q[0]) begin
-      error_pair = 1'b1;
-    end
-
-    if (!pair_uncorrectable_q[error_pair]) begin
-      error_kind = ERR_DATA_CORR;
-    end else if (error_site_q[error_pair].dirty) begin
-      error_kind = ERR_DATA_UNCORR_DIRTY;
-    end else begin
-      error_kind = ERR_DATA_UNCORR_CLEAN;
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       err_evt <= '0;
     end else begin
-      err_evt.valid <= |(pair_corrected_q | pair_uncorrectable_q);
-      err_evt.kind  <= error_kind;
-      err_evt.part  <= error_site_q[error_pair].part;
-      err_evt.line  <= error_site_q[error_pair].line;
-      err_evt.set   <= error_site_q[error_pair].set;
-      err_evt.way   <= error_site_q[error_pair].way;
+      for (int p = 0; p < PAIRS; p++) begin
+        err_evt[p].valid <= pair_corrected_q[p] | pair_uncorrectable_q[p];
+        err_evt[p].kind  <= !pair_uncorrectable_q[p] ? ERR_DATA_CORR :
+            error_site_q[p].dirty ? ERR_DATA_UNCORR_DIRTY : ERR_DATA_UNCORR_CLEAN;
+        err_evt[p].part <= error_site_q[p].part;
+        err_evt[p].line <= error_site_q[p].line;
+        err_evt[p].set <= error_site_q[p].set;
+        err_evt[p].way <= error_site_q[p].way;
+      end
     end
   end
 

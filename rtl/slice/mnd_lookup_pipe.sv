@@ -171,11 +171,12 @@ module mnd_lookup_pipe
       err_evt <= '0;
     end else begin
       err_evt.valid <= s2_error;
-      err_evt.kind  <= |s2_uncorrectable ? ERR_TAG_UNCORR : ERR_TAG_CORR;
-      err_evt.part  <= s2_req.stamp.part;
-      err_evt.line  <= s2_line;
-      err_evt.set   <= s2_set;
-      err_evt.way   <= WAY_W'(s2_error_index);
+      err_evt.kind <= |s2_uncorrectable ? ERR_TAG_UNCORR : ERR_TAG_CORR;
+      err_evt.part  <= ((s2_op == OP_READ) || (s2_op == OP_WRITE)) ? s2_req.stamp.part :
+          s2_inject.part;
+      err_evt.line <= s2_line;
+      err_evt.set <= s2_set;
+      err_evt.way <= WAY_W'(s2_error_index);
     end
   end
 
@@ -228,8 +229,7 @@ module mnd_lookup_pipe
   localparam int unsigned PROT_COUNT_W = $clog2(NUM_WAYS + 1);
 
   function automatic logic [PROT_COUNT_W-1:0] cap_of(input logic [PROT_CAP_W-1:0] prot_cap);
-    return (32'(prot_cap) > MAX_PROT_CAP) ? PROT_COUNT_W'(MAX_PROT_CAP) :
-        PROT_COUNT_W'(prot_cap);
+    return (32'(prot_cap) > MAX_PROT_CAP) ? PROT_COUNT_W'(MAX_PROT_CAP) : PROT_COUNT_W'(prot_cap);
   endfunction
 
   logic [    NUM_WAYS-1:0] s3_owned_protected_bits;
@@ -252,8 +252,8 @@ module mnd_lookup_pipe
 
   // Slot pool probe for the replay and park markers
   assign sched.probe_valid = s3_valid & s3_request;
-  assign sched.probe_slot  = s3_slot;
-  assign sched.probe_line  = s3_line;
+  assign sched.probe_slot = s3_slot;
+  assign sched.probe_line = s3_line;
   assign sched.probe_write = s3_req.write;
 
   // ==========================================================================
@@ -288,15 +288,15 @@ module mnd_lookup_pipe
   end
 
   always_ff @(posedge clk) begin
-    s4_slot     <= s3_slot;
-    s4_op       <= s3_op;
-    s4_req      <= s3_req;
-    s4_inject   <= s3_inject;
-    s4_line     <= s3_line;
-    s4_set      <= s3_set;
-    s4_tags_q   <= s3_tags;
-    s4_states_q <= s3_states;
-    s4_match_q  <= s3_match;
+    s4_slot            <= s3_slot;
+    s4_op              <= s3_op;
+    s4_req             <= s3_req;
+    s4_inject          <= s3_inject;
+    s4_line            <= s3_line;
+    s4_set             <= s3_set;
+    s4_tags_q          <= s3_tags;
+    s4_states_q        <= s3_states;
+    s4_match_q         <= s3_match;
     s4_cap_room_q      <= (s3_owned_protected < s3_cap);
     s4_cap_room_held_q <= (s3_owned_protected <= s3_cap);
   end
@@ -342,6 +342,11 @@ module mnd_lookup_pipe
   assign s4_cap_room_held = s4_forward ? (s5_owned_protected <= s4_cap) : s4_cap_room_held_q;
 
   // In-flight table
+  logic                               s4_refetch;
+  logic             [ INFLIGHT_W-1:0] s4_refetch_index;
+  mnd_req_t                           s4_refetch_req;
+  logic                               s5_refetch;
+  logic             [ INFLIGHT_W-1:0] s5_refetch_index;
   logic                               inflight_line_busy;
   logic             [   MAX_WAYS-1:0] inflight_busy_ways;
   logic                               inflight_full;
@@ -361,6 +366,7 @@ module mnd_lookup_pipe
   logic             [     MSHR_W-1:0] s4_cmd_id;
   logic                               s4_victim_dirty;
   logic             [LINE_ADDR_W-1:0] s4_victim_line;
+  logic             [     PART_W-1:0] s4_victim_owner;
   logic                               s4_give;
   logic                               s4_wack;
   mnd_tag_t         [   NUM_WAYS-1:0] s4_next_tags;
@@ -374,20 +380,22 @@ module mnd_lookup_pipe
   mnd_inflight_table #(
       .ENTRIES(INFLIGHT_ENTRIES)
   ) u_inflight (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .lookup_line  (s4_line),
-      .lookup_set   (s4_set),
-      .line_busy    (inflight_line_busy),
-      .busy_ways    (inflight_busy_ways),
-      .full         (inflight_full),
-      .free_index   (inflight_free),
-      .alloc_valid  (s4_go & s4_hit),
-      .alloc_line   (s4_line),
-      .alloc_set    (s4_set),
-      .alloc_way    (s4_way),
-      .release_valid(darray.done_valid),
-      .release_index(darray.done_inflight)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .lookup_line          (s4_line),
+      .lookup_set           (s4_set),
+      .line_busy            (inflight_line_busy),
+      .busy_ways            (inflight_busy_ways),
+      .full                 (inflight_full),
+      .free_index           (inflight_free),
+      .alloc_valid          (s4_go & s4_hit),
+      .alloc_line           (s4_line),
+      .alloc_set            (s4_set),
+      .alloc_way            (s4_way),
+      .release_valid        (darray.done_valid),
+      .release_index        (darray.done_inflight),
+      .refetch_release_valid(s5_refetch),
+      .refetch_release_index(s5_refetch_index)
   );
 
   // MSHR lookup
@@ -419,6 +427,7 @@ module mnd_lookup_pipe
       .mshr_match_bypass  (mshr.s4_match_bypass),
       .mshr_merge_ok      (mshr.s4_merge_ok),
       .mshr_alloc_ok      (mshr.s4_alloc_ok),
+      .poisoned           (mshr.s4_poisoned),
       .cap_room           (s4_cap_room),
       .cap_room_held      (s4_cap_room_held),
       .max_age            (cfg.max_age),
@@ -435,6 +444,7 @@ module mnd_lookup_pipe
       .mshr_id            (s4_cmd_id),
       .victim_dirty       (s4_victim_dirty),
       .victim_line        (s4_victim_line),
+      .victim_owner       (s4_victim_owner),
       .rsp_give           (s4_give),
       .wack               (s4_wack),
       .next_tags          (s4_next_tags),
@@ -462,6 +472,8 @@ module mnd_lookup_pipe
   logic             [  NUM_PARTS-1:0] s5_sweep_parts;
   logic             [LINE_ADDR_W-1:0] s5_line;
   logic                               s5_hit;
+  logic                               s5_scrub;
+  logic                               s5_poisoned;
   mnd_ser_outcome_e                   s5_outcome;
   logic             [      WAY_W-1:0] s5_way;
   logic                               s5_line_dirty;
@@ -471,9 +483,12 @@ module mnd_lookup_pipe
   logic             [     MSHR_W-1:0] s5_cmd_id;
   logic                               s5_victim_dirty;
   logic             [LINE_ADDR_W-1:0] s5_victim_line;
+  logic             [     PART_W-1:0] s5_victim_owner;
   logic                               s5_give;
   logic                               s5_wack;
   mnd_count_evt_t                     s5_count;
+  logic             [     PART_W-1:0] s4_owner;
+  logic             [     PART_W-1:0] s5_owner;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -489,6 +504,8 @@ module mnd_lookup_pipe
     if (!rst_n) begin
       s5_valid     <= 1'b0;
       s5_hit       <= 1'b0;
+      s5_scrub     <= 1'b0;
+      s5_refetch   <= 1'b0;
       s5_cmd_valid <= 1'b0;
       s5_give      <= 1'b0;
       s5_wack      <= 1'b0;
@@ -496,6 +513,8 @@ module mnd_lookup_pipe
     end else begin
       s5_valid               <= s4_go;
       s5_hit                 <= s4_go & s4_hit;
+      s5_scrub               <= s4_go & s4_hit & (s4_op == OP_SCRUB);
+      s5_refetch             <= s4_go & s4_refetch;
       s5_cmd_valid           <= s4_cmd_valid;
       s5_give                <= s4_give;
       s5_wack                <= s4_wack;
@@ -509,27 +528,77 @@ module mnd_lookup_pipe
   end
 
   always_ff @(posedge clk) begin
-    s5_op           <= s4_op;
-    s5_req          <= s4_req;
-    s5_inject_part  <= s4_inject.part;
-    s5_sweep_parts  <= (s4_op == OP_SWEEP) ? s4_inject.sweep_parts : '0;
-    s5_line         <= s4_line;
-    s5_set          <= s4_set;
-    s5_tags         <= s4_next_tags;
-    s5_states       <= s4_next_states;
-    s5_outcome      <= s4_outcome;
-    s5_way          <= s4_way;
-    s5_line_dirty   <= s4_line_dirty;
-    s5_inflight     <= inflight_free;
-    s5_cmd          <= s4_cmd;
-    s5_cmd_id       <= s4_cmd_id;
-    s5_victim_dirty <= s4_victim_dirty;
-    s5_victim_line  <= s4_victim_line;
+    s5_op            <= s4_op;
+    s5_req           <= s4_refetch ? s4_refetch_req : s4_req;
+    s5_refetch_index <= s4_refetch_index;
+    s5_inject_part   <= s4_inject.part;
+    s5_sweep_parts   <= (s4_op == OP_SWEEP) ? s4_inject.sweep_parts : '0;
+    s5_line          <= s4_line;
+    s5_set           <= s4_set;
+    s5_tags          <= s4_next_tags;
+    s5_states        <= s4_next_states;
+    s5_outcome       <= s4_outcome;
+    s5_way           <= s4_way;
+    s5_line_dirty    <= s4_line_dirty;
+    s5_inflight      <= inflight_free;
+    s5_cmd           <= s4_cmd;
+    s5_cmd_id        <= s4_cmd_id;
+    s5_victim_dirty  <= s4_victim_dirty;
+    s5_victim_line   <= s4_victim_line;
+    s5_victim_owner  <= s4_victim_owner;
+    s5_owner         <= s4_owner;
+    s5_poisoned      <= mshr.s4_poisoned & s4_request & ~s4_req.write;
+  end
+
+  // Read targets of hits in flight
+  // A clean-line read hit that finds an uncorrectable word becomes a refetch.
+  // Its fix-up names the read's in-flight entry, and the read's target is
+  // taken from here into the MSHR command, so the read keeps its place.
+  logic [PORT_W-1:0] target_port_q  [INFLIGHT_ENTRIES];
+  logic [ ROB_W-1:0] target_tag_q   [INFLIGHT_ENTRIES];
+  logic [ BEATS-1:0] target_beats_q [INFLIGHT_ENTRIES];
+  logic              target_first_q [INFLIGHT_ENTRIES];
+  logic [S_ID_W-1:0] target_axi_id_q[INFLIGHT_ENTRIES];
+
+  always_ff @(posedge clk) begin
+    if (s5_hit) begin
+      target_port_q[s5_inflight]   <= s5_req.port;
+      target_tag_q[s5_inflight]    <= s5_req.tag;
+      target_beats_q[s5_inflight]  <= s5_req.beats;
+      target_first_q[s5_inflight]  <= s5_req.first_beat;
+      target_axi_id_q[s5_inflight] <= s5_req.axi_id;
+    end
+  end
+
+  assign s4_refetch = (s4_op == OP_FIXUP) && (s4_inject.fixup == FIXUP_REFETCH);
+  assign s4_refetch_index = s4_inject.mshr[INFLIGHT_W-1:0];
+
+  always_comb begin
+    s4_refetch_req            = '0;
+    s4_refetch_req.line       = s4_inject.line;
+    s4_refetch_req.beats      = target_beats_q[s4_refetch_index];
+    s4_refetch_req.first_beat = target_first_q[s4_refetch_index];
+    s4_refetch_req.port       = target_port_q[s4_refetch_index];
+    s4_refetch_req.tag        = target_tag_q[s4_refetch_index];
+    s4_refetch_req.axi_id     = target_axi_id_q[s4_refetch_index];
+    s4_refetch_req.stamp.part = s4_inject.part;
+  end
+
+  // Data errors of a hit count for the owner of the line
+  always_comb begin
+    s4_owner = '0;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (s4_match[w]) begin
+        s4_owner |= s4_tags[w].owner;
+      end
+    end
   end
 
   // Data array hit
   assign darray.hit_valid = s5_hit;
-  assign darray.hit.write = s5_req.write;
+  assign darray.hit.write = s5_req.write | s5_scrub;
+  assign darray.hit.scrub = s5_scrub;
+  assign darray.hit.poisoned = s5_poisoned;
   assign darray.hit.set = s5_set;
   assign darray.hit.way = s5_way;
   assign darray.hit.beats = s5_req.beats;
@@ -537,7 +606,7 @@ module mnd_lookup_pipe
   assign darray.hit.port = s5_req.port;
   assign darray.hit.tag = s5_req.tag;
   assign darray.hit.line = s5_line;
-  assign darray.hit.part = s5_req.stamp.part;
+  assign darray.hit.part = s5_owner;
   assign darray.hit.dirty = s5_line_dirty;
   assign darray.hit.inflight = s5_inflight;
   assign darray.hit.wdata = sched.wdata;
@@ -551,6 +620,7 @@ module mnd_lookup_pipe
   assign mshr.cmd.way = s5_way;
   assign mshr.cmd.victim_dirty = s5_victim_dirty;
   assign mshr.cmd.victim_line = s5_victim_line;
+  assign mshr.cmd.victim_owner = s5_victim_owner;
   assign mshr.cmd.req = s5_req;
   assign mshr.cmd.wdata = sched.wdata;
 

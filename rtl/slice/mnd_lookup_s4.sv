@@ -9,63 +9,66 @@ module mnd_lookup_s4
     parameter int unsigned NUM_WAYS = DEF_WAYS
 ) (
     // Operation in S4
-    input  logic                                      valid,
-    input  mnd_op_e                                   op,
+    input  logic                               valid,
+    input  mnd_op_e                            op,
     /* verilator lint_off UNUSEDSIGNAL */
     // Records are passed whole; S4 reads the fields that steer its outcome.
     // Set bits above log2(NUM_SETS) are zero.
-    input  mnd_req_t                                  req,
-    input  mnd_inject_t                               inject,
-    input  logic             [             SET_W-1:0] set,
+    input  mnd_req_t                           req,
+    input  mnd_inject_t                        inject,
+    input  logic             [      SET_W-1:0] set,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  mnd_tag_t         [          NUM_WAYS-1:0] tags,
-    input  mnd_state_t       [          NUM_WAYS-1:0] states,
-    input  logic             [          NUM_WAYS-1:0] match,
+    input  mnd_tag_t         [   NUM_WAYS-1:0] tags,
+    input  mnd_state_t       [   NUM_WAYS-1:0] states,
+    input  logic             [   NUM_WAYS-1:0] match,
     // Conflicts
-    input  logic                                      inflight_line_busy,
-    input  logic             [          NUM_WAYS-1:0] inflight_busy_ways,
-    input  logic                                      inflight_full,
-    input  logic                                      replay_marker,
-    input  logic                                      park_marker,
-    input  logic                                      mshr_waiter,
+    input  logic                               inflight_line_busy,
+    input  logic             [   NUM_WAYS-1:0] inflight_busy_ways,
+    input  logic                               inflight_full,
+    input  logic                               replay_marker,
+    input  logic                               park_marker,
+    input  logic                               mshr_waiter,
     // MSHR file answers
-    input  logic                                      mshr_match,
-    input  logic             [            MSHR_W-1:0] mshr_match_id,
-    input  logic                                      mshr_match_bypass,
-    input  logic                                      mshr_merge_ok,
-    input  logic                                      mshr_alloc_ok,
+    input  logic                               mshr_match,
+    input  logic             [     MSHR_W-1:0] mshr_match_id,
+    input  logic                               mshr_match_bypass,
+    input  logic                               mshr_merge_ok,
+    input  logic                               mshr_alloc_ok,
+    // Poison table answer
+    input  logic                               poisoned,
     // Protected lines of the requester's partition in the set are below
     // the cap, and at most at the cap
-    input  logic                                      cap_room,
-    input  logic                                      cap_room_held,
+    input  logic                               cap_room,
+    input  logic                               cap_room_held,
     // Protection age limit per partition, for the aging sweep
-    input  logic             [             AGE_W-1:0] max_age         [NUM_PARTS],
+    input  logic             [      AGE_W-1:0] max_age            [NUM_PARTS],
     // Outcome
-    output logic                                      go,
-    output logic                                      replay,
-    output logic                                      park,
-    output logic                                      park_mshr,
-    output logic                                      hit,
-    output mnd_ser_outcome_e                          outcome,
-    output logic             [             WAY_W-1:0] way,
-    output logic                                      line_dirty,
+    output logic                               go,
+    output logic                               replay,
+    output logic                               park,
+    output logic                               park_mshr,
+    output logic                               hit,
+    output mnd_ser_outcome_e                   outcome,
+    output logic             [      WAY_W-1:0] way,
+    output logic                               line_dirty,
     // Dispatch
-    output logic                                      mshr_cmd_valid,
-    output mnd_mshr_cmd_e                             mshr_cmd,
-    output logic             [            MSHR_W-1:0] mshr_id,
-    output logic                                      victim_dirty,
-    output logic             [       LINE_ADDR_W-1:0] victim_line,
-    output logic                                      rsp_give,
-    output logic                                      wack,
+    output logic                               mshr_cmd_valid,
+    output mnd_mshr_cmd_e                      mshr_cmd,
+    output logic             [     MSHR_W-1:0] mshr_id,
+    output logic                               victim_dirty,
+    output logic             [LINE_ADDR_W-1:0] victim_line,
+    output logic             [     PART_W-1:0] victim_owner,
+    output logic                               rsp_give,
+    output logic                               wack,
     // Rows written in S5
-    output mnd_tag_t         [          NUM_WAYS-1:0] next_tags,
-    output mnd_state_t       [          NUM_WAYS-1:0] next_states,
+    output mnd_tag_t         [   NUM_WAYS-1:0] next_tags,
+    output mnd_state_t       [   NUM_WAYS-1:0] next_states,
     // Counter event
-    output logic                                      count_valid,
-    output logic                                      count_hit,
-    output logic                                      count_miss,
-    output logic                                      count_bypass,
-    output logic                                      count_prot_overflow
+    output logic                               count_valid,
+    output logic                               count_hit,
+    output logic                               count_miss,
+    output logic                               count_bypass,
+    output logic                               count_prot_overflow
 );
 
   localparam int unsigned SET_BITS = $clog2(NUM_SETS);
@@ -154,10 +157,12 @@ module mnd_lookup_s4
 
   always_comb begin
     logic [TAG_W-1:0] victim_tag;
-    victim_tag = '0;
+    victim_tag   = '0;
+    victim_owner = '0;
     for (int w = 0; w < NUM_WAYS; w++) begin
       if (victim_onehot[w]) begin
-        victim_tag = tags[w].tag;
+        victim_tag   = tags[w].tag;
+        victim_owner = tags[w].owner;
       end
     end
     victim_line = (LINE_ADDR_W'(victim_tag) << SET_BITS) | LINE_ADDR_W'(set[SET_BITS-1:0]);
@@ -195,6 +200,10 @@ module mnd_lookup_s4
   logic merge;
   logic allocate;
   logic bypass;
+  logic poisoned_read;
+  logic scrub_go;
+  logic refetch_fixup;
+  logic refetch_wait;
 
   assign allocate_policy = is_write ? (req.stamp.cfg.write_alloc |
                                        (req.stash & req.stamp.cfg.stash_en)) :
@@ -208,19 +217,35 @@ module mnd_lookup_s4
   assign park_request = ~replay_request & (park_marker | (mshr_match & ~mshr_merge_ok) |
                                            (new_miss & (~mshr_alloc_ok | mshr_waiter)));
 
-  assign go = valid & (~is_request | (~replay_request & ~park_request));
-  assign replay = valid & is_request & replay_request;
+  // A refetch fix-up needs an MSHR for the line and waits in the replay
+  // queue until one is free. The in-flight entry of its read keeps every
+  // other request of the line behind it meanwhile.
+  assign refetch_fixup = (op == OP_FIXUP) & (inject.fixup == FIXUP_REFETCH);
+  assign refetch_wait = refetch_fixup & ~mshr_alloc_ok;
+
+  assign go = valid & ((~is_request & ~refetch_wait) | (is_request & ~replay_request &
+                                                        ~park_request));
+  assign replay = valid & ((is_request & replay_request) | refetch_wait);
   assign park = valid & is_request & park_request;
   assign park_mshr = park & ~park_marker & new_miss;
 
+  // A read of a poisoned line is served as a miss whose fill answers SLVERR
+  assign poisoned_read = is_request & ~is_write & poisoned;
+
+  // A scrub rewrites its row only while the line is still in the way it was
+  // read from and no hit of the line is in flight, so it never overwrites a
+  // newer write. Otherwise it is a no-op.
+  assign scrub_go = (op == OP_SCRUB) & tag_hit & (WAY_W'(hit_index) == inject.way) &
+      ~inflight_line_busy & ~inflight_full;
+
   assign merge = is_request & mshr_match;
-  assign hit = is_request & ~mshr_match & tag_hit;
+  assign hit = (is_request & ~mshr_match & tag_hit) | scrub_go;
   assign allocate = is_request & new_miss & allocate_policy & victim_found;
   assign bypass = is_request & new_miss & ~allocate;
 
   always_comb begin
     if (!is_request) begin
-      outcome = SER_OTHER;
+      outcome = scrub_go ? SER_HIT : SER_OTHER;
       way     = inject.way;
     end else if (merge) begin
       outcome = SER_MISS_MERGE;
@@ -235,6 +260,9 @@ module mnd_lookup_s4
       outcome = SER_BYPASS;
       way     = '0;
     end
+    if (poisoned_read) begin
+      outcome = SER_POISONED;
+    end
   end
 
   // ==========================================================================
@@ -246,10 +274,10 @@ module mnd_lookup_s4
       (inject.fixup == FIXUP_FILL_DONE || inject.fixup == FIXUP_FILL_ERROR);
 
   always_comb begin
-    mshr_cmd_valid = go & ((is_request & ~hit) | fill_fixup);
+    mshr_cmd_valid = go & ((is_request & ~hit) | fill_fixup | refetch_fixup);
     mshr_id        = '0;
     if (!is_request) begin
-      mshr_cmd = MSHR_RETIRE;
+      mshr_cmd = refetch_fixup ? MSHR_REFETCH : MSHR_RETIRE;
       mshr_id  = inject.mshr;
     end else if (merge) begin
       mshr_cmd = MSHR_MERGE;
@@ -263,8 +291,9 @@ module mnd_lookup_s4
 
   // Reads that do not hit get their data from the MSHR file, so their
   // response space goes back; a write keeps it for its acknowledgement.
-  assign rsp_give = (replay | park | (go & is_request & ~is_write & ~hit));
-  assign wack     = go & is_request & is_write;
+  assign rsp_give = (replay & is_request) | park | (go & is_request & ~is_write & ~hit) |
+      (go & refetch_fixup);
+  assign wack = go & is_request & is_write;
 
   // ==========================================================================
   // Row updates
@@ -369,6 +398,12 @@ module mnd_lookup_s4
                   inject_states[w].readers = states[w].readers - READERS_W'(inject.merged_reads);
                 end
               end
+              // The way keeps its line with the fill pending, so requests of
+              // the line merge into the refetch's MSHR
+              FIXUP_REFETCH: begin
+                inject_tags[w].dirty     = 1'b0;
+                inject_states[w].pending = 1'b1;
+              end
               FIXUP_FILL_ERROR, FIXUP_INVALIDATE: begin
                 inject_tags[w].valid     = 1'b0;
                 inject_tags[w].dirty     = 1'b0;
@@ -424,9 +459,9 @@ module mnd_lookup_s4
   // A merge into a bypass MSHR is served without allocating, so it counts
   // as a bypass
   assign count_valid         = go & is_request;
-  assign count_hit           = hit;
-  assign count_miss          = (merge & ~mshr_match_bypass) | allocate;
-  assign count_bypass        = (merge & mshr_match_bypass) | bypass;
+  assign count_hit           = hit & ~poisoned_read;
+  assign count_miss          = (merge & ~mshr_match_bypass) | allocate | poisoned_read;
+  assign count_bypass        = ((merge & mshr_match_bypass) | bypass) & ~poisoned_read;
   assign count_prot_overflow = ((hit | merge) & restash_overflow) | (allocate & alloc_overflow);
 
 endmodule

@@ -45,7 +45,7 @@ module tb_mnd_lookup_pipe;
   mnd_rdata_if rdata ();
   mnd_count_evt_t count_evt;
   mnd_err_evt_t tag_err;
-  mnd_err_evt_t data_err;
+  mnd_err_evt_t [1:0] data_err;
   logic init_done;
 
   mnd_slice_sched #(
@@ -89,6 +89,8 @@ module tb_mnd_lookup_pipe;
       .rst_n  (rst_n),
       .darray (darray.array),
       .rdata  (rdata.src),
+      .scrub  (scrub.src),
+      .fixup  (fixup_darray.src),
       .err_evt(data_err)
   );
 
@@ -646,18 +648,14 @@ module tb_mnd_lookup_pipe;
   mnd_inject_t sweep_queue[$];
 
   initial begin
-    fixup_mshr.valid   = 1'b0;
-    fixup_mshr.op      = '0;
-    fixup_darray.valid = 1'b0;
-    fixup_darray.op    = '0;
-    scrub.valid        = 1'b0;
-    scrub.op           = '0;
-    maint.valid        = 1'b0;
-    maint.op           = '0;
-    sweep.valid        = 1'b0;
-    sweep.op           = '0;
-    darray.miss_valid  = 1'b0;
-    darray.miss        = '0;
+    fixup_mshr.valid  = 1'b0;
+    fixup_mshr.op     = '0;
+    maint.valid       = 1'b0;
+    maint.op          = '0;
+    sweep.valid       = 1'b0;
+    sweep.op          = '0;
+    darray.miss_valid = 1'b0;
+    darray.miss       = '0;
   end
 
   always @(negedge clk) begin
@@ -1194,7 +1192,7 @@ module tb_mnd_lookup_pipe;
         end
       end
 
-      if (tag_err.valid || data_err.valid) begin
+      if (tag_err.valid || data_err[0].valid || data_err[1].valid) begin
         $error("error event without an injected error");
         errors++;
       end
