@@ -54,10 +54,6 @@ bit           expect_irq_uncorr;
 bit           expect_irq_lost;
 bit           expect_irq_poison_full;
 
-// A dirty victim with an uncorrectable word logs DATA_UNCORR_DIRTY, counted
-// in ERR_UNCORR, ahead of its POISON_ENTER or POISON_FULL
-bit           victim_uncorr_logged = 1'b1;
-
 // Tag and state errors go to the partition of the operation that found
 // them, since an uncorrectable entry holds no owner to trust
 
@@ -147,17 +143,23 @@ function int unsigned events_since_clear();
   return err_events.size() - err_log_start;
 endfunction
 
-// Event the error log must hold: the first since the last clear, and of
-// several in that cycle the one of the lowest slice
-function bit expected_log_event(output err_event_t first);
-  if (events_since_clear() == 0) return 1'b0;
+// Events the error log may hold: the first since the last clear, of several
+// in that cycle those of the lowest slice, any of them (section 8.2)
+function void expected_log_events(ref err_event_t candidates[$]);
+  err_event_t first;
+  candidates.delete();
+  if (events_since_clear() == 0) return;
   first = err_events[err_log_start];
   for (int i = err_log_start + 1; i < err_events.size(); i++) begin
     if (err_events[i].cycle == first.cycle && err_events[i].slice < first.slice) begin
       first = err_events[i];
     end
   end
-  return 1'b1;
+  for (int i = err_log_start; i < err_events.size(); i++) begin
+    if (err_events[i].cycle == first.cycle && err_events[i].slice == first.slice) begin
+      candidates.push_back(err_events[i]);
+    end
+  end
 endfunction
 
 function void clear_err_log();
@@ -174,11 +176,12 @@ function bit poison_table_full();
   return 1'b0;
 endfunction
 
-// IRQ_STATUS cleared by software; a full poison table sets its bit again
-function void clear_irq_expect();
-  expect_irq_uncorr      = 1'b0;
-  expect_irq_lost        = 1'b0;
-  expect_irq_poison_full = poison_table_full();
+// IRQ_STATUS bits cleared by software, in register order (ERR_UNCORR,
+// LOST_DATA, POISON_FULL); a full poison table sets its bit again
+function void clear_irq_expect(bit [2:0] cleared = 3'b111);
+  if (cleared[0]) expect_irq_uncorr = 1'b0;
+  if (cleared[1]) expect_irq_lost = 1'b0;
+  if (cleared[2]) expect_irq_poison_full = poison_table_full();
 endfunction
 
 function bit is_poisoned(int slice, line_addr_t line);
@@ -207,6 +210,9 @@ function void inject_data_fault(line_addr_t line, int beat, bit uncorrectable);
       (data_faults.exists(line) && data_faults[line].uncorrectable);
   fault.found         = 1'b0;
   data_faults[line]   = fault;
+  // A clean line with an uncorrectable word is invalidated and refetched,
+  // which no allocation record shows
+  if (uncorrectable && !cached_dirty(line)) lines.forget_line(slice_of(line), line);
 endfunction
 
 function void inject_tag_fault(int slice, int set, int way, bit uncorrectable);
@@ -214,6 +220,26 @@ function void inject_tag_fault(int slice, int set, int way, bit uncorrectable);
   fault.way           = way;
   fault.uncorrectable = uncorrectable;
   tag_faults[slice*MAX_SETS+set].push_back(fault);
+  if (uncorrectable) lines.forget_way(slice, set, way);
+endfunction
+
+// A dirty victim already out of the array picks up a fault in the victim
+// buffer; it is found when the buffer is read for the write-back
+function void inject_victim_fault(int slice, int set, int way, line_addr_t line, int owner,
+                                  bit uncorrectable, longint cycle);
+  if (!uncorrectable) begin
+    log_event(ERR_DATA_CORR, slice, owner, line, set, way, cycle);
+    return;
+  end
+  log_event(ERR_DATA_UNCORR_DIRTY, slice, owner, line, set, way, cycle);
+  if (poison_tables[slice].size() < POISON_ENTRIES) begin
+    poison_tables[slice].push_back(line);
+    log_event(ERR_POISON_ENTER, slice, owner, line, set, way, cycle);
+    if (poison_tables[slice].size() == POISON_ENTRIES) expect_irq_poison_full = 1'b1;
+  end else begin
+    log_event(ERR_POISON_FULL, slice, owner, line, set, way, cycle);
+  end
+  data_unknown[line] = 1'b1;
 endfunction
 
 // ============================================================================
@@ -253,9 +279,8 @@ function void evict(int slice, int set, int way, line_addr_t incoming, longint c
   if (victim.line == incoming) return;
   if (victim.dirty && data_faults.exists(victim.line)) begin
     if (data_faults[victim.line].uncorrectable) begin
-      if (victim_uncorr_logged) begin
-        log_event(ERR_DATA_UNCORR_DIRTY, slice, victim.owner, victim.line, set, way, cycle);
-      end
+      // DATA_UNCORR_DIRTY, counted in ERR_UNCORR, ahead of the poison event
+      log_event(ERR_DATA_UNCORR_DIRTY, slice, victim.owner, victim.line, set, way, cycle);
       if (poison_tables[slice].size() < POISON_ENTRIES) begin
         poison_tables[slice].push_back(victim.line);
         log_event(ERR_POISON_ENTER, slice, victim.owner, victim.line, set, way, cycle);
@@ -381,7 +406,9 @@ function void ecc_request(int slice, mnd_ser_t rec, mnd_model_visit visit, longi
   endcase
 endfunction
 
-// Injected operations: a scrub writes the corrected row back
+// Injected operations: a scrub with outcome SER_HIT writes the corrected row
+// back, one with SER_OTHER found the line gone, busy or rewritten and did
+// nothing, so a later read finds the error again
 function void ecc_other_record(int slice, mnd_ser_t rec, longint cycle);
   if (rec.op == OP_SCRUB || rec.op == OP_FIXUP) begin
     find_tag_faults(slice, set_of(rec.line), int'(rec.part), cycle);
@@ -390,8 +417,8 @@ function void ecc_other_record(int slice, mnd_ser_t rec, longint cycle);
     scrub_due.delete(rec.line);
     scrub_records[rec.line] = scrub_records.exists(rec.line) ? scrub_records[rec.line] + 1 : 1;
   end
-  if (rec.op == OP_SCRUB && data_faults.exists(rec.line) && !data_faults[rec.line].uncorrectable &&
-      data_faults[rec.line].found) begin
+  if (rec.op == OP_SCRUB && rec.outcome == SER_HIT && data_faults.exists(rec.line) &&
+      !data_faults[rec.line].uncorrectable && data_faults[rec.line].found) begin
     data_faults.delete(rec.line);
   end
 endfunction

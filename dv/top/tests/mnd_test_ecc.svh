@@ -78,44 +78,49 @@ function automatic string event_text(int unsigned kind, int slice, int part, int
                    kind_name.name(), slice, part, set, way, line);
 endfunction
 
-// The log against the model's first event since the last clear
+// The log against the model's first events since the last clear
 task automatic check_err_log(string where);
   int unsigned status;
   int unsigned address_low;
   int unsigned address_high;
   line_addr_t  line;
-  mnd_ref_model::err_event_t expected;
-  bit          present = model.expected_log_event(expected);
+  bit          matched = 1'b0;
+  string       expected_text = "";
+  mnd_ref_model::err_event_t candidates[$];
+  model.expected_log_events(candidates);
   apb_read(regs("MND_ERRLOG_STATUS"), status);
   apb_read(regs("MND_ERRLOG_ADDR_LO"), address_low);
   apb_read(regs("MND_ERRLOG_ADDR_HI"), address_high);
   line = {address_high[7:0], address_low[31:6]};
-  if (!present) begin
+  if (candidates.size() == 0) begin
     require((status & regs("MND_ERRLOG_VALID")) == 0, $sformatf(
             "%s: error log valid with %s, no error expected", where, event_text(
             log_field(status, "KIND"), log_field(status, "SLICE"), log_field(status, "PART"),
             log_field(status, "SET"), log_field(status, "WAY"), line)));
     return;
   end
+  foreach (candidates[i]) begin
+    mnd_ref_model::err_event_t expected = candidates[i];
+    expected_text = {expected_text, i == 0 ? "" : " or ", event_text(
+                     expected.kind, expected.slice, expected.part, expected.set, expected.way,
+                     expected.line)};
+    if (log_field(status, "KIND") == expected.kind && log_field(status, "SLICE") == expected.slice
+        && line == expected.line && (!kind_has_way(expected.kind) || (
+        log_field(status, "PART") == expected.part && log_field(status, "SET") == expected.set &&
+        log_field(status, "WAY") == expected.way))) begin
+      matched = 1'b1;
+    end
+  end
   if ((status & regs("MND_ERRLOG_VALID")) == 0) begin
-    tb_error($sformatf("%s: error log empty, expected %s", where, event_text(
-             expected.kind, expected.slice, expected.part, expected.set, expected.way,
-             expected.line)));
+    tb_error($sformatf("%s: error log empty, expected %s", where, expected_text));
     return;
   end
   require(((status & regs("MND_ERRLOG_OVERFLOW")) != 0) == (model.events_since_clear() > 1),
           $sformatf("%s: error log OVERFLOW=%0b after %0d errors", where,
                     (status & regs("MND_ERRLOG_OVERFLOW")) != 0, model.events_since_clear()));
-  if (log_field(status, "KIND") != expected.kind || log_field(status, "SLICE") != expected.slice ||
-      line != expected.line || (kind_has_way(expected.kind) && (
-      log_field(status, "PART") != expected.part || log_field(status, "SET") != expected.set ||
-      log_field(status, "WAY") != expected.way))) begin
-    tb_error($sformatf("%s: error log holds %s, expected %s", where, event_text(
-             log_field(status, "KIND"), log_field(status, "SLICE"), log_field(status, "PART"),
-             log_field(status, "SET"), log_field(status, "WAY"), line), event_text(
-             expected.kind, expected.slice, expected.part, expected.set, expected.way,
-             expected.line)));
-  end
+  require(matched, $sformatf("%s: error log holds %s, expected %s", where, event_text(
+          log_field(status, "KIND"), log_field(status, "SLICE"), log_field(status, "PART"),
+          log_field(status, "SET"), log_field(status, "WAY"), line), expected_text));
 endtask
 
 task automatic check_irq(string where);
@@ -411,7 +416,7 @@ task automatic test_ecc_dirty_read();
             model.expect_err_uncorr[ONE_WAY_PART]));
 
     apb_write(regs("MND_IRQ_STATUS"), regs("MND_IRQ_ERR_UNCORR"));
-    model.clear_irq_expect();
+    model.clear_irq_expect(3'b001);
     repeat (2) @(posedge clk);
     require(irq === 1'b0, $sformatf("%s: irq still high after IRQ_STATUS was cleared", where));
 
@@ -708,12 +713,12 @@ task automatic test_ecc_poison_full();
   begin
     int unsigned status;
     apb_read(regs("MND_ERRLOG_STATUS"), status);
-    require(log_field(status, "KIND") == ERR_POISON_FULL ||
-            (model.victim_uncorr_logged && log_field(status, "KIND") == ERR_DATA_UNCORR_DIRTY),
+    require(log_field(status, "KIND") inside {ERR_POISON_FULL, ERR_DATA_UNCORR_DIRTY},
             $sformatf("poison_full: log kind %0d after the fifth line", log_field(status, "KIND")));
+    require(model.err_events[$].kind == ERR_POISON_FULL, "poison_full: model made no POISON_FULL");
   end
   apb_write(regs("MND_IRQ_STATUS"), regs("MND_IRQ_POISON_FULL"));
-  model.clear_irq_expect();
+  model.clear_irq_expect(3'b100);
   check_irq("poison_full while full");
 
   write_line_now(2, lines[0], ANY_WAY_PART);
@@ -721,8 +726,68 @@ task automatic test_ecc_poison_full();
   read_line_now(3, lines[1], ANY_WAY_PART, RESP_SLVERR, "poison_full entry kept");
   check_err_state("poison_full after a full-line write");
   apb_write(regs("MND_IRQ_STATUS"), regs("MND_IRQ_POISON_FULL"));
-  model.clear_irq_expect();
+  model.clear_irq_expect(3'b100);
   check_irq("poison_full no longer full");
+endtask
+
+// ============================================================================
+// Victim buffer
+// ============================================================================
+
+// A write-back waits in the victim buffer while an earlier write-back of the
+// same line has no B (section 4.3). The memory delays that B, so the second
+// write-back of line X sits in the buffer while every entry takes the same
+// flip: a single-bit upset is corrected on the way to memory, a double-bit
+// one poisons X like an uncorrectable word in the array.
+task automatic test_ecc_victim_buffer();
+  ecc_setup();
+  for (int round = 0; round < 4; round++) begin
+    line_addr_t   lines[$];
+    line_addr_t   line;
+    line_addr_t   other;
+    line_place_t  place;
+    mnd_mem_state memory;
+    bit           uncorrectable = round >= 2;
+    string        where = $sformatf("victim_buffer round %0d (%s)", round,
+                                    uncorrectable ? "double" : "single");
+    ram_row_t     mask = '0;
+    int unsigned  writes_before;
+    fresh_set_lines(round % NUM_SLICES, 50 + round, 2, lines);
+    line   = lines[0];
+    other  = lines[1];
+    memory = get_memory(model.memory_port_of(line));
+    place_in_way0(line, 1'b1, where);
+    place = place_of(line);
+    extra_bound = 1000;
+    update_bound();
+
+    // First write-back of the line, its B held back
+    memory.commit_delay[line] = 800;
+    writes_before = memory.writes_seen.exists(line) ? memory.writes_seen[line] : 0;
+    write_line_now(1, other, ONE_WAY_PART);
+    write_line_now(2, line, ONE_WAY_PART);
+    send(3, make_line_write(addr_of(other), 4, ONE_WAY_PART));
+    repeat (100) @(posedge clk);
+    require(memory.writes_seen.exists(line) && memory.writes_seen[line] == writes_before + 1,
+            $sformatf("%s: the first write-back of line %09h is not at the memory", where, line));
+
+    // The second write-back waits in the buffer for the first one's B
+    mask[CODEWORD_W*(round%9)+DOUBLE_FIRST] = 1'b1;
+    if (uncorrectable) mask[CODEWORD_W*(round%9)+DOUBLE_SECOND] = 1'b1;
+    for (int entry = 0; entry < NUM_MSHRS; entry++) flip_ram(victim_ram(place.slice), entry, mask);
+    model.inject_victim_fault(place.slice, place.set, 0, line, ONE_WAY_PART, uncorrectable,
+                              cycle);
+    settle(900);
+    require(memory.writes_seen[line] == writes_before + 2, $sformatf(
+            "%s: %0d write-backs of line %09h, two expected", where,
+            memory.writes_seen[line] - writes_before, line));
+    check_err_state(where);
+    read_line_now(2, line, ANY_WAY_PART, uncorrectable ? RESP_SLVERR : RESP_OKAY,
+                  {where, " reread"});
+    extra_bound = 0;
+    update_bound();
+    clear_err_state();
+  end
 endtask
 
 // ============================================================================
@@ -776,6 +841,7 @@ task automatic run_ecc_case(string name, output bit known);
     "ecc_tag":           test_ecc_tag();
     "ecc_poison_full":   test_ecc_poison_full();
     "ecc_wb_error":      test_ecc_wb_error();
+    "ecc_victim_buffer": test_ecc_victim_buffer();
     default:             known = 1'b0;
   endcase
 endtask
