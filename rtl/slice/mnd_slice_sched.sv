@@ -196,7 +196,6 @@ module mnd_slice_sched
   logic                         arrival_valid;
   mnd_req_t                     arrival_req;
   logic     [  NUM_CLASSES-1:0] arrival_class_onehot;
-  logic     [      CLASS_W-1:0] arrival_class;
   level_e                       arrival_level;
   logic     [ CLASS_SLOT_W-1:0] class_free_index     [NUM_CLASSES];
   logic     [  NUM_CLASSES-1:0] class_free_any;
@@ -219,8 +218,6 @@ module mnd_slice_sched
     endcase
   end
 
-  assign arrival_class = arrival_class_onehot[0] ? CLASS_W'(0) :
-      arrival_class_onehot[1] ? CLASS_W'(1) : CLASS_W'(2);
   assign arrival_level = arrival_class_onehot[0] ? LEVEL_CRIT :
       arrival_class_onehot[1] ? LEVEL_RT : LEVEL_BULK;
 
