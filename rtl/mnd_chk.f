@@ -13,6 +13,10 @@ rtl/chk/mnd_miss_bind.sv
 rtl/chk/mnd_chk_port_adapter.sv
 rtl/chk/mnd_chk_router.sv
 rtl/chk/mnd_front_bind.sv
+rtl/chk/mnd_chk_walker.sv
+rtl/chk/mnd_chk_maint_engine.sv
+rtl/chk/mnd_maint_bind.sv
+rtl/chk/mnd_walker_bind.sv
 rtl/chk/mnd_chk_formal_mshr.sv
 rtl/chk/mnd_chk_formal_order.sv
 rtl/chk/mnd_chk_formal_victim.sv

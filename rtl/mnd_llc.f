@@ -13,6 +13,7 @@ rtl/if/mnd_ser_if.sv
 rtl/if/mnd_slice_req_if.sv
 rtl/if/mnd_wack_if.sv
 rtl/if/mnd_sched_pipe_if.sv
+rtl/if/mnd_walk_if.sv
 rtl/common/mnd_secded_pkg.sv
 rtl/common/mnd_onehot_to_bin.sv
 rtl/common/mnd_prio_enc.sv
@@ -25,10 +26,12 @@ rtl/common/mnd_secded_dec.sv
 rtl/ram/mnd_ram_1rw.sv
 rtl/ram/mnd_ram_1r1w.sv
 rtl/front/mnd_regfile.sv
+rtl/front/mnd_maint_engine.sv
 rtl/slice/mnd_slice_sched.sv
 rtl/slice/mnd_tag_store.sv
 rtl/slice/mnd_inflight_table.sv
 rtl/slice/mnd_victim_select.sv
+rtl/slice/mnd_lookup_maint.sv
 rtl/slice/mnd_lookup_s4.sv
 rtl/slice/mnd_lookup_pipe.sv
 rtl/slice/mnd_data_bank.sv
@@ -39,6 +42,7 @@ rtl/slice/mnd_mshr_lookup.sv
 rtl/slice/mnd_mshr_file.sv
 rtl/slice/mnd_writeback.sv
 rtl/slice/mnd_slice_rsp.sv
+rtl/slice/mnd_slice_walker.sv
 rtl/slice/mnd_slice.sv
 rtl/mem/mnd_mem_xbar.sv
 rtl/mem/mnd_mem_port.sv

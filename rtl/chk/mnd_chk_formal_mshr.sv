@@ -65,6 +65,7 @@ module mnd_chk_formal_mshr
   // Command decode
   // ==========================================================================
   logic               alloc;
+  logic               alloc_clean;
   logic               alloc_kind;
   logic               alloc_fill_read;
   logic               alloc_write;
@@ -75,9 +76,11 @@ module mnd_chk_formal_mshr
   logic [  KEY_W-1:0] rdata_key;
   logic [INDEX_W-1:0] cmd_entry;
 
+  // A clean's entry only carries its write-back and never holds a line
   assign alloc = cmd_valid & (cmd_kind inside {MSHR_ALLOC_FILL, MSHR_ALLOC_NOFILL,
-                                              MSHR_BYPASS_READ, MSHR_BYPASS_WRITE});
-  assign alloc_kind = cmd_kind inside {MSHR_ALLOC_FILL, MSHR_ALLOC_NOFILL};
+                                              MSHR_BYPASS_READ, MSHR_BYPASS_WRITE, MSHR_CLEAN});
+  assign alloc_clean = cmd_valid & (cmd_kind == MSHR_CLEAN);
+  assign alloc_kind = cmd_kind inside {MSHR_ALLOC_FILL, MSHR_ALLOC_NOFILL, MSHR_CLEAN};
   assign alloc_fill_read = alloc & (cmd_kind inside {MSHR_ALLOC_FILL, MSHR_BYPASS_READ});
   assign alloc_write = alloc & ((alloc_kind & cmd_victim_dirty) | (cmd_kind == MSHR_BYPASS_WRITE));
   assign merge = cmd_valid & (cmd_kind == MSHR_MERGE);
@@ -187,7 +190,7 @@ module mnd_chk_formal_mshr
 
         if (alloc && alloc_entry == INDEX_W'(entry)) begin
           busy_q[entry] <= 1'b1;
-          matching_q[entry] <= 1'b1;
+          matching_q[entry] <= ~alloc_clean;
           kind_q[entry]             <= (cmd_kind == MSHR_BYPASS_READ) ? SHADOW_BYPASS_READ :
                                        (cmd_kind == MSHR_BYPASS_WRITE) ? SHADOW_BYPASS_WRITE :
                                        SHADOW_ALLOC;
@@ -199,7 +202,7 @@ module mnd_chk_formal_mshr
           fill_error_q[entry] <= 1'b0;
           fill_written_q[entry] <= 1'b0;
           write_owed_q[entry] <= alloc_write;
-          retired_q[entry] <= 1'b0;
+          retired_q[entry] <= alloc_clean;
           arrived_q[entry] <= '0;
         end
       end

@@ -14,6 +14,8 @@ module mnd_chk_lookup
     // S4
     input logic                                                     s4_valid,
     input logic                                                     s4_request,
+    input logic                                                     s4_maint,
+    input logic                                                     s4_maint_hold,
     input logic                                                     s4_go,
     input logic                                                     s4_replay,
     input logic                                                     s4_park,
@@ -66,8 +68,15 @@ module mnd_chk_lookup
   else $error("S4 op has not exactly one of go, replay, park");
 
   a_injected_never_refused :
-  assert property (@(posedge clk) disable iff (!rst_n) s4_valid && !s4_request |-> s4_go)
+  assert property (@(posedge clk) disable iff (!rst_n) s4_valid && !s4_request && !s4_maint |-> s4_go)
   else $error("injected operation replayed or parked");
+
+  // A maintenance write-back takes a dirty line with no fill or hit in progress
+  a_maint_writeback_usable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s4_maint_hold |-> s4_go && s4_maint && s4_tags[s4_way].valid && s4_tags[s4_way].dirty &&
+                        !s4_states[s4_way].pending && !busy_ways[s4_way])
+  else $error("maintenance write-back of way %0d that is not a settled dirty line", s4_way);
 
   a_match_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) s4_valid && s4_request |-> $onehot0(

@@ -69,11 +69,11 @@ module mnd_chk_mshr
   logic alloc_bypass_write;
 
   assign alloc = cmd_valid & (cmd_kind inside {MSHR_ALLOC_FILL, MSHR_ALLOC_NOFILL, MSHR_BYPASS_READ,
-                                              MSHR_BYPASS_WRITE, MSHR_REFETCH});
+                                              MSHR_BYPASS_WRITE, MSHR_REFETCH, MSHR_CLEAN});
   assign alloc_fill = cmd_valid & (cmd_kind inside {MSHR_ALLOC_FILL, MSHR_BYPASS_READ,
                                                    MSHR_REFETCH});
   assign alloc_victim = cmd_valid & cmd_victim_dirty &
-      (cmd_kind inside {MSHR_ALLOC_FILL, MSHR_ALLOC_NOFILL});
+      (cmd_kind inside {MSHR_ALLOC_FILL, MSHR_ALLOC_NOFILL, MSHR_CLEAN});
   assign alloc_bypass_write = cmd_valid & (cmd_kind == MSHR_BYPASS_WRITE);
 
   // ==========================================================================

@@ -33,7 +33,10 @@ interface mnd_darray_if;
       output fill_done, output fill_done_mshr,
       output victim_valid, output victim
   );
-  modport pipe(output hit_valid, output hit, input done_valid, input done_inflight);
+  modport pipe(
+      output hit_valid, output hit, input done_valid, input done_inflight,
+      input victim_valid, input victim
+  );
   modport missq(
       output miss_valid, output miss, input miss_ready,
       input fill_done, input fill_done_mshr,

@@ -21,6 +21,10 @@ interface mnd_mshr_if;
   logic                   cmd_valid;
   mnd_mshr_cmd_t          cmd;
 
+  // Entry that the next allocation takes, and the entries in use
+  logic [MSHR_W-1:0]      alloc_id;
+  logic [MAX_MSHRS-1:0]   busy;
+
   // An MSHR retired its line or became free
   logic                   wake;
 
@@ -29,20 +33,20 @@ interface mnd_mshr_if;
       input s4_match, input s4_match_id, input s4_match_bypass, input s4_merge_ok,
       input s4_alloc_ok, input s4_poisoned,
       output cmd_valid, output cmd,
-      input wake
+      input alloc_id, input busy, input wake
   );
   modport mshr(
       input s4_valid, input s4_line, input s4_write, input s4_full,
       output s4_match, output s4_match_id, output s4_match_bypass, output s4_merge_ok,
       output s4_alloc_ok, output s4_poisoned,
       input cmd_valid, input cmd,
-      output wake
+      output alloc_id, output busy, output wake
   );
   modport mon(
       input s4_valid, input s4_line, input s4_write, input s4_full,
       input s4_match, input s4_match_id, input s4_match_bypass, input s4_merge_ok,
       input s4_alloc_ok, input s4_poisoned,
       input cmd_valid, input cmd,
-      input wake
+      input alloc_id, input busy, input wake
   );
 endinterface

@@ -15,13 +15,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/mnd_pkg.sv" -match "*'line'*"
 // The serialization record feeds the testbench's reference model only.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/mnd_ser_if.sv"
 
-// The maintenance engine and the slice walkers are not built yet, so the
-// walker channel, the register file's maintenance and remap outputs and the
-// epoch pulses for the stash aging sweep have no reader.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/mnd_maint_if.sv"
+// The stash aging sweep is not built yet, so the epoch pulses have no
+// reader.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/mnd_cfg_if.sv" -match "*'epoch_pulse'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/mnd_llc.sv" -match "*'maint_*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/mnd_llc.sv" -match "*'remap_*"
 
 // Error handling is not built yet: the victim's error flags, the poison
 // answer and the full-line flag of the S4 lookup have no reader.

@@ -174,7 +174,8 @@ package mnd_pkg;
     MSHR_BYPASS_WRITE = 3'd3,
     MSHR_MERGE        = 3'd4,
     MSHR_RETIRE       = 3'd5,
-    MSHR_REFETCH      = 3'd6
+    MSHR_REFETCH      = 3'd6,
+    MSHR_CLEAN        = 3'd7
   } mnd_mshr_cmd_e;
 
   // Error log record types
@@ -420,6 +421,15 @@ package mnd_pkg;
     logic [SET_W-1:0]       set;
     logic [WAY_W-1:0]       way;
   } mnd_maint_cmd_t;
+
+  // Lines that a walk selects, compared in the lookup pipeline
+  typedef struct packed {
+    mnd_maint_kind_e        kind;
+    logic [LINE_ADDR_W-1:0] base;
+    logic [LINE_ADDR_W-1:0] limit;
+    logic [PART_W-1:0]      part;
+    logic [WAY_W-1:0]       way;
+  } mnd_maint_sel_t;
 
   // ==========================================================================
   // Address functions

@@ -17,6 +17,7 @@ module mnd_lookup_pipe
            mnd_rsp_credit_if.pipe rsp_credit,
            mnd_ser_if.pipe        ser,
            mnd_cfg_if.unit        cfg,
+           mnd_walk_if.pipe       walk,
     output mnd_count_evt_t        count_evt,
     output mnd_err_evt_t          err_evt,
     output logic                  init_done
@@ -211,6 +212,44 @@ module mnd_lookup_pipe
   assign s3_match   = row_match(s3_tags, line_tag(s3_line, SET_BITS));
   assign s3_request = (s3_op == OP_READ) | (s3_op == OP_WRITE);
 
+  // Walk selection of each way, and of the way this op would allocate. The
+  // range compares run here so that S4 only selects.
+  logic [NUM_WAYS-1:0] s3_maint_sel;
+  logic [NUM_WAYS-1:0] s3_own_sel;
+
+  function automatic logic walk_in_range(input logic [LINE_ADDR_W-1:0] base,
+                                         input logic [LINE_ADDR_W-1:0] limit,
+                                         input logic [LINE_ADDR_W-1:0] line);
+    return (line >= base) && (line <= limit);
+  endfunction
+
+  always_comb begin
+    logic [LINE_ADDR_W-1:0] way_line;
+    logic [     PART_W-1:0] own_part;
+    own_part = s3_req.stamp.part;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      way_line = (LINE_ADDR_W'(s3_tags[w].tag) << SET_BITS) | LINE_ADDR_W'(s3_set[SET_BITS-1:0]);
+      case (walk.sel.kind)
+        MAINT_BY_RANGE: begin
+          s3_maint_sel[w] = walk_in_range(walk.sel.base, walk.sel.limit, way_line);
+          s3_own_sel[w]   = walk_in_range(walk.sel.base, walk.sel.limit, s3_line);
+        end
+        MAINT_BY_PART: begin
+          s3_maint_sel[w] = (s3_tags[w].owner == walk.sel.part);
+          s3_own_sel[w]   = (own_part == walk.sel.part);
+        end
+        MAINT_BY_SET_WAY: begin
+          s3_maint_sel[w] = (walk.sel.way == WAY_W'(w));
+          s3_own_sel[w]   = (walk.sel.way == WAY_W'(w));
+        end
+        default: begin
+          s3_maint_sel[w] = ~cfg.part_cfg[s3_tags[w].owner].way_mask[w];
+          s3_own_sel[w]   = ~cfg.part_cfg[own_part].way_mask[w];
+        end
+      endcase
+    end
+  end
+
   // Slot pool probe for the replay and park markers
   assign sched.probe_valid = s3_valid & s3_request;
   assign sched.probe_slot  = s3_slot;
@@ -236,6 +275,9 @@ module mnd_lookup_pipe
   mnd_state_t  [   NUM_WAYS-1:0] s4_states;
   logic        [   NUM_WAYS-1:0] s4_match;
   logic                          s4_request;
+  logic        [   NUM_WAYS-1:0] s4_maint_sel_q;
+  logic        [   NUM_WAYS-1:0] s4_own_sel_q;
+  logic        [   NUM_WAYS-1:0] s4_maint_sel;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -257,6 +299,11 @@ module mnd_lookup_pipe
     s4_match_q  <= s3_match;
   end
 
+  always_ff @(posedge clk) begin
+    s4_maint_sel_q <= s3_maint_sel;
+    s4_own_sel_q   <= s3_own_sel;
+  end
+
   // The op in S5 wrote its rows after this op's compare, so the compare is
   // repeated on the written row. Whether S5 will hold the same set is known
   // a cycle ahead, so the select leaves a flop.
@@ -265,6 +312,14 @@ module mnd_lookup_pipe
   assign s4_states  = s4_forward ? s5_states : s4_states_q;
   assign s4_match   = s4_forward ? row_match(s5_tags, line_tag(s4_line, SET_BITS)) : s4_match_q;
   assign s4_request = (s4_op == OP_READ) | (s4_op == OP_WRITE);
+
+  // The only tag that S5 changes is the one it allocates, so the walk
+  // selection of that way is the one the allocating op carried.
+  logic [NUM_WAYS-1:0] s5_own_sel;
+  logic [NUM_WAYS-1:0] s5_alloc_ways;
+
+  assign s4_maint_sel = s4_forward ? ((s5_alloc_ways & s5_own_sel) | (~s5_alloc_ways & s4_maint_sel_q)) :
+      s4_maint_sel_q;
 
   // Protected lines of the requester's partition, counted on both candidate
   // rows so that the forward select comes after the adders
@@ -303,6 +358,7 @@ module mnd_lookup_pipe
   logic                               inflight_line_busy;
   logic             [   MAX_WAYS-1:0] inflight_busy_ways;
   logic                               inflight_full;
+  logic                               inflight_hold_full;
   logic             [ INFLIGHT_W-1:0] inflight_free;
 
   // S4 outcome
@@ -328,6 +384,16 @@ module mnd_lookup_pipe
   logic                               s4_count_miss;
   logic                               s4_count_bypass;
   logic                               s4_count_overflow;
+  logic                               s4_maint_hold;
+  logic             [LINE_ADDR_W-1:0] s4_maint_line;
+  logic             [     PART_W-1:0] s4_maint_owner;
+  logic                               s4_maint_again;
+  logic             [      WAY_W-1:0] s4_maint_next_way;
+  logic                               s5_maint_hold;
+  logic             [     PART_W-1:0] s5_maint_owner;
+  logic                               s5_maint_again;
+  logic             [      WAY_W-1:0] s5_maint_next_way;
+  logic             [ INFLIGHT_W-1:0] s5_inflight;
 
   mnd_inflight_table #(
       .ENTRIES(INFLIGHT_ENTRIES)
@@ -339,13 +405,20 @@ module mnd_lookup_pipe
       .line_busy    (inflight_line_busy),
       .busy_ways    (inflight_busy_ways),
       .full         (inflight_full),
+      .hold_full    (inflight_hold_full),
       .free_index   (inflight_free),
-      .alloc_valid  (s4_go & s4_hit),
-      .alloc_line   (s4_line),
+      .alloc_valid  (s4_go & (s4_hit | s4_maint_hold)),
+      .alloc_line   (s4_maint_hold ? s4_maint_line : s4_line),
       .alloc_set    (s4_set),
       .alloc_way    (s4_way),
+      .alloc_hold   (s4_maint_hold),
+      .bind_valid   (s5_maint_hold),
+      .bind_index   (s5_inflight),
+      .bind_mshr    (mshr.alloc_id),
       .release_valid(darray.done_valid),
-      .release_index(darray.done_inflight)
+      .release_index(darray.done_inflight),
+      .readout_valid(darray.victim_valid),
+      .readout_mshr (darray.victim.mshr)
   );
 
   // MSHR lookup
@@ -379,6 +452,8 @@ module mnd_lookup_pipe
       .mshr_alloc_ok      (mshr.s4_alloc_ok),
       .owned_protected    (s4_owned_protected),
       .sweep_max_age      (cfg.max_age[s4_inject.part]),
+      .maint_selected     (s4_maint_sel),
+      .maint_hold_full    (inflight_hold_full),
       .go                 (s4_go),
       .replay             (s4_replay),
       .park               (s4_park),
@@ -394,6 +469,11 @@ module mnd_lookup_pipe
       .victim_line        (s4_victim_line),
       .rsp_give           (s4_give),
       .wack               (s4_wack),
+      .maint_hold         (s4_maint_hold),
+      .maint_line         (s4_maint_line),
+      .maint_owner        (s4_maint_owner),
+      .maint_again        (s4_maint_again),
+      .maint_next_way     (s4_maint_next_way),
       .next_tags          (s4_next_tags),
       .next_states        (s4_next_states),
       .count_valid        (s4_count_valid),
@@ -421,7 +501,6 @@ module mnd_lookup_pipe
   mnd_ser_outcome_e                   s5_outcome;
   logic             [      WAY_W-1:0] s5_way;
   logic                               s5_line_dirty;
-  logic             [ INFLIGHT_W-1:0] s5_inflight;
   logic                               s5_cmd_valid;
   mnd_mshr_cmd_e                      s5_cmd;
   logic             [     MSHR_W-1:0] s5_cmd_id;
@@ -482,6 +561,26 @@ module mnd_lookup_pipe
     s5_victim_line  <= s4_victim_line;
   end
 
+  // Maintenance visit
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s5_maint_hold <= 1'b0;
+    end else begin
+      s5_maint_hold <= s4_maint_hold;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s5_own_sel        <= s4_own_sel_q;
+    s5_maint_owner    <= s4_maint_owner;
+    s5_maint_again    <= s4_maint_again;
+    s5_maint_next_way <= s4_maint_next_way;
+  end
+
+  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_alloc_way
+    assign s5_alloc_ways[w] = (s5_outcome == SER_MISS_ALLOC) & (s5_way == WAY_W'(w));
+  end
+
   // Data array hit
   assign darray.hit_valid = s5_hit;
   assign darray.hit.write = s5_req.write;
@@ -506,7 +605,13 @@ module mnd_lookup_pipe
   assign mshr.cmd.way = s5_way;
   assign mshr.cmd.victim_dirty = s5_victim_dirty;
   assign mshr.cmd.victim_line = s5_victim_line;
-  assign mshr.cmd.req = s5_req;
+  // A write-back of a maintenance visit is logged against the line's owner
+  always_comb begin
+    mshr.cmd.req = s5_req;
+    if (s5_op == OP_MAINT) begin
+      mshr.cmd.req.stamp.part = s5_maint_owner;
+    end
+  end
   assign mshr.cmd.wdata = sched.wdata;
 
   // Write acknowledgement, space reserved at issue
@@ -524,8 +629,9 @@ module mnd_lookup_pipe
   assign ser.valid = s5_valid;
   assign ser.rec.op = s5_op;
   assign ser.rec.outcome = s5_outcome;
-  assign ser.rec.line = s5_line;
-  assign ser.rec.write = s5_req.write;
+  // A maintenance visit that writes a line back names it, with write set
+  assign ser.rec.line = s5_maint_hold ? s5_victim_line : s5_line;
+  assign ser.rec.write = s5_req.write | s5_maint_hold;
   assign ser.rec.full = s5_req.full;
   assign ser.rec.stash = s5_req.stash;
   assign ser.rec.port = s5_req.port;
@@ -536,5 +642,11 @@ module mnd_lookup_pipe
   assign ser.rec.way = s5_way;
 
   assign count_evt = s5_count;
+
+  // Walk results
+  assign walk.result_valid = s5_valid & (s5_op == OP_MAINT);
+  assign walk.result_set = s5_set;
+  assign walk.result_again = s5_maint_again;
+  assign walk.result_next_way = s5_maint_next_way;
 
 endmodule

@@ -38,6 +38,9 @@ module mnd_lookup_s4
     input  logic             [$clog2(NUM_WAYS+1)-1:0] owned_protected,
     // Protection age limit of the swept partition
     input  logic             [             AGE_W-1:0] sweep_max_age,
+    // Ways taken by the walk's selection, and the in-flight hold limit
+    input  logic             [          NUM_WAYS-1:0] maint_selected,
+    input  logic                                      maint_hold_full,
     // Outcome
     output logic                                      go,
     output logic                                      replay,
@@ -55,6 +58,12 @@ module mnd_lookup_s4
     output logic             [       LINE_ADDR_W-1:0] victim_line,
     output logic                                      rsp_give,
     output logic                                      wack,
+    // Maintenance write-back and revisit
+    output logic                                      maint_hold,
+    output logic             [       LINE_ADDR_W-1:0] maint_line,
+    output logic             [            PART_W-1:0] maint_owner,
+    output logic                                      maint_again,
+    output logic             [             WAY_W-1:0] maint_next_way,
     // Rows written in S5
     output mnd_tag_t         [          NUM_WAYS-1:0] next_tags,
     output mnd_state_t       [          NUM_WAYS-1:0] next_states,
@@ -149,7 +158,7 @@ module mnd_lookup_s4
       .age_step     (age_step)
   );
 
-  assign victim_dirty = |(victim_onehot & valid_ways & dirty_ways);
+  logic [LINE_ADDR_W-1:0] alloc_victim_line;
 
   always_comb begin
     logic [TAG_W-1:0] victim_tag;
@@ -159,8 +168,53 @@ module mnd_lookup_s4
         victim_tag = tags[w].tag;
       end
     end
-    victim_line = (LINE_ADDR_W'(victim_tag) << SET_BITS) | LINE_ADDR_W'(set[SET_BITS-1:0]);
+    alloc_victim_line = (LINE_ADDR_W'(victim_tag) << SET_BITS) | LINE_ADDR_W'(set[SET_BITS-1:0]);
   end
+
+  // ==========================================================================
+  // Maintenance visit
+  // ==========================================================================
+  logic                      is_maint;
+  logic                      maint_replay;
+  logic                      maint_park;
+  logic                      maint_park_mshr;
+  logic                      maint_writeback;
+  logic       [   WAY_W-1:0] maint_way;
+  mnd_tag_t   [NUM_WAYS-1:0] maint_tags;
+  mnd_state_t [NUM_WAYS-1:0] maint_states;
+
+  assign is_maint = (op == OP_MAINT);
+
+  mnd_lookup_maint #(
+      .NUM_SETS(NUM_SETS),
+      .NUM_WAYS(NUM_WAYS)
+  ) u_maint (
+      .active            (valid & is_maint),
+      .maint_op          (inject.maint_op),
+      .first_way         (inject.way),
+      .set               (set),
+      .tags              (tags),
+      .states            (states),
+      .selected          (maint_selected),
+      .inflight_busy_ways(inflight_busy_ways),
+      .hold_full         (maint_hold_full),
+      .mshr_alloc_ok     (mshr_alloc_ok),
+      .replay            (maint_replay),
+      .park              (maint_park),
+      .park_mshr         (maint_park_mshr),
+      .writeback         (maint_writeback),
+      .writeback_way     (maint_way),
+      .writeback_line    (maint_line),
+      .writeback_owner   (maint_owner),
+      .again             (maint_again),
+      .next_way          (maint_next_way),
+      .next_tags         (maint_tags),
+      .next_states       (maint_states)
+  );
+
+  assign maint_hold   = go & is_maint & maint_writeback;
+  assign victim_dirty = is_maint ? maint_writeback : |(victim_onehot & valid_ways & dirty_ways);
+  assign victim_line  = is_maint ? maint_line : alloc_victim_line;
 
   // ==========================================================================
   // Protection
@@ -206,10 +260,10 @@ module mnd_lookup_s4
   assign park_request = ~replay_request & (park_marker | (mshr_match & ~mshr_merge_ok) |
                                            (new_miss & (~mshr_alloc_ok | mshr_waiter)));
 
-  assign go = valid & (~is_request | (~replay_request & ~park_request));
-  assign replay = valid & is_request & replay_request;
-  assign park = valid & is_request & park_request;
-  assign park_mshr = park & ~park_marker & new_miss;
+  assign go = valid & (is_request ? (~replay_request & ~park_request) : ~(maint_replay | maint_park));
+  assign replay = (valid & is_request & replay_request) | maint_replay;
+  assign park = (valid & is_request & park_request) | maint_park;
+  assign park_mshr = (valid & is_request & park_request & ~park_marker & new_miss) | maint_park_mshr;
 
   assign merge = is_request & mshr_match;
   assign hit = is_request & ~mshr_match & tag_hit;
@@ -219,7 +273,7 @@ module mnd_lookup_s4
   always_comb begin
     if (!is_request) begin
       outcome = SER_OTHER;
-      way     = inject.way;
+      way     = is_maint ? maint_way : inject.way;
     end else if (merge) begin
       outcome = SER_MISS_MERGE;
       way     = WAY_W'(hit_index);
@@ -244,9 +298,11 @@ module mnd_lookup_s4
       (inject.fixup == FIXUP_FILL_DONE || inject.fixup == FIXUP_FILL_ERROR);
 
   always_comb begin
-    mshr_cmd_valid = go & ((is_request & ~hit) | fill_fixup);
+    mshr_cmd_valid = go & ((is_request & ~hit) | fill_fixup | (is_maint & maint_writeback));
     mshr_id        = '0;
-    if (!is_request) begin
+    if (is_maint) begin
+      mshr_cmd = MSHR_CLEAN;
+    end else if (!is_request) begin
       mshr_cmd = MSHR_RETIRE;
       mshr_id  = inject.mshr;
     end else if (merge) begin
@@ -261,7 +317,7 @@ module mnd_lookup_s4
 
   // Reads that do not hit get their data from the MSHR file, so their
   // response space goes back; a write keeps it for its acknowledgement.
-  assign rsp_give = (replay | park | (go & is_request & ~is_write & ~hit));
+  assign rsp_give = is_request & (replay | park | (go & ~is_write & ~hit));
   assign wack     = go & is_request & is_write;
 
   // ==========================================================================
@@ -376,7 +432,10 @@ module mnd_lookup_s4
 
   // Late select
   always_comb begin
-    if (!is_request) begin
+    if (is_maint) begin
+      next_tags   = maint_tags;
+      next_states = maint_states;
+    end else if (!is_request) begin
       next_tags   = inject_tags;
       next_states = inject_states;
     end else if (hit) begin

@@ -127,6 +127,8 @@ module mnd_mshr_file
   logic                          command_alloc;
   logic                          command_merge;
   logic                          command_retire;
+  logic                          command_clean;
+  logic                          command_take;
   logic                          command_write;
   logic          [  INDEX_W-1:0] command_entry;
   logic          [NUM_MSHRS-1:0] command_onehot;
@@ -140,6 +142,10 @@ module mnd_mshr_file
   assign command_alloc = command_fill | command_nofill | command_bypass_read | command_bypass_write;
   assign command_merge = mshr.cmd_valid & (command.cmd == MSHR_MERGE);
   assign command_retire = mshr.cmd_valid & (command.cmd == MSHR_RETIRE);
+  // A clean takes an entry only for its write-back, so the entry starts
+  // retired and never matches a request.
+  assign command_clean = mshr.cmd_valid & (command.cmd == MSHR_CLEAN);
+  assign command_take = command_alloc | command_clean;
   assign command_write = command.req.write;
   assign command_entry = INDEX_W'(command.id);
   assign command_onehot = NUM_MSHRS'(1) << command_entry;
@@ -166,7 +172,7 @@ module mnd_mshr_file
   logic [NUM_MSHRS-1:0] merge_event;
   logic [NUM_MSHRS-1:0] retire_event;
 
-  assign alloc_event  = command_alloc ? alloc_onehot : '0;
+  assign alloc_event  = command_take ? alloc_onehot : '0;
   assign merge_event  = command_merge ? command_onehot : '0;
   assign retire_event = command_retire ? command_onehot : '0;
 
@@ -202,7 +208,9 @@ module mnd_mshr_file
       .merge_ok              (mshr.s4_merge_ok)
   );
 
-  assign mshr.s4_alloc_ok = command_alloc ? free_two : free_any;
+  assign mshr.s4_alloc_ok = command_take ? free_two : free_any;
+  assign mshr.alloc_id    = MSHR_W'(alloc_entry);
+  assign mshr.busy        = MAX_MSHRS'(~free);
   assign mshr.s4_poisoned = line_poisoned;
 
   // ==========================================================================
@@ -581,16 +589,16 @@ module mnd_mshr_file
     end else begin
       for (int unsigned entry = 0; entry < NUM_MSHRS; entry++) begin
         if (alloc_event[entry]) begin
-          state_q[entry] <= ENTRY_ACTIVE;
+          state_q[entry] <= command_clean ? ENTRY_RETIRED : ENTRY_ACTIVE;
           kind_q[entry] <= command_bypass_read ? KIND_BYPASS_READ :
                            command_bypass_write ? KIND_BYPASS_WRITE : KIND_ALLOC;
           beats_q[entry] <= command_nofill ? '1 : '0;
           has_write_q[entry] <= command_write & ~command_bypass_write;
           read_after_write_q[entry] <= 1'b0;
-          victim_read_q[entry] <= command.victim_dirty & (command.cmd != MSHR_REFETCH) &
-              (command_fill | command_nofill);
-          victim_wait_q[entry] <= command.victim_dirty & (command.cmd != MSHR_REFETCH) &
-              (command_fill | command_nofill);
+          victim_read_q[entry] <= command_clean | (command.victim_dirty &
+              (command.cmd != MSHR_REFETCH) & (command_fill | command_nofill));
+          victim_wait_q[entry] <= command_clean | (command.victim_dirty &
+              (command.cmd != MSHR_REFETCH) & (command_fill | command_nofill));
           closed_q[entry] <= 1'b0;
           fill_started_q[entry] <= 1'b0;
           fill_written_q[entry] <= 1'b0;
@@ -689,8 +697,8 @@ module mnd_mshr_file
   assign fill_req_valid = command_fill | command_bypass_read;
   assign fill_req_entry = alloc_entry;
   assign fill_req_line = command.line;
-  assign victim_req_valid = (command_fill | command_nofill) & command.victim_dirty &
-      (command.cmd != MSHR_REFETCH);
+  assign victim_req_valid = command_clean | ((command_fill | command_nofill) &
+      command.victim_dirty & (command.cmd != MSHR_REFETCH));
   assign victim_req_entry = alloc_entry;
   assign victim_req_line = command.victim_line;
   assign victim_req_set = command.set;

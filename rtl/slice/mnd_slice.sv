@@ -41,21 +41,32 @@ module mnd_slice
   mnd_inject_if scrub ();
   mnd_inject_if maint_inject ();
   mnd_inject_if sweep ();
+  mnd_walk_if #(.NUM_MSHRS(NUM_MSHRS)) walk ();
 
-  // Injectors that the error handling, maintenance walker and stash sweep
-  // will drive stay idle until those units exist.
+  // Injectors that the error handling and stash sweep will drive stay idle
+  // until those units exist.
   assign fixup_darray.valid = 1'b0;
   assign fixup_darray.op    = '0;
   assign scrub.valid        = 1'b0;
   assign scrub.op           = '0;
-  assign maint_inject.valid = 1'b0;
-  assign maint_inject.op    = '0;
   assign sweep.valid        = 1'b0;
   assign sweep.op           = '0;
 
-  // No maintenance walker yet: commands are never taken.
-  assign maint.ready        = 1'b0;
-  assign maint.done         = 1'b0;
+  // ==========================================================================
+  // Maintenance walker
+  // ==========================================================================
+  mnd_slice_walker #(
+      .NUM_SETS (NUM_SETS),
+      .NUM_MSHRS(NUM_MSHRS)
+  ) u_walker (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .maint (maint),
+      .inject(maint_inject),
+      .walk  (walk)
+  );
+
+  assign walk.mshr_busy = mshr.busy[NUM_MSHRS-1:0];
 
   // ==========================================================================
   // Scheduler and lookup pipeline
@@ -92,6 +103,7 @@ module mnd_slice
       .rsp_credit(rsp_credit),
       .ser       (ser),
       .cfg       (cfg),
+      .walk      (walk),
       .count_evt (pipe_count),
       .err_evt   (pipe_err),
       .init_done (init_done)

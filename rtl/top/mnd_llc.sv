@@ -319,11 +319,15 @@ module mnd_llc
     assign slice_poison_full[slice] = slice_evt[slice].poison_full;
   end
 
-  // No maintenance engine yet: walkers get no command, and the remap sequence
-  // applies a region without cleaning it
+  // ==========================================================================
+  // Maintenance engine
+  // ==========================================================================
+
   logic                           maint_start;
   mnd_maint_cmd_t                 maint_cmd;
   logic           [  SLICE_W-1:0] maint_slice;
+  logic                           maint_busy;
+  logic                           maint_done;
   logic                           remap_clean_start;
   logic           [ADDR_W-12-1:0] remap_old_base;
   logic           [ADDR_W-12-1:0] remap_old_limit;
@@ -331,20 +335,28 @@ module mnd_llc
   logic           [ADDR_W-12-1:0] remap_new_base;
   logic           [ADDR_W-12-1:0] remap_new_limit;
   logic                           remap_new_enable;
-  logic                           remap_clean_done_q;
+  logic                           remap_clean_done;
 
-  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : maint_gen
-    assign slice_maint[slice].valid = 1'b0;
-    assign slice_maint[slice].cmd   = maint_cmd;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      remap_clean_done_q <= 1'b0;
-    end else begin
-      remap_clean_done_q <= remap_clean_start;
-    end
-  end
+  mnd_maint_engine #(
+      .NUM_SLICES(NUM_SLICES)
+  ) u_maint_engine (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .maint_start      (maint_start),
+      .maint_cmd        (maint_cmd),
+      .maint_slice      (maint_slice),
+      .maint_busy       (maint_busy),
+      .maint_done       (maint_done),
+      .remap_clean_start(remap_clean_start),
+      .remap_old_base   (remap_old_base),
+      .remap_old_limit  (remap_old_limit),
+      .remap_old_enable (remap_old_enable),
+      .remap_new_base   (remap_new_base),
+      .remap_new_limit  (remap_new_limit),
+      .remap_new_enable (remap_new_enable),
+      .remap_clean_done (remap_clean_done),
+      .walker           (slice_maint)
+  );
 
   mnd_regfile #(
       .NUM_PORTS    (NUM_PORTS),
@@ -377,8 +389,8 @@ module mnd_llc
       .maint_start      (maint_start),
       .maint_cmd        (maint_cmd),
       .maint_slice      (maint_slice),
-      .maint_busy       (1'b0),
-      .maint_done       (1'b0),
+      .maint_busy       (maint_busy),
+      .maint_done       (maint_done),
       .remap_clean_start(remap_clean_start),
       .remap_old_base   (remap_old_base),
       .remap_old_limit  (remap_old_limit),
@@ -386,7 +398,7 @@ module mnd_llc
       .remap_new_base   (remap_new_base),
       .remap_new_limit  (remap_new_limit),
       .remap_new_enable (remap_new_enable),
-      .remap_clean_done (remap_clean_done_q),
+      .remap_clean_done (remap_clean_done),
       .irq              (irq)
   );
 

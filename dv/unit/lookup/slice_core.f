@@ -10,6 +10,7 @@ rtl/if/mnd_ser_if.sv
 rtl/if/mnd_slice_req_if.sv
 rtl/if/mnd_wack_if.sv
 rtl/if/mnd_sched_pipe_if.sv
+rtl/if/mnd_walk_if.sv
 rtl/common/mnd_onehot_to_bin.sv
 rtl/common/mnd_prio_enc.sv
 rtl/common/mnd_popcount.sv
@@ -38,6 +39,7 @@ rtl/slice/mnd_slice_sched.sv
 rtl/slice/mnd_tag_store.sv
 rtl/slice/mnd_inflight_table.sv
 rtl/slice/mnd_victim_select.sv
+rtl/slice/mnd_lookup_maint.sv
 rtl/slice/mnd_lookup_s4.sv
 rtl/slice/mnd_lookup_pipe.sv
 rtl/slice/mnd_data_bank.sv

@@ -42,6 +42,12 @@ module tb_mnd_lookup_pipe;
   mnd_wack_if wack ();
   mnd_ser_if ser ();
   mnd_cfg_if cfg ();
+  mnd_walk_if walk ();
+
+  // No walk runs here: the selection is idle and no MSHR is bound to a hold.
+  assign walk.sel      = '0;
+  assign mshr.alloc_id = '0;
+  assign mshr.busy     = '0;
   mnd_rdata_if rdata ();
   mnd_count_evt_t count_evt;
   mnd_err_evt_t tag_err;
@@ -76,6 +82,7 @@ module tb_mnd_lookup_pipe;
       .rsp_credit(rsp_credit.pipe),
       .ser       (ser.pipe),
       .cfg       (cfg.unit),
+      .walk      (walk.pipe),
       .count_evt (count_evt),
       .err_evt   (tag_err),
       .init_done (init_done)

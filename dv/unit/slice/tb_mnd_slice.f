@@ -9,6 +9,7 @@ rtl/if/mnd_mshr_if.sv
 rtl/if/mnd_rdata_if.sv
 rtl/if/mnd_rsp_credit_if.sv
 rtl/if/mnd_sched_pipe_if.sv
+rtl/if/mnd_walk_if.sv
 rtl/if/mnd_ser_if.sv
 rtl/if/mnd_slice_req_if.sv
 rtl/if/mnd_wack_if.sv
@@ -28,6 +29,7 @@ rtl/slice/mnd_slice_sched.sv
 rtl/slice/mnd_tag_store.sv
 rtl/slice/mnd_inflight_table.sv
 rtl/slice/mnd_victim_select.sv
+rtl/slice/mnd_lookup_maint.sv
 rtl/slice/mnd_lookup_s4.sv
 rtl/slice/mnd_lookup_pipe.sv
 rtl/slice/mnd_data_bank.sv
@@ -38,6 +40,7 @@ rtl/slice/mnd_mshr_lookup.sv
 rtl/slice/mnd_mshr_file.sv
 rtl/slice/mnd_writeback.sv
 rtl/slice/mnd_slice_rsp.sv
+rtl/slice/mnd_slice_walker.sv
 rtl/slice/mnd_slice.sv
 rtl/mem/mnd_mem_xbar.sv
 rtl/mem/mnd_mem_port.sv
@@ -53,6 +56,8 @@ rtl/chk/mnd_chk_mem_xbar.sv
 rtl/chk/mnd_common_bind.sv
 rtl/chk/mnd_slice_core_bind.sv
 rtl/chk/mnd_miss_bind.sv
+rtl/chk/mnd_chk_walker.sv
+rtl/chk/mnd_walker_bind.sv
 dv/unit/mem_port/mnd_miss_tb_pkg.sv
 dv/unit/mem_port/mnd_miss_dram.sv
 dv/unit/mem_port/mnd_miss_axi_memory.sv

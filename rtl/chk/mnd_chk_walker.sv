@@ -1,0 +1,81 @@
+// ============================================================================
+// mnd_chk_walker.sv : slice walker handshakes and bookkeeping
+// ============================================================================
+
+module mnd_chk_walker
+  import mnd_pkg::*;
+#(
+    parameter int unsigned WALK_DEPTH = 3
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Command channel
+    input logic maint_valid,
+    input logic maint_ready,
+    input logic maint_done,
+    input logic idle,
+
+    // Offers to the scheduler and results from S5
+    input logic                                      offer_valid,
+    input logic                                      offer_ready,
+    input mnd_op_e                                   offer_op,
+    input logic                                      result_valid,
+    input logic                                      result_again,
+    input logic           [$clog2(WALK_DEPTH+1)-1:0] tokens,
+    input logic                                      revisit_full,
+    input mnd_maint_sel_t                            sel
+);
+
+  // ==========================================================================
+  // Command channel
+  // ==========================================================================
+  a_ready_only_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) maint_ready == idle)
+  else $error("walker ready while a walk runs");
+
+  a_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) maint_done |=> !maint_done)
+  else $error("walker done held for more than one cycle");
+
+  a_done_ends_walk :
+  assert property (@(posedge clk) disable iff (!rst_n) maint_done |-> idle)
+  else $error("walker done while still walking");
+
+  a_no_done_when_idle_before :
+  assert property (@(posedge clk) disable iff (!rst_n) idle && !maint_valid |=> !maint_done)
+  else $error("walker done without a walk");
+
+  a_selection_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !idle && !$past(idle) |-> $stable(sel))
+  else $error("walk selection changed during the walk");
+
+  // ==========================================================================
+  // Operations
+  // ==========================================================================
+  a_offer_is_maint :
+  assert property (@(posedge clk) disable iff (!rst_n) offer_valid |-> offer_op == OP_MAINT)
+  else $error("walker offered an operation other than maintenance");
+
+  a_no_offer_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) idle |-> !offer_valid)
+  else $error("walker offered an operation with no walk");
+
+  a_no_result_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) idle |-> !result_valid)
+  else $error("maintenance result with no walk");
+
+  a_tokens_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(tokens) <= WALK_DEPTH)
+  else $error("walker holds %0d operations, more than %0d", tokens, WALK_DEPTH);
+
+  a_revisit_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_valid && result_again |-> !revisit_full)
+  else $error("revisit queue full when a set came back");
+
+  a_offer_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) offer_valid && offer_ready |-> tokens != '0)
+  else $error("operation accepted with no token held");
+
+endmodule

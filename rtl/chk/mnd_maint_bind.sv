@@ -1,0 +1,26 @@
+// ============================================================================
+// mnd_maint_bind.sv : checker binds for the maintenance engine
+// ============================================================================
+
+// ============================================================================
+// Maintenance engine
+// ============================================================================
+bind mnd_maint_engine mnd_chk_maint_engine #(
+    .NUM_SLICES(NUM_SLICES)
+) u_chk_maint_engine (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .maint_start      (maint_start),
+    .maint_busy       (maint_busy),
+    .running          (busy_q),
+    .maint_done       (maint_done),
+    .remap_clean_start(remap_clean_start),
+    .remap_clean_done (remap_clean_done),
+    .walker_valid     (walker_valid),
+    .walker_ready     (walker_ready),
+    .walker_done      (reported),
+    .walker_cmd       (cmd_q),
+    .concerned        (concerned_q),
+    .sent             (sent_q),
+    .finished         (finished_q)
+);
