@@ -639,6 +639,7 @@ module tb_top
   `include "tests/mnd_test_latency.svh"
   `include "tests/mnd_test_classes.svh"
   `include "tests/mnd_test_remap.svh"
+  `include "tests/mnd_test_walk.svh"
   `include "tests/mnd_test_ecc_inject.svh"
 
   initial begin
@@ -665,6 +666,7 @@ module tb_top
       "class_queues":  test_class_queues();
       "sched_wait":    test_sched_wait();
       "remap_hold":    test_remap_hold();
+      "walk_clean":    test_walk_clean();
       default: begin
         bit known;
         run_ecc_test(test_name, known);
