@@ -109,9 +109,15 @@ size.
      - 4
      - AXI4 master for whole lines
    * - Maintenance engine
-     - maintenance engine and per-slice walkers
+     - mnd_maint_engine
      - 1
-     - Clean and invalidate operations, remap sequence, reclaim walk
+     - One operation at a time (software command, remap clean step, reclaim
+       walk), commands to the walkers, completion
+   * - Slice walker
+     - mnd_slice_walker, mnd_lookup_maint
+     - 8
+     - Set sequence of a walk, injection of visits, end of walk; S4 outcome
+       and row update of a visit
    * - Register file
      - mnd_regfile
      - 1
@@ -164,7 +170,8 @@ names show the direction.
      - Injected operations (fix-ups, maintenance, sweep, scrub)
    * - mnd_mshr_if
      - pipeline to MSHR file
-     - S4 lookup answered in the same cycle, S5 command, wake pulse
+     - S4 lookup answered in the same cycle, S5 command, wake pulse, next
+       entry to allocate, entries in use
    * - mnd_darray_if
      - pipeline and MSHR file to data array
      - Hit operations, in-flight release, fill writes, victim reads and
@@ -178,6 +185,10 @@ names show the direction.
    * - mnd_maint_if
      - maintenance engine to slice walker
      - Maintenance command, ready and done
+   * - mnd_walk_if
+     - slice walker to pipeline
+     - Selection of the walk in progress, one result per visit leaving S5,
+       MSHR entries in use
    * - mnd_mem_if
      - slice to memory crossbar to memory port
      - Line-level AR, R, AW (with line data and byte enables) and B, with the
@@ -348,7 +359,10 @@ entry takes the new line with pending set, and the victim's line and dirty
 bit go with the MSHR command.
 
 Each hit, read or write, takes one of 8 in-flight table entries from S5 until
-the data array reports the operation done. A line in the table is replayed
+the data array reports the operation done. A maintenance write-back takes an
+entry too, and holds it until the data array has read the line out for the
+write-back unit. At most two entries are held that way, so hits always keep
+six. A line in the table is replayed
 in S4 and is never a victim, which keeps a read-modify-write or a clean-line
 refetch from being overtaken.
 
@@ -360,6 +374,19 @@ row write. The victim is chosen in S4 from the forwarded row, so S5 only
 writes and dispatches. When S5 writes the set of the operation in S4, S4
 repeats its tag compare on the row that S5 writes. This keeps the forwarding
 path into S4 starting at registers.
+
+A maintenance visit (OP_MAINT) compares all ways of its set with the walk's
+selection. The selection of each way (range compare of the way's line, owner,
+way number, or the owner's active mask for a reclaim) is computed in S3 on the
+forwarded row and registered, because two 34-bit compares of 16 ways do not
+fit in S4 with the rest. S5 can change the tag of only the way it allocates,
+so when S5 writes the set of the visit in S4, S4 takes that way's selection
+from the bits the allocating operation carried and keeps the others. S4 then
+parks the visit if a selected line has its fill pending or no MSHR is free for
+its write-back, replays it if a line it changes is in the in-flight table or
+two write-backs are already held, and otherwise lets it go. The visit's row
+update drops or cleans the selected lines, and its write-back (the lowest
+selected dirty way) goes to the MSHR file as MSHR_CLEAN.
 
 The pipeline and the MSHR file follow the rules found with the protocol
 models (Protocol Models, section 5). In particular S4 treats the operation in
@@ -449,7 +476,9 @@ writes. Waiting reads get their beats as they arrive, and reads after a merged
 write wait for the beat so that they see the merged bytes. An allocating entry
 then waits until its victim has been read out, writes the whole line into
 its way and injects FIXUP_FILL_DONE. S5 answers with MSHR_RETIRE. A full-line
-write allocation skips the fill read. A bypass-read entry frees after its
+write allocation skips the fill read. An MSHR_CLEAN entry is allocated
+RETIRED, so it matches no request. It reads the cleaned way out as a dirty
+victim and frees at the write-back's B. A bypass-read entry frees after its
 last beat is delivered. On a fill error, waiting reads get the memory's
 response, FIXUP_FILL_ERROR invalidates the way, and merged bytes are written
 to memory with their byte enables once the entry's victim-buffer slot is free.
@@ -502,15 +531,35 @@ pending generation flip, which happens once the ports report no transaction
 of the previous generation outstanding. Counter increments from all slices are
 registered once and summed, so several slices can count in one cycle.
 
-The maintenance engine runs one operation at a time: a software clean or
-invalidate, the clean step of a region remap, or a reclaim walk. It sends a
-mnd_maint_if command to the walker of each slice concerned. A walker injects
-one maintenance operation per set through the scheduler, and the pipeline
-compares the set's 16 ways against the selection in S4 and S5. Dirty lines
-are written back through the MSHR and victim-buffer path, and the walker
-reports done once all write-backs of the walk are acknowledged. The remap
-sequence (hold, drain, clean both ranges, apply, release) is sequenced by the
-register file with the engine doing the clean step.
+The maintenance engine (mnd_maint_engine) sits beside the register file and
+runs one operation at a time: a software clean or invalidate, the clean step
+of a region remap, or a reclaim walk. It sends a mnd_maint_if command to the
+walker of each slice concerned (every slice, or the one named by a set-and-way
+operation), collects their done pulses and drives MAINT_BUSY and the
+completion pulses. A remap clean is two range walks, old range then new
+range, with page bounds widened to lines. A remap clean that arrives in the
+cycle of a software start waits for that operation. The remap sequence (hold,
+drain, clean both ranges, apply, release) is sequenced by the register file,
+which also requests the reclaim walk.
+
+The slice walker (mnd_slice_walker) turns the command into a set sequence. A
+setup cycle subtracts the range bounds and picks the first set and the count
+of sets, so a short range visits only its own sets. The walker offers one
+OP_MAINT visit at a time on the scheduler's maintenance inject port and holds
+a token for each visit between offer and S5, four at most, which leaves inject
+slots for the MSHR fix-ups. S5 returns a result per visit on mnd_walk_if. A
+result that asks for another visit of the set (further dirty lines) keeps its
+token and goes to a revisit queue, which is served ahead of new sets and
+never overflows because each token covers at most one entry.
+
+When every token has come back, the walker copies the MSHR busy vector and
+waits until each of those entries has been free once. Every memory write of
+the slice belongs to an MSHR that frees only after the write's B, so this
+covers the walk's own write-backs and every write of a selected line queued
+before the walk, including lines no longer in the array (rule R12 of the
+protocol models). Entries that become busy later are not waited for, so the
+wait is bounded by one MSHR lifetime under any load. The walker then pulses
+done.
 
 8 RAMs
 ======

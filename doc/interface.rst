@@ -503,11 +503,12 @@ or one resource, or states that the order is free.
        stash data, and decrements the reader count when the fill completes if
        its partition is not the owner.
    * - Maintenance against traffic
-     - Maintenance operations are serialized line by line with the requests.
-       A clean writes back the data of the last write before it, and a later
-       write makes the line dirty again. An operation that meets a line with a
-       fill or a hit in progress waits for it. Section 7 gives the completion
-       guarantee.
+     - Maintenance operations are serialized line by line with the requests
+       (section 7.2). A clean writes back the data of the last write before
+       it, and a later write makes the line dirty again. Requests to a line
+       whose write-back has not yet been read out of the data array wait for
+       it. An operation that meets a selected line with a fill or a hit in
+       progress waits for it. Section 7.3 gives the completion guarantee.
    * - Uncorrectable error on a clean line against younger requests
      - The read that finds the error is turned into a refetch in its own
        place in the order. Younger requests to the line wait behind it and
@@ -577,6 +578,20 @@ A testbench matches the records to AXI transactions by (port, AXI ID, line)
 in order, applies each write's bytes at its record and takes each read's
 expected data at its record.
 
+A maintenance visit (op OP_MAINT, outcome SER_OTHER) has the fields below. The
+set of a maintenance record is always line[log2(NUM_SETS)-1:0]. Fields not
+listed are zero. Section 7.2 defines which lines a visit handles.
+
+=========  ===================================================================
+Field      Content of a maintenance record
+=========  ===================================================================
+write      The visit wrote a dirty line back
+line       The line written back, or with write clear the set index (upper
+           bits zero)
+way        The way written back, or zero
+part       MAINT_SEL.PART of a software operation, otherwise not defined
+=========  ===================================================================
+
 6 Partitions and configuration
 ==============================
 
@@ -633,13 +648,18 @@ line records its owner partition at allocation, also while PART_EN is clear.
 
 While PART_EN is set, no request of one partition evicts a line owned by
 another partition. This holds through mask changes. When a commit removes ways
-from a partition's active mask, or PART_EN changes from 0 to 1, the block runs a reclaim
-walk once DRAIN_BUSY is low. The walk clean-invalidates, in all slices, each
-valid line that lies in a way outside its owner's active mask. Such a line
-stays readable until the walk reaches it, and its way becomes usable by the
-partitions that now own it once it is invalid. MAINT_BUSY is high during the
-walk. Maintenance operations and the reclaim walk are not requests and are
-not evictions in the sense of this rule.
+from a partition's active mask, or PART_EN changes from 0 to 1, the block runs
+a reclaim walk once GEN has toggled and DRAIN_BUSY is low. The walk visits
+every set of every slice like a maintenance operation (section 7) and
+clean-invalidates each valid line that lies in a way outside the active mask
+of its owner, as read at the visit. A protected line is reclaimed too, and its
+protection ends. Such a line stays readable until the walk reaches it, and its
+way becomes usable by the partitions that now own it once it is invalid.
+MAINT_BUSY is high during the walk, and the walk does not set
+IRQ_STATUS.MAINT_DONE. A further change that calls for a reclaim walk while
+one runs starts another once the first has completed. Maintenance operations
+and the reclaim walk are not requests and are not evictions in the sense of
+this rule.
 
 6.5 Allocation policies
 -----------------------
@@ -723,22 +743,36 @@ high throughout:
    active entry, if enabled) and of the new range (the shadow entry, if
    enabled), and the sequence waits for the B of each resulting write-back. Both
    ranges are cleaned because a remap moves lines of either range between
-   slices.
+   slices. Every slice walks both ranges, so lines that were hashed because
+   no region covered them, and lines held in a slice other than the one the
+   new entry gives, are cleaned as well.
 4. Apply. The active entry takes the shadow values.
 5. Release. The ports accept transactions again.
 
 A START written while a remap runs is ignored. If a maintenance operation is
-running, the clean step starts after it completes. Shadow entries have no
-effect outside this sequence.
+running, the clean step starts after it completes. The clean step runs as two
+range walks of section 7, the old range first, each with the pages of its
+entry as the range (START * 4096 to LIMIT * 4096 + 4095). It keeps
+STATUS.MAINT_BUSY high and does not set IRQ_STATUS.MAINT_DONE. Shadow entries
+have no effect outside this sequence.
 
 7 Maintenance operations
 ========================
 
 Software selects an operation in MAINT_CTRL (OP and KIND), its operands in
 MAINT_BASE, MAINT_LIMIT and MAINT_SEL, and starts it by writing MAINT_CTRL
-with START set. MAINT_CTRL.BUSY and STATUS.MAINT_BUSY are high while it runs,
-and IRQ_STATUS.MAINT_DONE is set when it completes. A START written while
-MAINT_BUSY is high starts nothing. The operations are listed below.
+with START set. The operands are read when START is written. MAINT_CTRL.BUSY
+and STATUS.MAINT_BUSY are high from the cycle after the START write until the
+operation completes, and IRQ_STATUS.MAINT_DONE is set when it completes. A
+START written while MAINT_BUSY is high starts nothing and is not remembered.
+MAINT_BUSY is also high during the reclaim walk (section 6.4) and the clean
+step of a remap (section 6.8), which use the same walks. One operation runs at
+a time.
+
+7.1 Operations and selections
+-----------------------------
+
+The operations are listed below.
 
 =====  ==========  ===========================================================
 OP     Name        Action on each selected line
@@ -750,31 +784,93 @@ OP     Name        Action on each selected line
 =====  ==========  ===========================================================
 
 OP value 3 acts as CLEAN_INV. The selections are listed below. KIND value 3 is
-reserved.
+reserved, and a START with KIND 3 starts nothing.
 
 =====  =========  ============================================================
 KIND   Name       Selected lines
 =====  =========  ============================================================
 0      RANGE      Lines with MAINT_BASE <= line address <= MAINT_LIMIT, in
-                  every slice. Address bits [5:0] of both are ignored.
+                  every slice. Address bits [5:0] of both are ignored. A
+                  limit below the base selects nothing.
 1      PART       Lines owned by partition MAINT_SEL.PART, in every slice
 2      SET_WAY    The line in MAINT_SEL.SLICE, MAINT_SEL.SET and
                   MAINT_SEL.WAY. A slice or set beyond the build selects
                   nothing.
 =====  =========  ============================================================
 
-Range and partition operations visit all sets of all slices, so they take at
-least NUM_SETS cycles whatever the range. Operations run against live traffic.
-Each slice injects them into its scheduler, and they are serialized with the
-requests line by line (section 5.2).
+A line is selected only while it is valid. The operations treat special lines
+as follows.
+
+- An invalidate of a dirty line discards its data, and memory keeps the data
+  it held before. No write is issued.
+- Invalidate and clean-invalidate drop a protected stash line like any other,
+  and its protection ends. A clean leaves the protection of a line as it is.
+- The poison table is not changed by maintenance. A line in the table is not
+  in the array, so a maintenance operation finds nothing to invalidate, and
+  its reads return SLVERR until a full-line write. A dirty line with an
+  uncorrectable data word that an invalidate drops is discarded without a
+  poison entry, and one that a clean writes back is entered in the table as
+  for a victim (section 8.3).
+
+7.2 Walks
+---------
+
+Each operation runs as a walk in every slice concerned, all slices at once.
+A walk injects one maintenance operation (a visit) per set into the slice's
+scheduler. The visit is serialized in S4 like a request and updates the set's
+tag and state rows in S5, so maintenance is ordered line by line with the
+requests and needs no traffic hold. The sets visited are listed below.
+
+==========  ==================================================================
+Selection   Sets visited in each slice
+==========  ==================================================================
+RANGE       With L = MAINT_LIMIT - MAINT_BASE + 1 lines, the L sets from the
+            set of MAINT_BASE upwards, wrapping at the top, when L is below
+            NUM_SETS, and all sets otherwise. None when the limit is below
+            the base.
+PART        All sets
+SET_WAY     MAINT_SEL.SET, in MAINT_SEL.SLICE only
+Reclaim     All sets
+==========  ==================================================================
+
+A visit handles every selected line of its set. It drops the lines that need
+no write-back at once, and writes back at most one dirty line, the one in the
+lowest way. When further selected lines of the set are dirty, the set is
+visited again, and the next visit looks only at the ways above the one
+written back, so a line written again after its write-back is not taken a
+second time. A set with k selected dirty lines under CLEAN or CLEAN_INV
+therefore takes k visits, and INVALIDATE takes one visit per set. A walk costs
+one lookup slot per visited set plus one per further dirty line.
+
+A visit waits while a selected line has its fill pending, until the fill's
+MSHR retires, and while a line it would change has a hit in progress in the
+data array. A visit that needs a write-back and finds no free MSHR waits for
+one like a request. A written-back line stays valid (CLEAN) or is invalid
+(CLEAN_INV) from the visit on, and requests to it wait until its data has
+been read out of the data array, which keeps later writes out of the
+write-back.
+
+Visits have the lowest priority in the scheduler, below the bulk class, and
+age like requests (section 6.6), so a walk progresses under full load. At most
+four visits of one slice wait in the scheduler at once. Each visit that leaves
+S4 gives a serialization record (section 5.3). A walk takes at least one cycle
+per visited set, and about two cycles per set without traffic.
+
+7.3 Completion
+--------------
+
+A walk ends when every visit has left S5 and every MSHR that was in use at
+that point has freed. This covers the walk's own write-backs, which hold an
+MSHR until their B, and every memory write of a selected line queued before
+the walk, including writes of lines that are no longer in the array. The
+operation completes when the walks of all slices concerned have ended.
 
 When MAINT_BUSY falls, the following holds for each selected line. After
 CLEAN or CLEAN_INV, all writes to the line that were serialized before the
-operation visited it, and so all writes whose B was returned before the
-START write, are in memory and acknowledged. After INVALIDATE or CLEAN_INV, the
-line was invalid at the operation's visit, and it is valid only if a request
-serialized after the visit brought it back. Protection ends with the
-invalidation of a protected line.
+visit that handled it, and so all writes whose B was returned before the
+START write, are in memory and acknowledged. After INVALIDATE or CLEAN_INV,
+the line was invalid at that visit, and it is valid only if a request
+serialized after the visit brought it back.
 
 8 Counters, error log, poison table and interrupt
 =================================================
@@ -961,6 +1057,9 @@ Partition settings                   Shadow and active at reset values,
                                      EPOCH 0, COMMIT clear, timers off
 Region table                         All entries disabled
 Counters, error log, IRQ_STATUS      Zero
+Maintenance                          Idle, MAINT_BUSY low. An operation,
+                                     reclaim walk or remap cut by the reset
+                                     is not resumed.
 Poison tables                        Empty
 Tag and state arrays                 Swept invalid after reset. Cached data,
                                      dirty lines included, is lost.
