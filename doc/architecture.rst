@@ -547,7 +547,9 @@ setup cycle subtracts the range bounds and picks the first set and the count
 of sets, so a short range visits only its own sets. The walker offers one
 OP_MAINT visit at a time on the scheduler's maintenance inject port and holds
 a token for each visit between offer and S5, four at most, which leaves inject
-slots for the MSHR fix-ups. S5 returns a result per visit on mnd_walk_if. A
+slots for the MSHR fix-ups. Visits age in their inject slots like any injected
+operation, and the aging margin of section 5.1 already counts all eight inject
+slots, so the 64-cycle scheduler wait holds with a walk running. S5 returns a result per visit on mnd_walk_if. A
 result that asks for another visit of the set (further dirty lines) keeps its
 token and goes to a revisit queue, which is served ahead of new sets and
 never overflows because each token covers at most one entry.
