@@ -43,14 +43,11 @@ module mnd_slice
   mnd_inject_if sweep ();
   mnd_walk_if #(.NUM_MSHRS(NUM_MSHRS)) walk ();
 
-  // Injectors that the error handling and stash sweep will drive stay idle
-  // until those units exist.
+  // Injectors that the error handling will drive stay idle until it exists.
   assign fixup_darray.valid = 1'b0;
   assign fixup_darray.op    = '0;
   assign scrub.valid        = 1'b0;
   assign scrub.op           = '0;
-  assign sweep.valid        = 1'b0;
-  assign sweep.op           = '0;
 
   // ==========================================================================
   // Maintenance walker
@@ -107,6 +104,23 @@ module mnd_slice
       .count_evt (pipe_count),
       .err_evt   (pipe_err),
       .init_done (init_done)
+  );
+
+  // ==========================================================================
+  // Aging sweep
+  // ==========================================================================
+  logic sweep_issued;
+
+  assign sweep_issued = sched_pipe.issue_valid & (sched_pipe.issue_op == OP_SWEEP);
+
+  mnd_stash_sweep #(
+      .NUM_SETS(NUM_SETS)
+  ) u_sweep (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .epoch_pulse(cfg.epoch_pulse),
+      .inject     (sweep),
+      .issued     (sweep_issued)
   );
 
   // ==========================================================================

@@ -41,6 +41,7 @@ rtl/slice/mnd_mshr_file.sv
 rtl/slice/mnd_writeback.sv
 rtl/slice/mnd_slice_rsp.sv
 rtl/slice/mnd_slice_walker.sv
+rtl/slice/mnd_stash_sweep.sv
 rtl/slice/mnd_slice.sv
 rtl/mem/mnd_mem_xbar.sv
 rtl/mem/mnd_mem_port.sv
@@ -55,6 +56,8 @@ rtl/chk/mnd_chk_mem_port.sv
 rtl/chk/mnd_chk_mem_xbar.sv
 rtl/chk/mnd_common_bind.sv
 rtl/chk/mnd_slice_core_bind.sv
+rtl/chk/mnd_chk_stash_sweep.sv
+rtl/chk/mnd_stash_bind.sv
 rtl/chk/mnd_miss_bind.sv
 rtl/chk/mnd_chk_walker.sv
 rtl/chk/mnd_walker_bind.sv
