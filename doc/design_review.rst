@@ -104,7 +104,8 @@ and the test or run that covers it.
      - A victim must be invalid or owned by the requester. A reclaim walk
        clean-invalidates lines outside their owner's mask once requests
        admitted under the old settings have drained.
-     - core_lookup (victim rule), regfile_full (reclaim start); reclaim walk not built
+     - core_lookup (victim rule), regfile_full (reclaim start),
+       top_reclaim_mask, top_reclaim_part_en
    * - 10
      - Non-secure APB reads of another partition's counters and of the error
        log return live values.
@@ -173,7 +174,7 @@ and the test or run that covers it.
      - Data corruption
      - The remap clean-invalidates both the old and the new range in every
        slice.
-     - not yet written (maintenance engine not built)
+     - top_remap_dirty
    * - 19
      - A no-allocate write could reach memory behind an older write-back of
        the same line with another ID, and the memory may commit writes of

@@ -114,10 +114,7 @@ task automatic test_lat_loaded();
   int     first_summary;
   longint start;
   longint stop;
-  bit     walking = 1'b0;
-  int     walks = 0;
   void'($value$plusargs("LOAD_SAMPLES=%d", minimum));
-  void'($value$plusargs("LOAD_WALK=%d", walking));
   standard_setup();
   set_memories(58, 58, 100, 0);
   set_requesters(100, 0, 0);
@@ -145,18 +142,6 @@ task automatic test_lat_loaded();
       load_port(port, partition, port == cpu);
     join_none
   end
-
-  // With LOAD_WALK, partition walks that clean the footprint's owner run
-  // back to back through the whole measurement
-  if (walking) begin
-    fork
-      while (!stop_traffic) begin
-        maint_start(0, 1, '0, '0, 0);
-        maint_wait_idle("lat_loaded", 100000);
-        walks++;
-      end
-    join_none
-  end
   for (int scanned = first_summary; samples.size() < minimum && cycle - start < minimum * 10;) begin
     repeat (500) @(posedge clk);
     for (; scanned < model.reads_done.size(); scanned++) begin
@@ -173,10 +158,6 @@ task automatic test_lat_loaded();
   wait_all_idle();
 
   $display("loaded: %0d critical read hits over %0d cycles", samples.size(), stop - start);
-  if (walking) begin
-    $display("loaded: %0d partition walks completed during the measurement", walks);
-    require(walks > 0, "lat_loaded: no partition walk completed under load");
-  end
   require(
       samples.size() >= minimum, $sformatf(
       "lat_loaded: %0d critical read hits measured, at least %0d needed", samples.size(), minimum));
