@@ -83,13 +83,24 @@ task automatic test_walk_clean();
   readback_sweep();
 
   // Clean-invalidate of a range shorter than the set count
+  start = cycle;
   maint_start(2, 0, traffic.base, traffic.base + addr_t'(LINE_BYTES * 100), 0);
   maint_wait_idle("walk_clean", 20000);
+  $display("walk_clean: clean-invalidate of 101 lines took %0d cycles", cycle - start);
 
   // Clean-invalidate of everything
+  start = cycle;
   maint_start(2, 0, '0, '1, 0);
   maint_wait_idle("walk_clean", 20000);
+  $display("walk_clean: clean-invalidate of all lines took %0d cycles", cycle - start);
   wrong = memory_mismatches("walk_clean");
   require(wrong == 0, $sformatf("walk_clean: %0d lines differ after the clean-invalidate", wrong));
+
+  // A walk over an empty cache costs its visits only
+  start = cycle;
+  maint_start(1, 0, '0, '1, 0);
+  maint_wait_idle("walk_clean", 20000);
+  $display("walk_clean: invalidate of all sets with nothing cached took %0d cycles",
+           cycle - start);
   readback_sweep();
 endtask
