@@ -26,34 +26,40 @@ module mnd_chk_maint_engine
     input logic           [NUM_SLICES-1:0] finished
 );
 
+  // An unknown reset counts as asserted, because the reset stages start
+  // unknown.
+  logic reset;
+
+  assign reset = rst_n !== 1'b1;
+
   // ==========================================================================
   // Register file side
   // ==========================================================================
   a_start_when_free :
-  assert property (@(posedge clk) disable iff (!rst_n) maint_start |-> !maint_busy)
+  assert property (@(posedge clk) disable iff (reset) maint_start |-> !maint_busy)
   else $error("maintenance start while the engine is busy");
 
   a_remap_when_free :
-  assert property (@(posedge clk) disable iff (!rst_n) remap_clean_start |-> !maint_busy)
+  assert property (@(posedge clk) disable iff (reset) remap_clean_start |-> !maint_busy)
   else $error("remap clean start while the engine is busy");
 
   a_busy_after_start :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset)
       maint_start || remap_clean_start |=> maint_busy)
   else $error("engine not busy after a start");
 
   a_one_done :
-  assert property (@(posedge clk) disable iff (!rst_n) !(maint_done && remap_clean_done))
+  assert property (@(posedge clk) disable iff (reset) !(maint_done && remap_clean_done))
   else $error("software and remap completion in one cycle");
 
   a_done_ends_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+  assert property (@(posedge clk) disable iff (reset) $fell(
       maint_busy
   ) |-> maint_done || remap_clean_done)
   else $error("engine went idle without a completion");
 
   a_done_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) maint_done || remap_clean_done |-> !running)
+  assert property (@(posedge clk) disable iff (reset) maint_done || remap_clean_done |-> !running)
   else $error("completion while an operation still runs");
 
   // ==========================================================================
@@ -61,23 +67,23 @@ module mnd_chk_maint_engine
   // ==========================================================================
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
     a_valid_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (reset)
         walker_valid[slice] && !walker_ready[slice] |=> walker_valid[slice])
     else $error("command to walker %0d dropped before it was taken", slice);
 
     a_cmd_stable :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (reset)
         walker_valid[slice] && !walker_ready[slice] |=> $stable(
         walker_cmd
     ))
     else $error("command to walker %0d changed while offered", slice);
 
     a_only_concerned :
-    assert property (@(posedge clk) disable iff (!rst_n) walker_valid[slice] |-> concerned[slice])
+    assert property (@(posedge clk) disable iff (reset) walker_valid[slice] |-> concerned[slice])
     else $error("command to walker %0d, which the operation does not concern", slice);
 
     a_done_after_send :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (reset)
         walker_done[slice] |-> sent[slice] && !finished[slice])
     else $error("walker %0d done without a command in progress", slice);
   end

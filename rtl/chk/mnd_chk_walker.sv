@@ -27,55 +27,61 @@ module mnd_chk_walker
     input mnd_maint_sel_t                            sel
 );
 
+  // An unknown reset counts as asserted, because the reset stages start
+  // unknown.
+  logic reset;
+
+  assign reset = rst_n !== 1'b1;
+
   // ==========================================================================
   // Command channel
   // ==========================================================================
   a_ready_only_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) maint_ready == idle)
+  assert property (@(posedge clk) disable iff (reset) maint_ready == idle)
   else $error("walker ready while a walk runs");
 
   a_done_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) maint_done |=> !maint_done)
+  assert property (@(posedge clk) disable iff (reset) maint_done |=> !maint_done)
   else $error("walker done held for more than one cycle");
 
   a_done_ends_walk :
-  assert property (@(posedge clk) disable iff (!rst_n) maint_done |-> idle)
+  assert property (@(posedge clk) disable iff (reset) maint_done |-> idle)
   else $error("walker done while still walking");
 
   a_no_done_when_idle_before :
-  assert property (@(posedge clk) disable iff (!rst_n) idle && !maint_valid |=> !maint_done)
+  assert property (@(posedge clk) disable iff (reset) idle && !maint_valid |=> !maint_done)
   else $error("walker done without a walk");
 
   a_selection_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !idle && !$past(idle) |-> $stable(sel))
+  assert property (@(posedge clk) disable iff (reset) !idle && !$past(idle) |-> $stable(sel))
   else $error("walk selection changed during the walk");
 
   // ==========================================================================
   // Operations
   // ==========================================================================
   a_offer_is_maint :
-  assert property (@(posedge clk) disable iff (!rst_n) offer_valid |-> offer_op == OP_MAINT)
+  assert property (@(posedge clk) disable iff (reset) offer_valid |-> offer_op == OP_MAINT)
   else $error("walker offered an operation other than maintenance");
 
   a_no_offer_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) idle |-> !offer_valid)
+  assert property (@(posedge clk) disable iff (reset) idle |-> !offer_valid)
   else $error("walker offered an operation with no walk");
 
   a_no_result_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) idle |-> !result_valid)
+  assert property (@(posedge clk) disable iff (reset) idle |-> !result_valid)
   else $error("maintenance result with no walk");
 
   a_tokens_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(tokens) <= WALK_DEPTH)
+  assert property (@(posedge clk) disable iff (reset) 32'(tokens) <= WALK_DEPTH)
   else $error("walker holds %0d operations, more than %0d", tokens, WALK_DEPTH);
 
   a_revisit_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset)
       result_valid && result_again |-> !revisit_full)
   else $error("revisit queue full when a set came back");
 
   a_offer_counted :
-  assert property (@(posedge clk) disable iff (!rst_n) offer_valid && offer_ready |-> tokens != '0)
+  assert property (@(posedge clk) disable iff (reset) offer_valid && offer_ready |-> tokens != '0)
   else $error("operation accepted with no token held");
 
 endmodule
