@@ -15,6 +15,7 @@ rtl/if/mnd_ser_if.sv
 rtl/if/mnd_slice_req_if.sv
 rtl/if/mnd_wack_if.sv
 rtl/if/mnd_sched_pipe_if.sv
+rtl/if/mnd_walk_if.sv
 rtl/common/mnd_secded_pkg.sv
 rtl/common/mnd_onehot_to_bin.sv
 rtl/common/mnd_prio_enc.sv
@@ -31,10 +32,12 @@ rtl/front/mnd_reg_apb.sv
 rtl/front/mnd_reg_control.sv
 rtl/front/mnd_reg_counters.sv
 rtl/front/mnd_regfile.sv
+rtl/front/mnd_maint_engine.sv
 rtl/slice/mnd_slice_sched.sv
 rtl/slice/mnd_tag_store.sv
 rtl/slice/mnd_inflight_table.sv
 rtl/slice/mnd_victim_select.sv
+rtl/slice/mnd_lookup_maint.sv
 rtl/slice/mnd_lookup_s4.sv
 rtl/slice/mnd_lookup_pipe.sv
 rtl/slice/mnd_data_bank.sv
@@ -47,6 +50,7 @@ rtl/slice/mnd_poison_table.sv
 rtl/slice/mnd_writeback.sv
 rtl/slice/mnd_slice_rsp.sv
 rtl/slice/mnd_err_merge.sv
+rtl/slice/mnd_slice_walker.sv
 rtl/slice/mnd_stash_sweep.sv
 rtl/slice/mnd_slice.sv
 rtl/mem/mnd_mem_xbar.sv

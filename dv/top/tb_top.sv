@@ -748,6 +748,7 @@ module tb_top
   `include "tests/mnd_test_latency.svh"
   `include "tests/mnd_test_classes.svh"
   `include "tests/mnd_test_remap.svh"
+  `include "tests/mnd_test_walk.svh"
   `include "tests/mnd_test_stash.svh"
   `include "tests/mnd_test_ecc_inject.svh"
   `include "tests/mnd_test_ecc.svh"
@@ -776,6 +777,7 @@ module tb_top
       "class_queues":  test_class_queues();
       "sched_wait":    test_sched_wait();
       "remap_hold":    test_remap_hold();
+      "walk_clean":    test_walk_clean();
       "stash_inflight": test_stash_inflight();
       "stash_full_set": test_stash_full_set();
       "stash_cap":      test_stash_cap();

@@ -42,6 +42,9 @@ module mnd_lookup_s4
     input  logic                               cap_room_held,
     // Protection age limit per partition, for the aging sweep
     input  logic             [      AGE_W-1:0] max_age            [NUM_PARTS],
+    // Ways taken by the walk's selection, and the in-flight hold limit
+    input  logic             [   NUM_WAYS-1:0] maint_selected,
+    input  logic                               maint_hold_full,
     // Outcome
     output logic                               go,
     output logic                               replay,
@@ -60,6 +63,12 @@ module mnd_lookup_s4
     output logic             [     PART_W-1:0] victim_owner,
     output logic                               rsp_give,
     output logic                               wack,
+    // Maintenance write-back and revisit
+    output logic                               maint_hold,
+    output logic             [LINE_ADDR_W-1:0] maint_line,
+    output logic             [     PART_W-1:0] maint_owner,
+    output logic                               maint_again,
+    output logic             [      WAY_W-1:0] maint_next_way,
     // Rows written in S5
     output mnd_tag_t         [   NUM_WAYS-1:0] next_tags,
     output mnd_state_t       [   NUM_WAYS-1:0] next_states,
@@ -153,7 +162,7 @@ module mnd_lookup_s4
       .age_step     (age_step)
   );
 
-  assign victim_dirty = |(victim_onehot & valid_ways & dirty_ways);
+  logic [LINE_ADDR_W-1:0] alloc_victim_line;
 
   always_comb begin
     logic [TAG_W-1:0] victim_tag;
@@ -165,8 +174,56 @@ module mnd_lookup_s4
         victim_owner = tags[w].owner;
       end
     end
-    victim_line = (LINE_ADDR_W'(victim_tag) << SET_BITS) | LINE_ADDR_W'(set[SET_BITS-1:0]);
+    if (op == OP_MAINT) begin
+      victim_owner = maint_owner;
+    end
+    alloc_victim_line = (LINE_ADDR_W'(victim_tag) << SET_BITS) | LINE_ADDR_W'(set[SET_BITS-1:0]);
   end
+
+  // ==========================================================================
+  // Maintenance visit
+  // ==========================================================================
+  logic                      is_maint;
+  logic                      maint_replay;
+  logic                      maint_park;
+  logic                      maint_park_mshr;
+  logic                      maint_writeback;
+  logic       [   WAY_W-1:0] maint_way;
+  mnd_tag_t   [NUM_WAYS-1:0] maint_tags;
+  mnd_state_t [NUM_WAYS-1:0] maint_states;
+
+  assign is_maint = (op == OP_MAINT);
+
+  mnd_lookup_maint #(
+      .NUM_SETS(NUM_SETS),
+      .NUM_WAYS(NUM_WAYS)
+  ) u_maint (
+      .active            (valid & is_maint),
+      .maint_op          (inject.maint_op),
+      .first_way         (inject.way),
+      .set               (set),
+      .tags              (tags),
+      .states            (states),
+      .selected          (maint_selected),
+      .inflight_busy_ways(inflight_busy_ways),
+      .hold_full         (maint_hold_full),
+      .mshr_alloc_ok     (mshr_alloc_ok),
+      .replay            (maint_replay),
+      .park              (maint_park),
+      .park_mshr         (maint_park_mshr),
+      .writeback         (maint_writeback),
+      .writeback_way     (maint_way),
+      .writeback_line    (maint_line),
+      .writeback_owner   (maint_owner),
+      .again             (maint_again),
+      .next_way          (maint_next_way),
+      .next_tags         (maint_tags),
+      .next_states       (maint_states)
+  );
+
+  assign maint_hold   = go & is_maint & maint_writeback;
+  assign victim_dirty = is_maint ? maint_writeback : |(victim_onehot & valid_ways & dirty_ways);
+  assign victim_line  = is_maint ? maint_line : alloc_victim_line;
 
   // ==========================================================================
   // Protection
@@ -223,11 +280,12 @@ module mnd_lookup_s4
   assign refetch_fixup = (op == OP_FIXUP) & (inject.fixup == FIXUP_REFETCH);
   assign refetch_wait = refetch_fixup & ~mshr_alloc_ok;
 
-  assign go = valid & ((~is_request & ~refetch_wait) | (is_request & ~replay_request &
-                                                        ~park_request));
-  assign replay = valid & ((is_request & replay_request) | refetch_wait);
-  assign park = valid & is_request & park_request;
-  assign park_mshr = park & ~park_marker & new_miss;
+  assign go = valid & (is_request ? (~replay_request & ~park_request) :
+                                    ~(maint_replay | maint_park | refetch_wait));
+  assign replay = (valid & is_request & replay_request) | maint_replay | (valid & refetch_wait);
+  assign park = (valid & is_request & park_request) | maint_park;
+  assign park_mshr = (valid & is_request & park_request & ~park_marker & new_miss) |
+      maint_park_mshr;
 
   // A read of a poisoned line is served as a miss whose fill answers SLVERR
   assign poisoned_read = is_request & ~is_write & poisoned;
@@ -246,7 +304,7 @@ module mnd_lookup_s4
   always_comb begin
     if (!is_request) begin
       outcome = scrub_go ? SER_HIT : SER_OTHER;
-      way     = inject.way;
+      way     = is_maint ? maint_way : inject.way;
     end else if (merge) begin
       outcome = SER_MISS_MERGE;
       way     = WAY_W'(hit_index);
@@ -274,9 +332,12 @@ module mnd_lookup_s4
       (inject.fixup == FIXUP_FILL_DONE || inject.fixup == FIXUP_FILL_ERROR);
 
   always_comb begin
-    mshr_cmd_valid = go & ((is_request & ~hit) | fill_fixup | refetch_fixup);
+    mshr_cmd_valid = go & ((is_request & ~hit) | fill_fixup | refetch_fixup |
+                           (is_maint & maint_writeback));
     mshr_id        = '0;
-    if (!is_request) begin
+    if (is_maint) begin
+      mshr_cmd = MSHR_CLEAN;
+    end else if (!is_request) begin
       mshr_cmd = refetch_fixup ? MSHR_REFETCH : MSHR_RETIRE;
       mshr_id  = inject.mshr;
     end else if (merge) begin
@@ -291,9 +352,9 @@ module mnd_lookup_s4
 
   // Reads that do not hit get their data from the MSHR file, so their
   // response space goes back; a write keeps it for its acknowledgement.
-  assign rsp_give = (replay & is_request) | park | (go & is_request & ~is_write & ~hit) |
+  assign rsp_give = (is_request & (replay | park | (go & ~is_write & ~hit))) |
       (go & refetch_fixup);
-  assign wack = go & is_request & is_write;
+  assign wack     = go & is_request & is_write;
 
   // ==========================================================================
   // Row updates
@@ -435,7 +496,10 @@ module mnd_lookup_s4
 
   // Late select
   always_comb begin
-    if (!is_request) begin
+    if (is_maint) begin
+      next_tags   = maint_tags;
+      next_states = maint_states;
+    end else if (!is_request) begin
       next_tags   = inject_tags;
       next_states = inject_states;
     end else if (hit) begin
