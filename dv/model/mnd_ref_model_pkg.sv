@@ -148,6 +148,8 @@ package mnd_ref_model_pkg;
     int         owner;
   } way_entry_t;
 
+  `include "mnd_maint_model.svh"
+
   // ==========================================================================
   // The model
   // ==========================================================================
@@ -177,6 +179,7 @@ package mnd_ref_model_pkg;
     bit            part_en;
     mnd_region_t   regions                 [      NUM_REGIONS];
     way_entry_t    ways[int unsigned];
+    mnd_maint_model maint;
 
     // Completion bound of one line request (T_req) in cycles, and cycles of
     // requester backpressure on R and B per port, which extend it
@@ -218,6 +221,7 @@ package mnd_ref_model_pkg;
         for (int i = 0; i < QOS_MAP_ENTRIES; i++) qos_map[p][i] = -1;
       end
       foreach (regions[r]) regions[r] = '0;
+      maint = new(this);
     endfunction
 
     // ========================================================================
@@ -377,6 +381,7 @@ package mnd_ref_model_pkg;
       int             expected_slice;
       int             index;
 
+      if (rec.op == OP_MAINT) maint.visit(slice, rec, cycle);
       if (rec.op != OP_READ && rec.op != OP_WRITE) begin
         other_records++;
         return;
@@ -458,6 +463,7 @@ package mnd_ref_model_pkg;
       visit.outcome    = mnd_ser_outcome_e'(rec.outcome);
       visit.ser_cycle  = cycle;
       count_slice_outcome(slice, visit.outcome);
+      maint.before_request(slice, rec, cycle);
 
       if (rec.op == OP_WRITE) begin
         if (txn.w_beats <= visit.last_beat) begin
@@ -488,6 +494,7 @@ package mnd_ref_model_pkg;
       end
 
       track_allocation(slice, rec, txn);
+      maint.after_request(slice, rec);
     endfunction
 
     // The way a miss allocates takes the line; with partitioning on it must
@@ -737,6 +744,7 @@ package mnd_ref_model_pkg;
       end
       foreach (regions[r]) regions[r] = '0;
       part_en = 1'b0;
+      maint.reset();
     endfunction
 
     function void final_check();

@@ -3,6 +3,7 @@
 -y dv/models
 +libext+.sv
 +incdir+dv/top
++incdir+dv/model
 dv/bfm/mnd_tb_pkg.sv
 dv/model/mnd_ref_model_pkg.sv
 dv/bfm/mnd_axi_master_bfm.sv

@@ -639,6 +639,8 @@ module tb_top
   `include "tests/mnd_test_latency.svh"
   `include "tests/mnd_test_classes.svh"
   `include "tests/mnd_test_remap.svh"
+  `include "tests/mnd_test_maint.svh"
+  `include "tests/mnd_test_maint_walks.svh"
 
   initial begin
     string test_name;
@@ -664,6 +666,15 @@ module tb_top
       "class_queues":  test_class_queues();
       "sched_wait":    test_sched_wait();
       "remap_hold":    test_remap_hold();
+      "maint_clean_range": test_maint_clean_range();
+      "maint_drop":        test_maint_drop();
+      "maint_busy_irq":    test_maint_busy_irq();
+      "reset_maint":       test_reset_maint();
+      "reclaim_mask":      test_reclaim_mask();
+      "reclaim_part_en":   test_reclaim_part_en();
+      "remap_dirty":       test_remap_dirty();
+      "lat_maint":         test_lat_maint();
+      "lat_loaded_miss":   test_lat_loaded_miss();
       default:         $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test(test_name);

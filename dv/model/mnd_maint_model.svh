@@ -1,0 +1,406 @@
+// ============================================================================
+// mnd_maint_model.svh : maintenance visits in the reference model
+// ============================================================================
+
+typedef class mnd_ref_model;
+
+// Line held in one way, as the allocations in the records show it
+typedef struct {
+  line_addr_t line;
+  int         owner;
+} maint_resident_t;
+
+class mnd_maint_model;
+  mnd_ref_model          model;
+
+  // ==========================================================================
+  // Residency and memory values
+  // ==========================================================================
+
+  // Key of a way: (slice * MAX_SETS + set) * MAX_WAYS + way
+  maint_resident_t       resident       [int unsigned];
+  int unsigned           where          [ line_addr_t];
+
+  // Value the memory holds or will hold once queued writes land, kept for
+  // lines in the cache; a line outside the cache has the image's value
+  line_data_t            committed      [ line_addr_t];
+
+  // Lines invalidated at a visit and not allocated since, with the cycle
+  longint                dropped_at     [ line_addr_t];
+
+  // Versions of watched lines, oldest first, and the newest version at the
+  // clean visit of the running operation
+  line_data_t            versions       [ line_addr_t] [$];
+  int                    visit_version  [ line_addr_t];
+
+  // ==========================================================================
+  // Operation running
+  // ==========================================================================
+
+  typedef enum int {
+    WALK_NONE,
+    WALK_MAINT,
+    WALK_RECLAIM,
+    WALK_REMAP
+  } walk_e;
+
+  walk_e                 walk;
+  mnd_maint_op_e         op;
+  mnd_maint_kind_e       kind;
+  line_addr_t            base;
+  line_addr_t            limit;
+  int                    part;
+  int                    sel_slice;
+  int                    sel_set;
+  int                    sel_way;
+  int unsigned           masks          [      NUM_PARTS];
+  logic       [ADDR_W-12-1:0] page_lo   [             2];
+  logic       [ADDR_W-12-1:0] page_hi   [             2];
+  bit                    page_on        [             2];
+  longint                start_cycle;
+  int unsigned           visited        [int unsigned];
+
+  // Statistics of the last operation
+  int unsigned           records;
+  int unsigned           lines_visited;
+  int unsigned           lines_dropped;
+  int unsigned           dirty_lost;
+  int unsigned           unknown_records;
+
+  function new(mnd_ref_model owner);
+    model = owner;
+    walk  = WALK_NONE;
+    clear_stats();
+  endfunction
+
+  function void clear_stats();
+    records       = 0;
+    lines_visited = 0;
+    lines_dropped = 0;
+    dirty_lost    = 0;
+    visited.delete();
+  endfunction
+
+  function int unsigned way_key(int slice, int set, int way);
+    return (slice * MAX_SETS + set) * MAX_WAYS + way;
+  endfunction
+
+  function line_data_t committed_value(line_addr_t line);
+    if (where.exists(line) && committed.exists(line)) return committed[line];
+    return model.read_line(line);
+  endfunction
+
+  // ==========================================================================
+  // Start of an operation, told by the test that started it
+  // ==========================================================================
+
+  function void start_maint(mnd_maint_op_e operation, mnd_maint_kind_e selection,
+                            line_addr_t first, line_addr_t last, int partition, int slice,
+                            int set, int way, longint cycle);
+    check_idle("a maintenance operation");
+    clear_stats();
+    walk        = WALK_MAINT;
+    op          = operation;
+    kind        = selection;
+    base        = first;
+    limit       = last;
+    part        = partition;
+    sel_slice   = slice;
+    sel_set     = set;
+    sel_way     = way;
+    start_cycle = cycle;
+    visit_version.delete();
+  endfunction
+
+  // Reclaim walk: every line in a way outside its owner's active mask
+  function void start_reclaim(int unsigned active_masks[NUM_PARTS], longint cycle);
+    check_idle("a reclaim walk");
+    clear_stats();
+    walk        = WALK_RECLAIM;
+    op          = MAINT_CLEAN_INV;
+    masks       = active_masks;
+    start_cycle = cycle;
+    visit_version.delete();
+  endfunction
+
+  // Remap clean step: every line of the old and the new page range
+  function void start_remap(mnd_region_t old_entry, mnd_region_t new_entry, longint cycle);
+    check_idle("a remap clean step");
+    clear_stats();
+    walk        = WALK_REMAP;
+    op          = MAINT_CLEAN_INV;
+    page_on[0]  = old_entry.enable;
+    page_lo[0]  = old_entry.base;
+    page_hi[0]  = old_entry.limit;
+    page_on[1]  = new_entry.enable;
+    page_lo[1]  = new_entry.base;
+    page_hi[1]  = new_entry.limit;
+    start_cycle = cycle;
+    visit_version.delete();
+  endfunction
+
+  function void check_idle(string what);
+    if (walk != WALK_NONE) begin
+      tb_error($sformatf("model: %s started while the walk of %s still runs", what, walk.name()));
+    end
+  endfunction
+
+  // Lines whose memory value is checked after a clean
+  function void watch(line_addr_t line);
+    if (versions.exists(line)) return;
+    versions[line].push_back(model.read_line(line));
+  endfunction
+
+  // ==========================================================================
+  // Requests
+  // ==========================================================================
+
+  // Before the image takes the record's write
+  function void before_request(int slice, mnd_ser_t rec, longint cycle);
+    int unsigned key = way_key(slice, model.set_of(rec.line), int'(rec.way));
+    if (rec.outcome == SER_HIT && dropped_at.exists(rec.line)) begin
+      tb_error($sformatf(
+               "model: %s of line %09h hit in slice %0d way %0d at cycle %0d, the line was invalidated at cycle %0d and not allocated since",
+               rec.write ? "write" : "read",
+               rec.line,
+               slice,
+               rec.way,
+               cycle,
+               dropped_at[rec.line]
+               ));
+    end
+    if (rec.outcome != SER_MISS_ALLOC) return;
+
+    // The victim leaves the cache, written back if dirty
+    if (resident.exists(key) && resident[key].line != rec.line) begin
+      line_addr_t victim = resident[key].line;
+      if (where.exists(victim) && where[victim] == key) begin
+        where.delete(victim);
+        committed.delete(victim);
+      end
+    end
+    resident[key].line  = rec.line;
+    resident[key].owner = int'(rec.part);
+    if (!where.exists(rec.line)) committed[rec.line] = model.read_line(rec.line);
+    where[rec.line] = key;
+    dropped_at.delete(rec.line);
+  endfunction
+
+  // After the image took the record's write
+  function void after_request(int slice, mnd_ser_t rec);
+    if (rec.op == OP_WRITE && versions.exists(rec.line)) begin
+      versions[rec.line].push_back(model.read_line(rec.line));
+    end
+  endfunction
+
+  // ==========================================================================
+  // Visits
+  // ==========================================================================
+
+  function bit is_dirty(line_addr_t line);
+    return where.exists(line) && committed_value(line) != model.read_line(line);
+  endfunction
+
+  function bit in_pages(line_addr_t line);
+    logic [ADDR_W-12-1:0] page = (ADDR_W - 12)'(line >> (12 - LINE_OFFSET_W));
+    for (int r = 0; r < 2; r++) begin
+      if (page_on[r] && page >= page_lo[r] && page <= page_hi[r]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function bit selects(int way, maint_resident_t entry);
+    if (walk == WALK_RECLAIM) return !masks[entry.owner][way];
+    if (walk == WALK_REMAP) return in_pages(entry.line);
+    case (kind)
+      MAINT_BY_RANGE: return entry.line >= base && entry.line <= limit;
+      MAINT_BY_PART:  return entry.owner == part;
+      default:        return way == sel_way;
+    endcase
+  endfunction
+
+  // One record of a walk: every selected line of its set is visited here
+  function void visit(int slice, mnd_ser_t rec, longint cycle);
+    int set = model.set_of(rec.line);
+    int unsigned set_key = slice * MAX_SETS + set;
+
+    if (walk == WALK_NONE) begin
+      // A walk the test did not announce, such as a reclaim after another
+      // test's mask change; the set's ways are no longer known
+      unknown_records++;
+      for (int way = 0; way < MAX_WAYS; way++) forget(way_key(slice, set, way));
+      return;
+    end
+    records++;
+    visited[set_key] = visited.exists(set_key) ? visited[set_key] + 1 : 1;
+    if (walk == WALK_MAINT && kind == MAINT_BY_SET_WAY && (slice != sel_slice || set != sel_set))
+    begin
+      tb_error($sformatf(
+               "model: set and way operation on slice %0d set %0d visited slice %0d set %0d at cycle %0d",
+               sel_slice,
+               sel_set,
+               slice,
+               set,
+               cycle
+               ));
+      return;
+    end
+
+    // Lines of the range outside the array: the clean waits for their
+    // queued memory writes
+    if (walk == WALK_MAINT && kind == MAINT_BY_RANGE && op != MAINT_INVALIDATE) begin
+      foreach (versions[line]) begin
+        if (line >= base && line <= limit && model.slice_of(line) == slice &&
+            model.set_of(line) == set && !visit_version.exists(line)) begin
+          visit_version[line] = versions[line].size() - 1;
+        end
+      end
+    end
+
+    for (int way = 0; way < MAX_WAYS; way++) begin
+      int unsigned key = way_key(slice, set, way);
+      line_addr_t  line;
+      if (!resident.exists(key) || !selects(way, resident[key])) continue;
+      line = resident[key].line;
+      lines_visited++;
+      if (op != MAINT_INVALIDATE) begin
+        if (versions.exists(line) && !visit_version.exists(line)) begin
+          visit_version[line] = versions[line].size() - 1;
+        end
+        committed[line] = model.read_line(line);
+      end
+      if (op == MAINT_CLEAN) continue;
+      if (op == MAINT_INVALIDATE) begin
+        line_data_t kept = committed_value(line);
+        if (kept != model.read_line(line)) dirty_lost++;
+        model.mem[line] = kept;
+        if (versions.exists(line)) versions[line].push_back(kept);
+      end
+      forget(key);
+      dropped_at[line] = cycle;
+      lines_dropped++;
+    end
+  endfunction
+
+  // The way is invalid, so the next allocation into it evicts nothing
+  function void forget(int unsigned key);
+    model.ways.delete(key);
+    if (!resident.exists(key)) return;
+    if (where.exists(resident[key].line) && where[resident[key].line] == key) begin
+      where.delete(resident[key].line);
+      committed.delete(resident[key].line);
+    end
+    resident.delete(key);
+  endfunction
+
+  // ==========================================================================
+  // End of an operation
+  // ==========================================================================
+
+  // Called once the busy flag of the operation has fallen.  Every set the
+  // operation selects was visited in every slice concerned, every watched
+  // line cleaned at its visit holds that version or a newer one in memory,
+  // and after a reclaim no line is left outside its owner's mask.
+  function void finish(int num_slices, int num_sets, longint cycle);
+    int missing = 0;
+    for (int slice = 0; slice < num_slices; slice++) begin
+      for (int set = 0; set < num_sets; set++) begin
+        if (!needs_visit(slice, set)) continue;
+        if (!visited.exists(slice * MAX_SETS + set)) begin
+          if (missing++ < 4) begin
+            tb_error($sformatf(
+                     "model: %s ended at cycle %0d without visiting slice %0d set %0d",
+                     describe(),
+                     cycle,
+                     slice,
+                     set
+                     ));
+          end
+        end
+      end
+    end
+    if (missing > 4) tb_error($sformatf("model: %0d further sets not visited", missing - 4));
+
+    foreach (visit_version[line]) begin
+      line_data_t held = get_memory(model.memory_port_of(line)).peek(line);
+      bit found = 1'b0;
+      for (int k = visit_version[line]; k < versions[line].size(); k++) begin
+        if (versions[line][k] == held) found = 1'b1;
+      end
+      if (!found) begin
+        tb_error($sformatf(
+                 "model: after %s line %09h in memory is not the version at its visit (%0d of %0d) or newer",
+                 describe(),
+                 line,
+                 visit_version[line],
+                 versions[line].size()
+                 ));
+      end
+    end
+
+    if (walk == WALK_RECLAIM) check_masks(masks, "the reclaim walk");
+    $display("model: %s ended at cycle %0d: %0d records, %0d lines visited, %0d dropped, %0d dirty lines lost, %0d cleaned lines checked",
+             describe(), cycle, records, lines_visited, lines_dropped, dirty_lost,
+             visit_version.num());
+    walk = WALK_NONE;
+  endfunction
+
+  function bit needs_visit(int slice, int set);
+    int unsigned sets = model.num_sets;
+    if (walk == WALK_MAINT && kind == MAINT_BY_SET_WAY) return slice == sel_slice && set == sel_set;
+    if (walk == WALK_MAINT && kind == MAINT_BY_RANGE) begin
+      if (limit < base) return 1'b0;
+      if (limit - base >= line_addr_t'(sets)) return 1'b1;
+      return (set + sets - int'(base % sets)) % sets <= int'(limit - base);
+    end
+    return 1'b1;
+  endfunction
+
+  // No line the records placed sits in a way outside its owner's mask
+  function void check_masks(int unsigned active_masks[NUM_PARTS], string when);
+    int shown = 0;
+    foreach (resident[key]) begin
+      int way = int'(key % MAX_WAYS);
+      if (!active_masks[resident[key].owner][way]) begin
+        if (shown++ < 8) begin
+          tb_error($sformatf(
+                   "model: after %s line %09h of partition %0d sits in way %0d (slice %0d set %0d), outside mask %04h",
+                   when,
+                   resident[key].line,
+                   resident[key].owner,
+                   way,
+                   key / (MAX_SETS * MAX_WAYS),
+                   (key / MAX_WAYS) % MAX_SETS,
+                   active_masks[resident[key].owner]
+                   ));
+        end
+      end
+    end
+  endfunction
+
+  function string describe();
+    case (walk)
+      WALK_RECLAIM: return "the reclaim walk";
+      WALK_REMAP:   return "the remap clean step";
+      WALK_MAINT:   return $sformatf("%s by %s", op.name(), kind.name());
+      default:      return "no walk";
+    endcase
+  endfunction
+
+  // Lines of one partition the records placed in the cache
+  function int count_owned(int partition);
+    int count = 0;
+    foreach (resident[key]) if (resident[key].owner == partition) count++;
+    return count;
+  endfunction
+
+  function void reset();
+    resident.delete();
+    where.delete();
+    committed.delete();
+    dropped_at.delete();
+    versions.delete();
+    visit_version.delete();
+    walk = WALK_NONE;
+  endfunction
+endclass
