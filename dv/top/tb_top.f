@@ -5,6 +5,10 @@
 +incdir+dv/top
 +incdir+dv/model
 dv/bfm/mnd_tb_pkg.sv
+dv/inject/mnd_inject_pkg.sv
+dv/inject/mnd_macro_tap_1rw.sv
+dv/inject/mnd_macro_tap_1r1w.sv
+dv/inject/mnd_macro_bind.sv
 dv/model/mnd_ref_model_pkg.sv
 dv/bfm/mnd_axi_master_bfm.sv
 dv/bfm/mnd_axi_mem_model.sv

@@ -641,6 +641,7 @@ module tb_top
   `include "tests/mnd_test_remap.svh"
   `include "tests/mnd_test_maint.svh"
   `include "tests/mnd_test_maint_walks.svh"
+  `include "tests/mnd_test_ecc_inject.svh"
 
   initial begin
     string test_name;
@@ -675,7 +676,11 @@ module tb_top
       "remap_dirty":       test_remap_dirty();
       "lat_maint":         test_lat_maint();
       "lat_loaded_miss":   test_lat_loaded_miss();
-      default:         $fatal(1, "unknown test %s", test_name);
+      default: begin
+        bit known;
+        run_ecc_test(test_name, known);
+        if (!known) $fatal(1, "unknown test %s", test_name);
+      end
     endcase
     finish_test(test_name);
   end
