@@ -59,6 +59,7 @@ class mnd_maint_model;
   bit                    page_on        [             2];
   longint                start_cycle;
   int unsigned           visited        [int unsigned];
+  longint                visit_cycle    [int unsigned];
 
   // Statistics of the last operation
   int unsigned           records;
@@ -79,6 +80,7 @@ class mnd_maint_model;
     lines_dropped = 0;
     dirty_lost    = 0;
     visited.delete();
+    visit_cycle.delete();
   endfunction
 
   function int unsigned way_key(int slice, int set, int way);
@@ -233,6 +235,7 @@ class mnd_maint_model;
     end
     records++;
     visited[set_key] = visited.exists(set_key) ? visited[set_key] + 1 : 1;
+    visit_cycle[set_key] = cycle;
     if (walk == WALK_MAINT && kind == MAINT_BY_SET_WAY && (slice != sel_slice || set != sel_set))
     begin
       tb_error($sformatf(
@@ -385,6 +388,12 @@ class mnd_maint_model;
       WALK_MAINT:   return $sformatf("%s by %s", op.name(), kind.name());
       default:      return "no walk";
     endcase
+  endfunction
+
+  // Cycle of the last visit of a line's set in its slice, or -1
+  function longint visit_of(line_addr_t line);
+    int unsigned set_key = model.slice_of(line) * MAX_SETS + model.set_of(line);
+    return visit_cycle.exists(set_key) ? visit_cycle[set_key] : -1;
   endfunction
 
   // Lines of one partition the records placed in the cache

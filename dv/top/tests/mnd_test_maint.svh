@@ -263,6 +263,8 @@ task automatic test_maint_drop();
   line_addr_t      outside[$];
   int unsigned     dropped = 0;
   int unsigned     lost = 0;
+  int unsigned     pending_met = 0;
+  mnd_axi_txn      fills[$];
   int              isp = role_port(PROFILE_ISP);
   int              npu = role_port(PROFILE_NPU);
   int              cpu = role_port(PROFILE_CPU);
@@ -299,9 +301,11 @@ task automatic test_maint_drop();
     repeat (300) @(posedge clk);
 
     // Fills pending at the visit
+    fills.delete();
     for (int k = 0; k < 8; k++) begin
       line_addr_t line = pending[(round * 8 + k) % pending.size()];
-      send(npu, make_line_read(addr_of(line), 40 + k, 2));
+      fills.push_back(make_line_read(addr_of(line), 40 + k, 2));
+      send(npu, fills[$]);
     end
     repeat (4) @(posedge clk);
 
@@ -333,6 +337,16 @@ task automatic test_maint_drop();
     lost += model.maint.dirty_lost;
     repeat (300) @(posedge clk);
     stop_streams();
+
+    // Reads accepted before their set's visit and answered after it had
+    // their fill pending when the walk passed
+    foreach (fills[k]) begin
+      longint visit = model.maint.visit_of(line_of(fills[k].addr));
+      if (visit >= 0 && fills[k].accept_cycle < visit && fills[k].first_cycle > visit &&
+          !read_was_hit(npu, fills[k])) begin
+        pending_met++;
+      end
+    end
   end
 
   // A slice or set beyond the build selects nothing
@@ -349,8 +363,12 @@ task automatic test_maint_drop();
             NUM_SETS));
   end
 
-  $display("maint_drop: %0d lines dropped, %0d of them with dirty data lost", dropped, lost);
+  $display("maint_drop: %0d lines dropped, %0d of them with dirty data lost, %0d fills pending at a visit",
+           dropped, lost, pending_met);
   require(dropped != 0, "maint_drop: no selected line was in the cache at its visit");
+  if (kind != MAINT_BY_SET_WAY) begin
+    require(pending_met != 0, "maint_drop: the walk met no pending fill");
+  end
   if (op == MAINT_INVALIDATE) begin
     require(lost != 0, "maint_drop: no dirty line was invalidated, so lost data was not checked");
   end
