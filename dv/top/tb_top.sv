@@ -642,6 +642,7 @@ module tb_top
   `include "tests/mnd_test_maint.svh"
   `include "tests/mnd_test_maint_walks.svh"
   `include "tests/mnd_test_ecc_inject.svh"
+  `include "tests/mnd_test_ecc.svh"
 
   initial begin
     string test_name;
