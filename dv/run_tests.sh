@@ -22,7 +22,7 @@ limit=${TEST_TIMEOUT:-300}
 # The folder links the repository, so file lists resolve from the root while
 # every output of the run stays in the folder.
 run_one() {
-  local name=$1 file_list=$2 top=$3 seed=$4 dir=$out/$1 entry arg text code result
+  local name=$1 file_list=$2 top=$3 seed=$4 dir=$out/$1 entry arg text code result limit=$limit
   local -a extra=() words=()
   shift 4
   rm -rf "$dir" && mkdir -p "$dir"
@@ -32,7 +32,9 @@ run_one() {
   ln -sfn "$rtl" "$dir/rtl"
 
   for arg in "$@"; do
-    if [[ $arg == random-init=* ]]; then
+    if [[ $arg == timeout=* ]]; then
+      limit=${arg#*=}
+    elif [[ $arg == random-init=* ]]; then
       text=${SIM_RANDOM_INIT//@SEED@/$seed}
       read -ra words <<< "${text//@MODULE@/${arg#*=}}"
       extra+=("${words[@]}")

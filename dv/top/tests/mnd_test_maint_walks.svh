@@ -263,7 +263,7 @@ endtask
 // Same method as lat_loaded (section 12.3).  With walks set, partition walks
 // (CLEAN of partitions 0, 2 and 1 in turn) run back to back through the whole
 // measurement, and only reads accepted while one ran are counted.
-task automatic loaded_measure(string name, int unsigned lines, bit walks);
+task automatic loaded_measure(string name, int unsigned lines, int unsigned warm_lines, bit walks);
   int     cpu = role_port(PROFILE_CPU);
   int     npu = role_port(PROFILE_NPU);
   int     samples[$];
@@ -281,12 +281,13 @@ task automatic loaded_measure(string name, int unsigned lines, bit walks);
   set_memories(58, 58, 100, 0);
   set_requesters(100, 0, 0);
 
-  for (int line = 0; line < load_lines; line += 8) begin
-    int port = (line / 8) % NUM_PORTS;
+  // Warm-up reads of the top warm_lines lines, 4 KiB per burst
+  for (int line = load_lines - warm_lines; line < load_lines; line += 64) begin
+    int port = (line / 64) % NUM_PORTS;
     mnd_axi_master_state master = get_master(port);
-    while (master.pending >= 32) @(posedge clk);
+    while (master.pending >= 2) @(posedge clk);
     master.send(make_txn(
-                1'b0, load_base + addr_t'(line * LINE_BYTES), 15, 5, BURST_INCR, (line / 8) % 16, 0
+                1'b0, load_base + addr_t'(line * LINE_BYTES), 127, 5, BURST_INCR, (line / 64) % 16, 0
                 ));
   end
   wait_all_idle();
@@ -351,15 +352,17 @@ endtask
 // Unloaded figures first, then the loaded run with partition walks
 task automatic test_lat_maint();
   test_lat_unloaded();
-  loaded_measure("lat_maint", 32768, 1'b1);
+  loaded_measure("lat_maint", 32768, 32768, 1'b1);
 endtask
 
 // Random lines over twice the capacity with one write in three, so about
-// half the reads miss and dirty victims are written back
+// half the reads miss and dirty victims are written back.  The warm-up reads
+// one capacity's worth of the footprint, which fills the cache.
 task automatic test_lat_loaded_miss();
   int unsigned memory_writes = 0;
+  int unsigned capacity = NUM_SLICES * NUM_SETS * MAX_WAYS;
   standard_setup();
-  loaded_measure("lat_loaded_miss", 2 * NUM_SLICES * NUM_SETS * MAX_WAYS, 1'b0);
+  loaded_measure("lat_loaded_miss", 2 * capacity, capacity, 1'b0);
   for (int m = 0; m < NUM_MEM_PORTS; m++) memory_writes += get_memory(m).writes;
   require(model.outcome_count(0, SER_MISS_ALLOC) * 4 > model.outcome_count(0, SER_HIT), $sformatf(
           "lat_loaded_miss: only %0d of %0d read lines missed", model.outcome_count(0, SER_MISS_ALLOC),
