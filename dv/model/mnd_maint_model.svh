@@ -61,10 +61,15 @@ class mnd_maint_model;
   int unsigned           visited        [int unsigned];
   longint                visit_cycle    [int unsigned];
 
+  // Dirty lines found at the first record of their set, by way, until their
+  // write-back record
+  line_addr_t            awaiting_write [int unsigned];
+
   // Statistics of the last operation
   int unsigned           records;
   int unsigned           lines_visited;
   int unsigned           lines_dropped;
+  int unsigned           lines_written;
   int unsigned           dirty_lost;
   int unsigned           unknown_records;
 
@@ -81,6 +86,8 @@ class mnd_maint_model;
     dirty_lost    = 0;
     visited.delete();
     visit_cycle.delete();
+    awaiting_write.delete();
+    lines_written = 0;
   endfunction
 
   function int unsigned way_key(int slice, int set, int way);
@@ -221,10 +228,15 @@ class mnd_maint_model;
     endcase
   endfunction
 
-  // One record of a walk: every selected line of its set is visited here
+  // Records of a walk.  The first record of a set after the start visits
+  // every selected line of the set: INVALIDATE drops them all, CLEAN leaves
+  // the clean ones, and CLEAN_INV drops the clean ones.  Each dirty line is
+  // written back at a record of its own (write set, line and way of the
+  // line), which is its visit point, and CLEAN_INV drops it there.
   function void visit(int slice, mnd_ser_t rec, longint cycle);
-    int set = model.set_of(rec.line);
+    int          set = model.set_of(rec.line);
     int unsigned set_key = slice * MAX_SETS + set;
+    bit          first;
 
     if (walk == WALK_NONE) begin
       // A walk the test did not announce, such as a reclaim after another
@@ -234,55 +246,112 @@ class mnd_maint_model;
       return;
     end
     records++;
-    visited[set_key] = visited.exists(set_key) ? visited[set_key] + 1 : 1;
+    first = !visited.exists(set_key);
+    visited[set_key] = first ? 1 : visited[set_key] + 1;
     visit_cycle[set_key] = cycle;
+    check_record(slice, set, rec, cycle);
     if (walk == WALK_MAINT && kind == MAINT_BY_SET_WAY && (slice != sel_slice || set != sel_set))
-    begin
+      return;
+
+    if (first) begin
+      // Lines of the range outside the array: the clean waits for their
+      // queued memory writes
+      if (walk == WALK_MAINT && kind == MAINT_BY_RANGE && op != MAINT_INVALIDATE) begin
+        foreach (versions[line]) begin
+          if (line >= base && line <= limit && model.slice_of(line) == slice &&
+              model.set_of(line) == set && !visit_version.exists(line)) begin
+            visit_version[line] = versions[line].size() - 1;
+          end
+        end
+      end
+
+      for (int way = 0; way < MAX_WAYS; way++) begin
+        int unsigned key = way_key(slice, set, way);
+        line_addr_t  line;
+        if (!resident.exists(key) || !selects(way, resident[key])) continue;
+        line = resident[key].line;
+        lines_visited++;
+        if (op == MAINT_INVALIDATE) begin
+          line_data_t kept = committed_value(line);
+          if (kept != model.read_line(line)) dirty_lost++;
+          model.mem[line] = kept;
+          if (versions.exists(line)) versions[line].push_back(kept);
+          drop(key, cycle);
+        end else if (is_dirty(line) && !(rec.write && rec.line == line)) begin
+          awaiting_write[key] = line;
+        end else begin
+          if (versions.exists(line) && !visit_version.exists(line)) begin
+            visit_version[line] = versions[line].size() - 1;
+          end
+          if (op != MAINT_CLEAN && !(rec.write && rec.line == line)) drop(key, cycle);
+        end
+      end
+    end
+
+    if (rec.write) write_back(slice, set, rec, cycle);
+  endfunction
+
+  // A dirty line leaves through its own record
+  function void write_back(int slice, int set, mnd_ser_t rec, longint cycle);
+    int unsigned key = way_key(slice, set, int'(rec.way));
+    line_addr_t  line = rec.line;
+    if (!resident.exists(key) || resident[key].line != line) begin
+      // The model saw the line as clean and dropped it at the first record
+      if (dropped_at.exists(line) && dropped_at[line] >= start_cycle) return;
       tb_error($sformatf(
-               "model: set and way operation on slice %0d set %0d visited slice %0d set %0d at cycle %0d",
-               sel_slice,
-               sel_set,
+               "model: %s wrote back line %09h from slice %0d way %0d at cycle %0d, which holds %s",
+               describe(),
+               line,
                slice,
-               set,
+               rec.way,
+               cycle,
+               resident.exists(key) ? $sformatf("line %09h", resident[key].line) : "no line seen"
+               ));
+      return;
+    end
+    if (!selects(int'(rec.way), resident[key])) begin
+      tb_error($sformatf(
+               "model: %s wrote back line %09h of partition %0d from slice %0d way %0d at cycle %0d, which it does not select",
+               describe(),
+               line,
+               resident[key].owner,
+               slice,
+               rec.way,
                cycle
                ));
       return;
     end
+    awaiting_write.delete(key);
+    lines_written++;
+    if (versions.exists(line)) visit_version[line] = versions[line].size() - 1;
+    committed[line] = model.read_line(line);
+    if (op != MAINT_CLEAN) drop(key, cycle);
+  endfunction
 
-    // Lines of the range outside the array: the clean waits for their
-    // queued memory writes
-    if (walk == WALK_MAINT && kind == MAINT_BY_RANGE && op != MAINT_INVALIDATE) begin
-      foreach (versions[line]) begin
-        if (line >= base && line <= limit && model.slice_of(line) == slice &&
-            model.set_of(line) == set && !visit_version.exists(line)) begin
-          visit_version[line] = versions[line].size() - 1;
-        end
-      end
+  // Fields that every walk record carries
+  function void check_record(int slice, int set, mnd_ser_t rec, longint cycle);
+    string problem = "";
+    if (rec.outcome != SER_OTHER) problem = $sformatf("outcome %0d", rec.outcome);
+    else if (rec.write && op == MAINT_INVALIDATE) problem = "a write-back";
+    else if (!rec.write && (rec.line >= line_addr_t'(model.num_sets) || rec.way != 0))
+      problem = $sformatf("line %09h and way %0d without a write-back", rec.line, rec.way);
+    else if (rec.port != 0 || rec.axi_id != 0 || rec.tag != 0 || rec.full || rec.stash)
+      problem = "request fields";
+    else if (walk == WALK_MAINT && int'(rec.part) != part)
+      problem = $sformatf("partition %0d, MAINT_SEL.PART %0d", rec.part, part);
+    else if (walk == WALK_MAINT && kind == MAINT_BY_SET_WAY && (slice != sel_slice || set != sel_set))
+      problem = $sformatf("slice %0d set %0d, selected slice %0d set %0d", slice, set, sel_slice,
+                          sel_set);
+    if (problem != "") begin
+      tb_error($sformatf("model: %s record in slice %0d at cycle %0d with %s", describe(), slice,
+                         cycle, problem));
     end
+  endfunction
 
-    for (int way = 0; way < MAX_WAYS; way++) begin
-      int unsigned key = way_key(slice, set, way);
-      line_addr_t  line;
-      if (!resident.exists(key) || !selects(way, resident[key])) continue;
-      line = resident[key].line;
-      lines_visited++;
-      if (op != MAINT_INVALIDATE) begin
-        if (versions.exists(line) && !visit_version.exists(line)) begin
-          visit_version[line] = versions[line].size() - 1;
-        end
-        committed[line] = model.read_line(line);
-      end
-      if (op == MAINT_CLEAN) continue;
-      if (op == MAINT_INVALIDATE) begin
-        line_data_t kept = committed_value(line);
-        if (kept != model.read_line(line)) dirty_lost++;
-        model.mem[line] = kept;
-        if (versions.exists(line)) versions[line].push_back(kept);
-      end
-      forget(key);
-      dropped_at[line] = cycle;
-      lines_dropped++;
-    end
+  function void drop(int unsigned key, longint cycle);
+    dropped_at[resident[key].line] = cycle;
+    lines_dropped++;
+    forget(key);
   endfunction
 
   // The way is invalid, so the next allocation into it evicts nothing
@@ -341,9 +410,24 @@ class mnd_maint_model;
       end
     end
 
+    // A dirty line found at the visit and still in its way was never
+    // written back, unless traffic evicted it meanwhile
+    foreach (awaiting_write[key]) begin
+      if (resident.exists(key) && resident[key].line == awaiting_write[key]) begin
+        tb_error($sformatf(
+                 "model: %s ended at cycle %0d with dirty line %09h still in slice %0d way %0d and no write-back record",
+                 describe(),
+                 cycle,
+                 awaiting_write[key],
+                 key / (MAX_SETS * MAX_WAYS),
+                 key % MAX_WAYS
+                 ));
+      end
+    end
+
     if (walk == WALK_RECLAIM) check_masks(masks, "the reclaim walk");
-    $display("model: %s ended at cycle %0d: %0d records, %0d lines visited, %0d dropped, %0d dirty lines lost, %0d cleaned lines checked",
-             describe(), cycle, records, lines_visited, lines_dropped, dirty_lost,
+    $display("model: %s ended at cycle %0d: %0d records, %0d lines visited, %0d written back, %0d dropped, %0d dirty lines lost, %0d cleaned lines checked",
+             describe(), cycle, records, lines_visited, lines_written, lines_dropped, dirty_lost,
              visit_version.num());
     walk = WALK_NONE;
   endfunction
