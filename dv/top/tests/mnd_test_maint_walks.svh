@@ -260,10 +260,14 @@ endtask
 // Critical read hits under load with walks or misses
 // ============================================================================
 
+int unsigned load_misses;
+int unsigned load_written_back;
+
 // Same method as lat_loaded (section 12.3).  With walks set, partition walks
 // (CLEAN of partitions 0, 2 and 1 in turn) run back to back through the whole
 // measurement, and only reads accepted while one ran are counted.
-task automatic loaded_measure(string name, int unsigned lines, int unsigned warm_lines, bit walks);
+task automatic loaded_measure(string name, int unsigned lines, int unsigned warm_lines,
+                              bit warm_write, bit walks);
   int     cpu = role_port(PROFILE_CPU);
   int     npu = role_port(PROFILE_NPU);
   int     samples[$];
@@ -276,22 +280,23 @@ task automatic loaded_measure(string name, int unsigned lines, int unsigned warm
   longint windows_stop[$];
   bit     walking = 1'b0;
   int unsigned written_back = 0;
+  int unsigned misses;
   void'($value$plusargs("LOAD_SAMPLES=%d", minimum));
   load_lines = lines;
   set_memories(58, 58, 100, 0);
   set_requesters(100, 0, 0);
 
-  // Warm-up reads of the top warm_lines lines, 4 KiB per burst
+  // Warm-up of the top warm_lines lines, 4 KiB per burst
   for (int line = load_lines - warm_lines; line < load_lines; line += 64) begin
     int port = (line / 64) % NUM_PORTS;
     mnd_axi_master_state master = get_master(port);
     while (master.pending >= 2) @(posedge clk);
-    master.send(make_txn(
-                1'b0, load_base + addr_t'(line * LINE_BYTES), 127, 5, BURST_INCR, (line / 64) % 16, 0
-                ));
+    master.send(make_txn(warm_write, load_base + addr_t'(line * LINE_BYTES), 127, 5, BURST_INCR,
+                         (line / 64) % 16, 0));
   end
   wait_all_idle();
   for (int m = 0; m < NUM_MEM_PORTS; m++) written_back -= get_memory(m).writes;
+  misses = model.outcome_count(0, SER_MISS_ALLOC);
 
   first_summary = model.reads_done.size();
   start = cycle;
@@ -337,11 +342,12 @@ task automatic loaded_measure(string name, int unsigned lines, int unsigned warm
   stop_traffic = 1'b0;
   wait_all_idle();
   for (int m = 0; m < NUM_MEM_PORTS; m++) written_back += get_memory(m).writes;
+  misses = model.outcome_count(0, SER_MISS_ALLOC) - misses;
+  load_misses = misses;
+  load_written_back = written_back;
 
-  $display("%s: %0d critical read hits over %0d cycles, %0d walks, %0d memory writes", name,
-           samples.size(), stop - start, walk_count, written_back);
-  $display("%s: read lines hit %0d, miss %0d", name, model.outcome_count(0, SER_HIT),
-           model.outcome_count(0, SER_MISS_ALLOC));
+  $display("%s: %0d critical read hits over %0d cycles, %0d walks, %0d read line misses, %0d memory writes",
+           name, samples.size(), stop - start, walk_count, misses, written_back);
   require(samples.size() >= minimum, $sformatf(
           "%s: %0d critical read hits measured, at least %0d needed", name, samples.size(), minimum));
   if (walks) require(walk_count != 0, $sformatf("%s: no partition walk completed", name));
@@ -352,20 +358,24 @@ endtask
 // Unloaded figures first, then the loaded run with partition walks
 task automatic test_lat_maint();
   test_lat_unloaded();
-  loaded_measure("lat_maint", 32768, 32768, 1'b1);
+  loaded_measure("lat_maint", 32768, 32768, 1'b0, 1'b1);
 endtask
 
 // Random lines over twice the capacity with one write in three, so about
-// half the reads miss and dirty victims are written back.  The warm-up reads
-// one capacity's worth of the footprint, which fills the cache.
+// half the reads miss.  The warm-up writes one capacity's worth of the
+// footprint, so the cache starts full of dirty lines and the misses of the
+// measurement write dirty victims back.
 task automatic test_lat_loaded_miss();
-  int unsigned memory_writes = 0;
   int unsigned capacity = NUM_SLICES * NUM_SETS * MAX_WAYS;
+  int unsigned hits;
   standard_setup();
-  loaded_measure("lat_loaded_miss", 2 * capacity, capacity, 1'b0);
-  for (int m = 0; m < NUM_MEM_PORTS; m++) memory_writes += get_memory(m).writes;
-  require(model.outcome_count(0, SER_MISS_ALLOC) * 4 > model.outcome_count(0, SER_HIT), $sformatf(
-          "lat_loaded_miss: only %0d of %0d read lines missed", model.outcome_count(0, SER_MISS_ALLOC),
-          model.outcome_count(0, SER_HIT) + model.outcome_count(0, SER_MISS_ALLOC)));
-  require(memory_writes != 0, "lat_loaded_miss: no dirty victim was written back");
+  hits = model.outcome_count(0, SER_HIT);
+  loaded_measure("lat_loaded_miss", 2 * capacity, capacity, 1'b1, 1'b0);
+  hits = model.outcome_count(0, SER_HIT) - hits;
+  require(load_misses * 3 > hits && hits * 3 > load_misses, $sformatf(
+          "lat_loaded_miss: %0d read line misses against %0d hits, not about half", load_misses,
+          hits));
+  require(load_written_back * 4 > load_misses, $sformatf(
+          "lat_loaded_miss: %0d memory writes for %0d read line misses, few dirty victims",
+          load_written_back, load_misses));
 endtask
