@@ -65,11 +65,13 @@ task automatic maint_wait(string name, bit check_running = 1'b1);
   model.maint.finish(NUM_SLICES, NUM_SETS, cycle);
 endtask
 
+// A set and way operation can end before the first poll, so its busy flag
+// is not required there
 task automatic maint_run(string name, mnd_maint_op_e op, mnd_maint_kind_e kind,
                          line_addr_t first = '0, line_addr_t last = '0, int part = 0,
                          int slice = 0, int set = 0, int way = 0);
   maint_start(op, kind, first, last, part, slice, set, way);
-  maint_wait(name);
+  maint_wait(name, kind != MAINT_BY_SET_WAY);
 endtask
 
 // A reclaim walk follows a settings change once the drain is over: wait for
@@ -332,7 +334,8 @@ task automatic test_maint_drop();
                     key % MAX_WAYS);
       end
     endcase
-    maint_wait($sformatf("maint_drop %s %s round %0d", op_name, kind_name, round));
+    maint_wait($sformatf("maint_drop %s %s round %0d", op_name, kind_name, round),
+               kind != MAINT_BY_SET_WAY);
     dropped += model.maint.lines_dropped;
     lost += model.maint.dirty_lost;
     repeat (300) @(posedge clk);
