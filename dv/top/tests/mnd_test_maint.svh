@@ -65,13 +65,13 @@ task automatic maint_wait(string name, bit check_running = 1'b1);
   model.maint.finish(NUM_SLICES, NUM_SETS, cycle);
 endtask
 
-// A set and way operation can end before the first poll, so its busy flag
-// is not required there
+// A set and way operation or an empty range can end before the first poll,
+// so its busy flag is not required there
 task automatic maint_run(string name, mnd_maint_op_e op, mnd_maint_kind_e kind,
                          line_addr_t first = '0, line_addr_t last = '0, int part = 0,
                          int slice = 0, int set = 0, int way = 0);
   maint_start(op, kind, first, last, part, slice, set, way);
-  maint_wait(name, kind != MAINT_BY_SET_WAY);
+  maint_wait(name, kind != MAINT_BY_SET_WAY && !(kind == MAINT_BY_RANGE && last < first));
 endtask
 
 // A reclaim walk follows a settings change once the drain is over: wait for
@@ -449,6 +449,28 @@ task automatic test_maint_busy_irq();
   require((value & done_bit) != 0, $sformatf(
           "maint_busy_irq: IRQ_STATUS %08h without MAINT_DONE after the set and way clean", value));
   require(irq === 1'b0, "maint_busy_irq: irq high with MAINT_DONE disabled");
+  apb_write(regs("MND_IRQ_STATUS"), done_bit);
+
+  // Reserved KIND 3 starts nothing, and a limit below the base visits
+  // nothing but completes
+  apb_write(regs("MND_MAINT_CTRL"), maint_ctrl_word(MAINT_CLEAN_INV, MAINT_RECLAIM) |
+            regs("MND_MAINT_CTRL_START"));
+  for (int k = 0; k < 8; k++) begin
+    apb_read(regs("MND_STATUS"), status);
+    require((status & regs("MND_STATUS_MAINT_BUSY")) == 0, $sformatf(
+            "maint_busy_irq: STATUS %08h with MAINT_BUSY after a START with reserved KIND 3", status));
+  end
+  apb_read(regs("MND_IRQ_STATUS"), value);
+  require((value & done_bit) == 0, $sformatf(
+          "maint_busy_irq: IRQ_STATUS %08h with MAINT_DONE after a START with reserved KIND 3", value));
+  require(model.maint.unknown_records == 0, $sformatf(
+          "maint_busy_irq: %0d visits after a START with reserved KIND 3", model.maint.unknown_records));
+  maint_run("maint_busy_irq empty range", MAINT_CLEAN_INV, MAINT_BY_RANGE, lines[9], lines[3]);
+  require(model.maint.records == 0, $sformatf(
+          "maint_busy_irq: %0d visits for a range whose limit is below its base", model.maint.records));
+  apb_read(regs("MND_IRQ_STATUS"), value);
+  require((value & done_bit) != 0, $sformatf(
+          "maint_busy_irq: IRQ_STATUS %08h without MAINT_DONE after the empty range", value));
   apb_write(regs("MND_IRQ_STATUS"), done_bit);
 
   // A reclaim walk after a mask reduction does not set MAINT_DONE

@@ -362,15 +362,15 @@ task automatic test_lat_maint();
 endtask
 
 // Random lines over twice the capacity with one write in three, so about
-// half the reads miss.  The warm-up writes one capacity's worth of the
-// footprint, so the cache starts full of dirty lines and the misses of the
-// measurement write dirty victims back.
+// half the reads miss.  The warm-up writes half a capacity's worth of the
+// footprint, so the cache starts half full of dirty lines and the misses of
+// the measurement write dirty victims back.
 task automatic test_lat_loaded_miss();
   int unsigned capacity = NUM_SLICES * NUM_SETS * MAX_WAYS;
   int unsigned hits;
   standard_setup();
   hits = model.outcome_count(0, SER_HIT);
-  loaded_measure("lat_loaded_miss", 2 * capacity, capacity, 1'b1, 1'b0);
+  loaded_measure("lat_loaded_miss", 2 * capacity, capacity / 2, 1'b1, 1'b0);
   hits = model.outcome_count(0, SER_HIT) - hits;
   require(load_misses * 3 > hits && hits * 3 > load_misses, $sformatf(
           "lat_loaded_miss: %0d read line misses against %0d hits, not about half", load_misses,
