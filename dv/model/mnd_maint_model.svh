@@ -305,7 +305,9 @@ class mnd_maint_model;
                slice,
                rec.way,
                cycle,
-               resident.exists(key) ? $sformatf("line %09h", resident[key].line) : "no line seen"
+               resident.exists(key) ? $sformatf("line %09h", resident[key].line) : (where.exists(
+                   line) ? $sformatf("no line seen, the records placed it in way %0d",
+                                     where[line] % MAX_WAYS) : "no line seen")
                ));
       return;
     end

@@ -119,6 +119,30 @@ task automatic read_gen(output int unsigned gen);
   gen = status & regs("MND_STATUS_GEN");
 endtask
 
+// A commit that removes ways, standard_setup's included, starts a reclaim
+// walk, and a START written while it runs starts nothing.  Wait until no
+// walk or drain has been seen for 200 cycles.
+task automatic wait_maint_idle();
+  int unsigned status;
+  longint      start = cycle;
+  longint      quiet = cycle;
+  int unsigned busy = regs("MND_STATUS_MAINT_BUSY") | regs("MND_STATUS_DRAIN_BUSY");
+  while (cycle - quiet < 200) begin
+    apb_read(regs("MND_STATUS"), status);
+    if ((status & busy) != 0) quiet = cycle;
+    if (cycle - start > 4 * model.bound) begin
+      tb_error($sformatf("STATUS %08h: a walk or drain still runs %0d cycles after setup", status,
+                         cycle - start));
+      return;
+    end
+  end
+endtask
+
+task automatic maint_setup();
+  standard_setup();
+  wait_maint_idle();
+endtask
+
 // ============================================================================
 // Traffic
 // ============================================================================
@@ -210,7 +234,7 @@ task automatic test_maint_clean_range();
   line_addr_t part_range[$];
   line_addr_t elsewhere[$];
   int         isp = role_port(PROFILE_ISP);
-  standard_setup();
+  maint_setup();
   set_memories(20, 80, 90, 5);
   set_requesters(100, 0, 0);
   line_block(first, 2 * NUM_SETS, range);
@@ -262,10 +286,12 @@ task automatic test_maint_drop();
   line_addr_t      dirty[$];
   line_addr_t      clean[$];
   line_addr_t      pending[$];
+  line_addr_t      streamed[$];
   line_addr_t      outside[$];
   int unsigned     dropped = 0;
   int unsigned     lost = 0;
   int unsigned     pending_met = 0;
+  longint          walk_start;
   mnd_axi_txn      fills[$];
   int              isp = role_port(PROFILE_ISP);
   int              npu = role_port(PROFILE_NPU);
@@ -276,15 +302,18 @@ task automatic test_maint_drop();
   op   = op_name == "inv" ? MAINT_INVALIDATE : MAINT_CLEAN_INV;
   kind = kind_name == "range" ? MAINT_BY_RANGE : (kind_name == "part" ? MAINT_BY_PART :
                                                   MAINT_BY_SET_WAY);
-  standard_setup();
+  maint_setup();
   set_memories(60, 200, 90, 5);
   set_requesters(100, 0, 0);
 
-  // Target lines and lines left alone
-  line_block(first, 2 * NUM_SETS, targets);
+  // Target lines and lines left alone.  The last third of the targets is
+  // read only just before START, a few lines in the first sets the walk
+  // visits, so their fills are still pending there.
+  line_block(first, 3 * NUM_SETS, targets);
   foreach (targets[i]) begin
     if (i < NUM_SETS) dirty.push_back(targets[i]);
     else if (i < NUM_SETS + NUM_SETS / 2) clean.push_back(targets[i]);
+    if (i < 2 * NUM_SETS) streamed.push_back(targets[i]);
     else pending.push_back(targets[i]);
   end
   line_block(first + line_addr_t'(4 * NUM_SETS), NUM_SETS, outside);
@@ -295,7 +324,7 @@ task automatic test_maint_drop();
 
   for (int round = 0; round < (kind == MAINT_BY_SET_WAY ? 12 : 1); round++) begin
     fork
-      maint_stream(isp, 2, targets, 60, 12, 0);
+      maint_stream(isp, 2, streamed, 60, 12, 0);
       maint_stream(npu, 2, clean, 0, 12, 8);
       maint_stream(cpu, 1, outside, 40, 12, 16);
       maint_stream(bulk, 0, dirty, 30, 12, 24);
@@ -334,6 +363,7 @@ task automatic test_maint_drop();
                     key % MAX_WAYS);
       end
     endcase
+    walk_start = model.maint.start_cycle;
     maint_wait($sformatf("maint_drop %s %s round %0d", op_name, kind_name, round),
                kind != MAINT_BY_SET_WAY);
     dropped += model.maint.lines_dropped;
@@ -341,12 +371,13 @@ task automatic test_maint_drop();
     repeat (300) @(posedge clk);
     stop_streams();
 
-    // Reads accepted before their set's visit and answered after it had
-    // their fill pending when the walk passed
+    // A read that missed before the walk started, was answered only after
+    // it started and was visited afterwards had its fill pending when the
+    // walk came to its set, since a visit waits for such a fill
     foreach (fills[k]) begin
       longint visit = model.maint.visit_of(line_of(fills[k].addr));
-      if (visit >= 0 && fills[k].accept_cycle < visit && fills[k].first_cycle > visit &&
-          !read_was_hit(npu, fills[k])) begin
+      if (visit > fills[k].accept_cycle && fills[k].accept_cycle < walk_start &&
+          fills[k].first_cycle > walk_start && !read_was_hit(npu, fills[k])) begin
         pending_met++;
       end
     end
@@ -394,9 +425,10 @@ task automatic test_maint_busy_irq();
   int unsigned gen;
   int unsigned status;
   int unsigned done_bit = regs("MND_IRQ_MAINT_DONE");
+  int unsigned unknown_before;
   int unsigned way_mask[NUM_PARTS];
   int unsigned policy[NUM_PARTS];
-  standard_setup();
+  maint_setup();
   set_memories(150, 250, 100, 0);
   set_requesters(100, 0, 0);
   line_block(line_of(40'h00_5800_0000), 4 * NUM_SETS, lines);
@@ -408,6 +440,7 @@ task automatic test_maint_busy_irq();
           "maint_busy_irq: IRQ_STATUS %08h irq %b before any operation", value, irq));
 
   // START while busy
+  unknown_before = model.maint.unknown_records;
   maint_start(MAINT_CLEAN, MAINT_BY_PART, '0, '0, 2);
   apb_read(regs("MND_STATUS"), status);
   require((status & regs("MND_STATUS_MAINT_BUSY")) != 0, $sformatf(
@@ -431,8 +464,9 @@ task automatic test_maint_busy_irq();
             cycle));
     repeat (8) @(posedge clk);
   end
-  require(model.maint.unknown_records == 0, $sformatf(
-          "maint_busy_irq: %0d visits after the clean ended", model.maint.unknown_records));
+  require(model.maint.unknown_records == unknown_before, $sformatf(
+          "maint_busy_irq: %0d visits after the clean ended",
+          model.maint.unknown_records - unknown_before));
 
   // Clear
   apb_write(regs("MND_IRQ_STATUS"), done_bit);
@@ -463,8 +497,9 @@ task automatic test_maint_busy_irq();
   apb_read(regs("MND_IRQ_STATUS"), value);
   require((value & done_bit) == 0, $sformatf(
           "maint_busy_irq: IRQ_STATUS %08h with MAINT_DONE after a START with reserved KIND 3", value));
-  require(model.maint.unknown_records == 0, $sformatf(
-          "maint_busy_irq: %0d visits after a START with reserved KIND 3", model.maint.unknown_records));
+  require(model.maint.unknown_records == unknown_before, $sformatf(
+          "maint_busy_irq: %0d visits after a START with reserved KIND 3",
+          model.maint.unknown_records - unknown_before));
   maint_run("maint_busy_irq empty range", MAINT_CLEAN_INV, MAINT_BY_RANGE, lines[9], lines[3]);
   require(model.maint.records == 0, $sformatf(
           "maint_busy_irq: %0d visits for a range whose limit is below its base", model.maint.records));
@@ -510,7 +545,8 @@ task automatic test_reset_maint();
   int unsigned control;
   int          polls = 0;
   longint      first_done = -1;
-  standard_setup();
+  int unsigned unknown_before;
+  maint_setup();
   set_memories(100, 200, 100, 0);
   set_requesters(100, 0, 0);
   line_block(line_of(40'h00_5c00_0000), 4 * NUM_SETS, lines);
@@ -537,6 +573,7 @@ task automatic test_reset_maint();
   rst_n <= 1'b1;
   @(negedge clk);
   model.resync_from_memories();
+  unknown_before = model.maint.unknown_records;
   wait fork;
   stop_traffic = 1'b0;
   for (int p = 0; p < NUM_PORTS; p++) begin
@@ -564,11 +601,12 @@ task automatic test_reset_maint();
           "reset_maint: request accepted %0d cycles after reset, before the %0d-set sweep",
           first_accept_cycle - reset_release_cycle, NUM_SETS));
   repeat (NUM_SETS * 2) @(posedge clk);
-  require(model.maint.unknown_records == 0, $sformatf(
-          "reset_maint: %0d visits after the reset, the walk went on", model.maint.unknown_records));
+  require(model.maint.unknown_records == unknown_before, $sformatf(
+          "reset_maint: %0d visits after the reset, the walk went on",
+          model.maint.unknown_records - unknown_before));
 
   // The engine takes a new operation
-  standard_setup();
+  maint_setup();
   touch_lines(role_port(PROFILE_ISP), 2, other, 1'b1, 3);
   maint_run("reset_maint clean after reset", MAINT_CLEAN, MAINT_BY_PART, '0, '0, 2);
   require(model.maint.lines_visited != 0, "reset_maint: the clean after reset met no line");

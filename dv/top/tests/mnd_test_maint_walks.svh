@@ -44,7 +44,7 @@ task automatic test_reclaim_mask();
   line_addr_t  lines_a [$];
   line_addr_t  lines_b [$];
   int          share = NUM_SLICES * NUM_SETS * 8 * 3 / 2;
-  standard_setup();
+  maint_setup();
   set_memories(20, 80, 90, 5);
   set_requesters(100, 0, 0);
   apb_write(regs("MND_CTRL"), regs("MND_CTRL_PART_EN"));
@@ -56,6 +56,7 @@ task automatic test_reclaim_mask();
   way_mask[1] = 16'h00FF;
   way_mask[2] = 16'hFF00;
   set_partitions(8'b0000_0110, way_mask, policy);
+  wait_maint_idle();
   line_block(line_of(40'h00_8000_0000), share, lines_a);
   line_block(line_of(40'h00_9000_0000), share, lines_b);
 
@@ -101,12 +102,13 @@ task automatic test_reclaim_part_en();
   int unsigned gen;
   line_addr_t  lines   [$];
   int          fewest = MAX_WAYS;
-  standard_setup();
+  maint_setup();
   set_memories(20, 80, 90, 5);
   set_requesters(100, 0, 0);
   full_masks(way_mask);
   foreach (policy[p]) policy[p] = policy_word(1, 1, p % 3);
   set_partitions(8'hFF, way_mask, policy);
+  wait_maint_idle();
   line_block(line_of(40'h00_a000_0000), NUM_SLICES * NUM_SETS * MAX_WAYS * 3 / 2, lines);
 
   for (int p = 0; p < NUM_PORTS; p++) begin
@@ -231,7 +233,7 @@ task automatic test_remap_dirty();
   int         first_slice = NUM_SLICES - 1;
   line_addr_t lines_a[$];
   line_addr_t lines_c[$];
-  standard_setup();
+  maint_setup();
   set_memories(20, 60, 100, 0);
   set_requesters(100, 0, 0);
   line_block(line_of(buffer_a), pages * 64, lines_a);
@@ -358,6 +360,7 @@ endtask
 // Unloaded figures first, then the loaded run with partition walks
 task automatic test_lat_maint();
   test_lat_unloaded();
+  wait_maint_idle();
   loaded_measure("lat_maint", 32768, 32768, 1'b0, 1'b1);
 endtask
 
@@ -368,7 +371,7 @@ endtask
 task automatic test_lat_loaded_miss();
   int unsigned capacity = NUM_SLICES * NUM_SETS * MAX_WAYS;
   int unsigned hits;
-  standard_setup();
+  maint_setup();
   hits = model.outcome_count(0, SER_HIT);
   loaded_measure("lat_loaded_miss", 2 * capacity, capacity / 2, 1'b1, 1'b0);
   hits = model.outcome_count(0, SER_HIT) - hits;
