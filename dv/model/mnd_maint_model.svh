@@ -358,7 +358,7 @@ class mnd_maint_model;
 
   // The way is invalid, so the next allocation into it evicts nothing
   function void forget(int unsigned key);
-    model.ways.delete(key);
+    model.lines.forget_way(key / (MAX_SETS * MAX_WAYS), (key / MAX_WAYS) % MAX_SETS, key % MAX_WAYS);
     if (!resident.exists(key)) return;
     if (where.exists(resident[key].line) && where[resident[key].line] == key) begin
       where.delete(resident[key].line);

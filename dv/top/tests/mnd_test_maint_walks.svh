@@ -48,7 +48,6 @@ task automatic test_reclaim_mask();
   set_memories(20, 80, 90, 5);
   set_requesters(100, 0, 0);
   apb_write(regs("MND_CTRL"), regs("MND_CTRL_PART_EN"));
-  model.part_en = 1'b1;
   full_masks(way_mask);
   foreach (policy[p]) policy[p] = regs("MND_PART_POLICY_RESET");
   policy[1]   = policy_word(1, 1, regs("MND_CLASS_CRITICAL"));
@@ -138,8 +137,6 @@ task automatic test_reclaim_part_en();
   reclaim_wait("reclaim_part_en", gen);
   require(model.maint.lines_dropped != 0, "reclaim_part_en: the reclaim walk dropped no line");
 
-  // Every transaction admitted before the change has completed
-  model.part_en = 1'b1;
   repeat (6000) @(posedge clk);
   model.maint.check_masks(way_mask, "traffic after the reclaim walk");
   stop_streams();
