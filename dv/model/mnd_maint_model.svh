@@ -70,6 +70,7 @@ class mnd_maint_model;
   int unsigned           lines_visited;
   int unsigned           lines_dropped;
   int unsigned           lines_written;
+  int unsigned           unseen_written;
   int unsigned           dirty_lost;
   int unsigned           unknown_records;
 
@@ -87,7 +88,8 @@ class mnd_maint_model;
     visited.delete();
     visit_cycle.delete();
     awaiting_write.delete();
-    lines_written = 0;
+    lines_written  = 0;
+    unseen_written = 0;
   endfunction
 
   function int unsigned way_key(int slice, int set, int way);
@@ -291,23 +293,29 @@ class mnd_maint_model;
     if (rec.write) write_back(slice, set, rec, cycle);
   endfunction
 
-  // A dirty line leaves through its own record
+  // A dirty line leaves through its own record.  A way whose content the
+  // model lost to an unannounced walk is taken as the record says.
   function void write_back(int slice, int set, mnd_ser_t rec, longint cycle);
     int unsigned key = way_key(slice, set, int'(rec.way));
     line_addr_t  line = rec.line;
-    if (!resident.exists(key) || resident[key].line != line) begin
+    if (!resident.exists(key) && !where.exists(line)) begin
       // The model saw the line as clean and dropped it at the first record
       if (dropped_at.exists(line) && dropped_at[line] >= start_cycle) return;
+      unseen_written++;
+      if (versions.exists(line)) visit_version[line] = versions[line].size() - 1;
+      if (op != MAINT_CLEAN) dropped_at[line] = cycle;
+      return;
+    end
+    if (!resident.exists(key) || resident[key].line != line) begin
       tb_error($sformatf(
-               "model: %s wrote back line %09h from slice %0d way %0d at cycle %0d, which holds %s",
+               "model: %s wrote back line %09h from slice %0d way %0d at cycle %0d, where the records placed %s",
                describe(),
                line,
                slice,
                rec.way,
                cycle,
-               resident.exists(key) ? $sformatf("line %09h", resident[key].line) : (where.exists(
-                   line) ? $sformatf("no line seen, the records placed it in way %0d",
-                                     where[line] % MAX_WAYS) : "no line seen")
+               resident.exists(key) ? $sformatf("line %09h", resident[key].line) :
+                   $sformatf("no line, and the line in way %0d", where[line] % MAX_WAYS)
                ));
       return;
     end
@@ -428,9 +436,9 @@ class mnd_maint_model;
     end
 
     if (walk == WALK_RECLAIM) check_masks(masks, "the reclaim walk");
-    $display("model: %s ended at cycle %0d: %0d records, %0d lines visited, %0d written back, %0d dropped, %0d dirty lines lost, %0d cleaned lines checked",
-             describe(), cycle, records, lines_visited, lines_written, lines_dropped, dirty_lost,
-             visit_version.num());
+    $display("model: %s ended at cycle %0d: %0d records, %0d lines visited, %0d written back (%0d the records had not placed), %0d dropped, %0d dirty lines lost, %0d cleaned lines checked",
+             describe(), cycle, records, lines_visited, lines_written + unseen_written,
+             unseen_written, lines_dropped, dirty_lost, visit_version.num());
     walk = WALK_NONE;
   endfunction
 
