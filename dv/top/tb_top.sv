@@ -696,6 +696,7 @@ module tb_top
   `include "tests/mnd_test_remap.svh"
   `include "tests/mnd_test_maint.svh"
   `include "tests/mnd_test_maint_walks.svh"
+  `include "tests/mnd_test_walk.svh"
   `include "tests/mnd_test_stash.svh"
   `include "tests/mnd_test_ecc_inject.svh"
   `include "tests/mnd_test_ecc.svh"
@@ -733,6 +734,7 @@ module tb_top
       "remap_dirty":       test_remap_dirty();
       "lat_maint":         test_lat_maint();
       "lat_loaded_miss":   test_lat_loaded_miss();
+      "walk_clean":    test_walk_clean();
       "stash_inflight": test_stash_inflight();
       "stash_full_set": test_stash_full_set();
       "stash_cap":      test_stash_cap();

@@ -150,10 +150,11 @@ module mnd_llc
   // rst_n is registered once here and once more per unit; each slice makes
   // the second stage itself, one copy per large unit. Every register of the
   // block therefore takes the reset at the same edge, two cycles after rst_n.
-  localparam int unsigned RESET_UNITS = NUM_PORTS + NUM_MEM_PORTS + 3;
+  localparam int unsigned RESET_UNITS = NUM_PORTS + NUM_MEM_PORTS + 4;
   localparam int unsigned RESET_ROUTER = NUM_PORTS + NUM_MEM_PORTS;
   localparam int unsigned RESET_XBAR = RESET_ROUTER + 1;
   localparam int unsigned RESET_REGFILE = RESET_ROUTER + 2;
+  localparam int unsigned RESET_MAINT = RESET_ROUTER + 3;
 
   logic                   rst_top_n;
   logic [RESET_UNITS-1:0] rst_unit_n;
@@ -389,11 +390,15 @@ module mnd_llc
     assign slice_poison_full[slice] = slice_evt[slice].poison_full;
   end
 
-  // No maintenance engine yet: walkers get no command, and the remap sequence
-  // applies a region without cleaning it
+  // ==========================================================================
+  // Maintenance engine
+  // ==========================================================================
+
   logic                           maint_start;
   mnd_maint_cmd_t                 maint_cmd;
   logic           [  SLICE_W-1:0] maint_slice;
+  logic                           maint_busy;
+  logic                           maint_done;
   logic                           remap_clean_start;
   logic           [ADDR_W-12-1:0] remap_old_base;
   logic           [ADDR_W-12-1:0] remap_old_limit;
@@ -401,20 +406,28 @@ module mnd_llc
   logic           [ADDR_W-12-1:0] remap_new_base;
   logic           [ADDR_W-12-1:0] remap_new_limit;
   logic                           remap_new_enable;
-  logic                           remap_clean_done_q;
+  logic                           remap_clean_done;
 
-  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : maint_gen
-    assign slice_maint[slice].valid = 1'b0;
-    assign slice_maint[slice].cmd   = maint_cmd;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_unit_n[RESET_REGFILE]) begin
-      remap_clean_done_q <= 1'b0;
-    end else begin
-      remap_clean_done_q <= remap_clean_start;
-    end
-  end
+  mnd_maint_engine #(
+      .NUM_SLICES(NUM_SLICES)
+  ) u_maint_engine (
+      .clk              (clk),
+      .rst_n            (rst_unit_n[RESET_MAINT]),
+      .maint_start      (maint_start),
+      .maint_cmd        (maint_cmd),
+      .maint_slice      (maint_slice),
+      .maint_busy       (maint_busy),
+      .maint_done       (maint_done),
+      .remap_clean_start(remap_clean_start),
+      .remap_old_base   (remap_old_base),
+      .remap_old_limit  (remap_old_limit),
+      .remap_old_enable (remap_old_enable),
+      .remap_new_base   (remap_new_base),
+      .remap_new_limit  (remap_new_limit),
+      .remap_new_enable (remap_new_enable),
+      .remap_clean_done (remap_clean_done),
+      .walker           (slice_maint)
+  );
 
   mnd_regfile #(
       .NUM_PORTS    (NUM_PORTS),
@@ -447,8 +460,8 @@ module mnd_llc
       .maint_start      (maint_start),
       .maint_cmd        (maint_cmd),
       .maint_slice      (maint_slice),
-      .maint_busy       (1'b0),
-      .maint_done       (1'b0),
+      .maint_busy       (maint_busy),
+      .maint_done       (maint_done),
       .remap_clean_start(remap_clean_start),
       .remap_old_base   (remap_old_base),
       .remap_old_limit  (remap_old_limit),
@@ -456,7 +469,7 @@ module mnd_llc
       .remap_new_base   (remap_new_base),
       .remap_new_limit  (remap_new_limit),
       .remap_new_enable (remap_new_enable),
-      .remap_clean_done (remap_clean_done_q),
+      .remap_clean_done (remap_clean_done),
       .irq              (unit_irq)
   );
 
