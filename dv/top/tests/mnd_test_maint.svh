@@ -26,9 +26,9 @@ function automatic int unsigned maint_ctrl_word(mnd_maint_op_e op, mnd_maint_kin
 endfunction
 
 // Program the operands, tell the model, then write START
-task automatic maint_start(mnd_maint_op_e op, mnd_maint_kind_e kind, line_addr_t first = '0,
-                           line_addr_t last = '0, int part = 0, int slice = 0, int set = 0,
-                           int way = 0);
+task automatic maint_launch(mnd_maint_op_e op, mnd_maint_kind_e kind, line_addr_t first = '0,
+                            line_addr_t last = '0, int part = 0, int slice = 0, int set = 0,
+                            int way = 0);
   int unsigned word = maint_ctrl_word(op, kind);
   maint_program(op, kind, first, last, part, slice, set, way);
   apb_write(regs("MND_MAINT_CTRL"), word);
@@ -70,7 +70,7 @@ endtask
 task automatic maint_run(string name, mnd_maint_op_e op, mnd_maint_kind_e kind,
                          line_addr_t first = '0, line_addr_t last = '0, int part = 0,
                          int slice = 0, int set = 0, int way = 0);
-  maint_start(op, kind, first, last, part, slice, set, way);
+  maint_launch(op, kind, first, last, part, slice, set, way);
   maint_wait(name, kind != MAINT_BY_SET_WAY && !(kind == MAINT_BY_RANGE && last < first));
 endtask
 
@@ -342,10 +342,10 @@ task automatic test_maint_drop();
 
     case (kind)
       MAINT_BY_RANGE: begin
-        maint_start(op, kind, targets[0], targets[$]);
+        maint_launch(op, kind, targets[0], targets[$]);
       end
       MAINT_BY_PART: begin
-        maint_start(op, kind, '0, '0, 2);
+        maint_launch(op, kind, '0, '0, 2);
       end
       default: begin
         // A dirty way on even rounds and a clean one on odd rounds, from
@@ -359,8 +359,8 @@ task automatic test_maint_drop();
         if (picks.size() == 0) foreach (model.maint.resident[k]) picks.push_back(k);
         require(picks.size() != 0, "maint_drop: no line in the cache to select by set and way");
         key = picks[$urandom_range(picks.size() - 1)];
-        maint_start(op, kind, '0, '0, 0, key / (MAX_SETS * MAX_WAYS), (key / MAX_WAYS) % MAX_SETS,
-                    key % MAX_WAYS);
+        maint_launch(op, kind, '0, '0, 0, key / (MAX_SETS * MAX_WAYS),
+                     (key / MAX_WAYS) % MAX_SETS, key % MAX_WAYS);
       end
     endcase
     walk_start = model.maint.start_cycle;
@@ -441,7 +441,7 @@ task automatic test_maint_busy_irq();
 
   // START while busy
   unknown_before = model.maint.unknown_records;
-  maint_start(MAINT_CLEAN, MAINT_BY_PART, '0, '0, 2);
+  maint_launch(MAINT_CLEAN, MAINT_BY_PART, '0, '0, 2);
   apb_read(regs("MND_STATUS"), status);
   require((status & regs("MND_STATUS_MAINT_BUSY")) != 0, $sformatf(
           "maint_busy_irq: STATUS %08h without MAINT_BUSY after START", status));
@@ -558,7 +558,7 @@ task automatic test_reset_maint();
     maint_stream(role_port(PROFILE_CPU), 1, other, 40, 12, 16);
   join_none
   repeat (100) @(posedge clk);
-  maint_start(MAINT_CLEAN_INV, MAINT_BY_PART, '0, '0, 2);
+  maint_launch(MAINT_CLEAN_INV, MAINT_BY_PART, '0, '0, 2);
   while (model.maint.records < NUM_SLICES * NUM_SETS / 4 && polls++ < 20000) @(posedge clk);
   require(model.maint.records != 0, "reset_maint: the walk made no visit before the reset");
   require(model.maint.walk != mnd_maint_model::WALK_NONE, "reset_maint: no walk running at the reset");

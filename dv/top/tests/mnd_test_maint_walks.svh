@@ -311,7 +311,7 @@ task automatic loaded_measure(string name, int unsigned lines, int unsigned warm
     fork
       while (!stop_traffic) begin
         int partition = walk_count % 3 == 0 ? 0 : (walk_count % 3 == 1 ? 2 : 1);
-        maint_start(MAINT_CLEAN, MAINT_BY_PART, '0, '0, partition);
+        maint_launch(MAINT_CLEAN, MAINT_BY_PART, '0, '0, partition);
         windows_start.push_back(cycle);
         maint_wait($sformatf("%s walk %0d", name, walk_count), 1'b0);
         windows_stop.push_back(cycle);
