@@ -150,6 +150,8 @@ package mnd_ref_model_pkg;
 
   `include "mnd_line_model.svh"
 
+  `include "mnd_maint_model.svh"
+
   // ==========================================================================
   // The model
   // ==========================================================================
@@ -177,6 +179,7 @@ package mnd_ref_model_pkg;
     // Configuration the tests have programmed
     int            qos_map                 [        MAX_PORTS] [QOS_MAP_ENTRIES];
     mnd_region_t   regions                 [      NUM_REGIONS];
+    mnd_maint_model maint;
     mnd_line_model lines;
 
     // Completion bound of one line request (T_req) in cycles, and cycles of
@@ -219,6 +222,7 @@ package mnd_ref_model_pkg;
       end
       foreach (regions[r]) regions[r] = '0;
       lines = new(slices, sets, MAX_WAYS);
+      maint = new(this);
       ecc_reset();
     endfunction
 
@@ -381,6 +385,7 @@ package mnd_ref_model_pkg;
       int             expected_slice;
       int             index;
 
+      if (rec.op == OP_MAINT) maint.visit(slice, rec, cycle);
       if (rec.op != OP_READ && rec.op != OP_WRITE) begin
         other_records++;
         lines.injected(slice, rec, cycle);
@@ -464,6 +469,7 @@ package mnd_ref_model_pkg;
       visit.outcome    = mnd_ser_outcome_e'(rec.outcome);
       visit.ser_cycle  = cycle;
       count_slice_outcome(slice, visit.outcome);
+      maint.before_request(slice, rec, cycle);
       ecc_request(slice, rec, visit, cycle);
 
       if (rec.op == OP_WRITE) begin
@@ -496,6 +502,7 @@ package mnd_ref_model_pkg;
       end
 
       lines.request(slice, rec, txn.user, txn.accept_cycle, cycle, txn.describe());
+      maint.after_request(slice, rec);
     endfunction
 
     // Way of a slice whose last allocation record took the line, or -1
@@ -724,6 +731,7 @@ package mnd_ref_model_pkg;
         for (int i = 0; i < QOS_MAP_ENTRIES; i++) qos_map[p][i] = -1;
       end
       foreach (regions[r]) regions[r] = '0;
+      maint.reset();
       ecc_reset();
     endfunction
 

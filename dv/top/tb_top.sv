@@ -748,6 +748,8 @@ module tb_top
   `include "tests/mnd_test_latency.svh"
   `include "tests/mnd_test_classes.svh"
   `include "tests/mnd_test_remap.svh"
+  `include "tests/mnd_test_maint.svh"
+  `include "tests/mnd_test_maint_walks.svh"
   `include "tests/mnd_test_walk.svh"
   `include "tests/mnd_test_stash.svh"
   `include "tests/mnd_test_ecc_inject.svh"
@@ -777,6 +779,15 @@ module tb_top
       "class_queues":  test_class_queues();
       "sched_wait":    test_sched_wait();
       "remap_hold":    test_remap_hold();
+      "maint_clean_range": test_maint_clean_range();
+      "maint_drop":        test_maint_drop();
+      "maint_busy_irq":    test_maint_busy_irq();
+      "reset_maint":       test_reset_maint();
+      "reclaim_mask":      test_reclaim_mask();
+      "reclaim_part_en":   test_reclaim_part_en();
+      "remap_dirty":       test_remap_dirty();
+      "lat_maint":         test_lat_maint();
+      "lat_loaded_miss":   test_lat_loaded_miss();
       "walk_clean":    test_walk_clean();
       "stash_inflight": test_stash_inflight();
       "stash_full_set": test_stash_full_set();
