@@ -381,13 +381,16 @@ module tb_mnd_slice_walker;
     rst_n <= 1'b1;
     @(posedge clk);
 
-    // Fixed cases: whole set range from a range just that long, one line,
-    // a wrap past the top set, set and way beyond the build
+    // Fixed cases: whole set range from a range just that long, a range
+    // one line shorter, one line, a wrap past the top set, set and way
+    // beyond the build
     cmd       = '0;
     cmd.op    = MAINT_CLEAN;
     cmd.kind  = MAINT_BY_RANGE;
     cmd.base  = LINE_ADDR_W'(5);
     cmd.limit = LINE_ADDR_W'(5 + NUM_SETS - 1);
+    run_command(cmd, 1'b0);
+    cmd.limit = LINE_ADDR_W'(5 + NUM_SETS - 2);
     run_command(cmd, 1'b0);
     cmd.limit = LINE_ADDR_W'(5);
     run_command(cmd, 1'b0);
