@@ -298,6 +298,7 @@ module mnd_fv_miss
           way: s5_cmd_q.way,
           victim_dirty: s5_cmd_q.victim_dirty,
           victim_line: s5_cmd_q.victim_line,
+          victim_owner: s5_cmd_q.victim_owner,
           req: s5_cmd_q.req,
           wdata: s5_wdata
       };

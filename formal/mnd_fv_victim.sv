@@ -28,7 +28,11 @@ module mnd_fv_victim
     input logic                                 mshr_alloc_ok,
     input logic                                 cap_room,
     input logic                                 cap_room_held,
-    input logic        [             AGE_W-1:0] max_age           [NUM_PARTS]
+    input logic        [             AGE_W-1:0] max_age           [NUM_PARTS],
+    input logic                                 mshr_match_bypass,
+    input logic                                 poisoned,
+    input logic        [          NUM_WAYS-1:0] maint_selected,
+    input logic                                 maint_hold_full
 );
 
   // ==========================================================================
@@ -56,6 +60,12 @@ module mnd_fv_victim
   logic                               count_miss;
   logic                               count_bypass;
   logic                               count_prot_overflow;
+  logic             [     PART_W-1:0] victim_owner;
+  logic                               maint_hold;
+  logic             [LINE_ADDR_W-1:0] maint_line;
+  logic             [     PART_W-1:0] maint_owner;
+  logic                               maint_again;
+  logic             [      WAY_W-1:0] maint_next_way;
 
   mnd_lookup_s4 #(
       .NUM_SETS(NUM_SETS),
@@ -82,6 +92,16 @@ module mnd_fv_victim
       .cap_room           (cap_room),
       .cap_room_held      (cap_room_held),
       .max_age            (max_age),
+      .mshr_match_bypass  (mshr_match_bypass),
+      .poisoned           (poisoned),
+      .maint_selected     (maint_selected),
+      .maint_hold_full    (maint_hold_full),
+      .victim_owner       (victim_owner),
+      .maint_hold         (maint_hold),
+      .maint_line         (maint_line),
+      .maint_owner        (maint_owner),
+      .maint_again        (maint_again),
+      .maint_next_way     (maint_next_way),
       .go                 (go),
       .replay             (replay),
       .park               (park),
