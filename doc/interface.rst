@@ -726,7 +726,8 @@ is an ordinary write hit, and one that merges into a fill allocated by
 another partition leaves the line unprotected.
 
 Each read from a partition other than the owner that is serialized after the
-stash decrements the count. A read hit counts when it is serialized. Reads
+stash decrements the count. A read hit counts when it is serialized, except
+a read of a poisoned line, which answers SLVERR (section 8.3). Reads
 merged into the stash's fill count when the fill completes, at the fill-done
 fix-up (OP_FIXUP record of the line's slice). Reads merged before the stash,
 and reads of the owner partition, do not count. Protection ends when the

@@ -380,7 +380,8 @@ module mnd_lookup_s4
   assign alloc_overflow   = stash_protect & ~cap_room;
 
   // Hit: RRPV to zero, dirty on a write, reader count on another partition's
-  // read, protection on a stash write by the owner
+  // read, protection on a stash write by the owner. A read of a poisoned line
+  // delivers no data, so it takes no reader.
   always_comb begin
     hit_tags   = tags;
     hit_states = states;
@@ -394,7 +395,8 @@ module mnd_lookup_s4
             hit_states[w].readers = restash_protect ? req.readers : '0;
             hit_states[w].age     = '0;
           end
-        end else if (states[w].prot && !owned_ways[w] && states[w].readers != '0) begin
+        end else if (!poisoned_read && states[w].prot && !owned_ways[w] &&
+                     states[w].readers != '0) begin
           hit_states[w].readers = states[w].readers - 1'b1;
           if (states[w].readers == READERS_W'(1)) begin
             hit_states[w].prot = 1'b0;
