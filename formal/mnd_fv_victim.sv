@@ -63,7 +63,6 @@ module mnd_fv_victim
   logic             [     PART_W-1:0] victim_owner;
   logic                               maint_hold;
   logic             [LINE_ADDR_W-1:0] maint_line;
-  logic             [     PART_W-1:0] maint_owner;
   logic                               maint_again;
   logic             [      WAY_W-1:0] maint_next_way;
 
@@ -99,7 +98,6 @@ module mnd_fv_victim
       .victim_owner       (victim_owner),
       .maint_hold         (maint_hold),
       .maint_line         (maint_line),
-      .maint_owner        (maint_owner),
       .maint_again        (maint_again),
       .maint_next_way     (maint_next_way),
       .go                 (go),

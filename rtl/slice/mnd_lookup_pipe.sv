@@ -434,11 +434,9 @@ module mnd_lookup_pipe
   logic                               s4_count_overflow;
   logic                               s4_maint_hold;
   logic             [LINE_ADDR_W-1:0] s4_maint_line;
-  logic             [     PART_W-1:0] s4_maint_owner;
   logic                               s4_maint_again;
   logic             [      WAY_W-1:0] s4_maint_next_way;
   logic                               s5_maint_hold;
-  logic             [     PART_W-1:0] s5_maint_owner;
   logic                               s5_maint_again;
   logic             [      WAY_W-1:0] s5_maint_next_way;
   logic             [ INFLIGHT_W-1:0] s5_inflight;
@@ -524,7 +522,6 @@ module mnd_lookup_pipe
       .wack               (s4_wack),
       .maint_hold         (s4_maint_hold),
       .maint_line         (s4_maint_line),
-      .maint_owner        (s4_maint_owner),
       .maint_again        (s4_maint_again),
       .maint_next_way     (s4_maint_next_way),
       .next_tags          (s4_next_tags),
@@ -684,7 +681,6 @@ module mnd_lookup_pipe
 
   always_ff @(posedge clk) begin
     s5_own_sel        <= s4_own_sel_q;
-    s5_maint_owner    <= s4_maint_owner;
     s5_maint_again    <= s4_maint_again;
     s5_maint_next_way <= s4_maint_next_way;
   end
@@ -725,7 +721,7 @@ module mnd_lookup_pipe
   always_comb begin
     mshr.cmd.req = s5_req;
     if (s5_op == OP_MAINT) begin
-      mshr.cmd.req.stamp.part = s5_maint_owner;
+      mshr.cmd.req.stamp.part = s5_victim_owner;
     end
   end
   assign mshr.cmd.wdata = sched.wdata;

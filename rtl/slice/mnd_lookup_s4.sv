@@ -66,7 +66,6 @@ module mnd_lookup_s4
     // Maintenance write-back and revisit
     output logic                               maint_hold,
     output logic             [LINE_ADDR_W-1:0] maint_line,
-    output logic             [     PART_W-1:0] maint_owner,
     output logic                               maint_again,
     output logic             [      WAY_W-1:0] maint_next_way,
     // Rows written in S5
@@ -163,19 +162,17 @@ module mnd_lookup_s4
   );
 
   logic [LINE_ADDR_W-1:0] alloc_victim_line;
+  logic [     PART_W-1:0] alloc_victim_owner;
 
   always_comb begin
     logic [TAG_W-1:0] victim_tag;
-    victim_tag   = '0;
-    victim_owner = '0;
+    victim_tag         = '0;
+    alloc_victim_owner = '0;
     for (int w = 0; w < NUM_WAYS; w++) begin
       if (victim_onehot[w]) begin
-        victim_tag   = tags[w].tag;
-        victim_owner = tags[w].owner;
+        victim_tag         = tags[w].tag;
+        alloc_victim_owner = tags[w].owner;
       end
-    end
-    if (op == OP_MAINT) begin
-      victim_owner = maint_owner;
     end
     alloc_victim_line = (LINE_ADDR_W'(victim_tag) << SET_BITS) | LINE_ADDR_W'(set[SET_BITS-1:0]);
   end
@@ -188,6 +185,7 @@ module mnd_lookup_s4
   logic                      maint_park;
   logic                      maint_park_mshr;
   logic                      maint_writeback;
+  logic       [  PART_W-1:0] maint_owner;
   logic       [   WAY_W-1:0] maint_way;
   mnd_tag_t   [NUM_WAYS-1:0] maint_tags;
   mnd_state_t [NUM_WAYS-1:0] maint_states;
@@ -224,6 +222,7 @@ module mnd_lookup_s4
   assign maint_hold   = go & is_maint & maint_writeback;
   assign victim_dirty = is_maint ? maint_writeback : |(victim_onehot & valid_ways & dirty_ways);
   assign victim_line  = is_maint ? maint_line : alloc_victim_line;
+  assign victim_owner = is_maint ? maint_owner : alloc_victim_owner;
 
   // ==========================================================================
   // Protection
