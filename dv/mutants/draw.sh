@@ -7,6 +7,7 @@ set -euo pipefail
 
 if (($# < 2)); then
   echo "usage: dv/mutants/draw.sh COUNT UNIT.. (UNIT names dv/unit/UNIT, or top)"
+  echo "  DRAW_FILES='rtl/a.sv ..' draws only from those files, DRAW_TEST=NAME names the test"
   exit 1
 fi
 count=$1
@@ -49,13 +50,27 @@ while read -r name file_list top seed extra; do
     *) continue ;;
   esac
   [[ " $* " == *" $unit "* ]] || continue
-  expand_list "$file_list" | grep '^rtl/' | grep -Ev '^rtl/(pkg|if|chk|lint)/' |
+  # A testbench without design files (a model loopback) adds nothing.
+  { expand_list "$file_list" | grep '^rtl/' | grep -Ev '^rtl/(pkg|if|chk|lint)/' || true; } |
     while read -r file; do
       module=$(basename "$file" .sv)
       [[ $top == "tb_$module" ]] && rank=0 || rank=1
       printf '%s\t%s\t%s\t%s\n' "$file" "$unit" "$name" "$rank"
     done
-done < dv/tests.list | sort -s -t $'\t' -k1,1 -k4,4n | awk -F '\t' '!seen[$1]++' > "$work/files"
+done < dv/tests.list | sort -s -t $'\t' -k1,1 -k4,4n | awk -F '\t' '!seen[$1]++' > "$work/all"
+
+# A draw may be narrowed to some files, for units that only the top-level tests
+# reach, and then names the test that exercises them.
+if [[ -n ${DRAW_FILES:-} ]]; then
+  awk -F '\t' -v files=" $DRAW_FILES " 'index(files, " " $1 " ")' "$work/all" > "$work/files"
+else
+  cp "$work/all" "$work/files"
+fi
+if [[ -n ${DRAW_TEST:-} ]]; then
+  grep -q "^$DRAW_TEST[[:space:]]" dv/tests.list || { echo "draw.sh: no test $DRAW_TEST"; exit 1; }
+  awk -F '\t' -v OFS='\t' -v test="$DRAW_TEST" '{ $3 = test; print }' "$work/files" > "$work/named"
+  mv "$work/named" "$work/files"
+fi
 [[ -s $work/files ]] || { echo "draw.sh: no RTL file is covered by a test of: $*"; exit 1; }
 
 # ============================================================================
