@@ -640,9 +640,11 @@ With an active way mask of zero, all misses of the partition are bypasses.
 ------------------------
 
 A commit that changes an active setting, a change of CTRL.PART_EN and a region
-remap each start a new admission generation. STATUS.GEN toggles once the change
-is made and no transaction of the previous generation is outstanding, so two
-quick changes never mix generations. STATUS.DRAIN_BUSY is high while any port
+remap each start a new admission generation. STATUS.GEN toggles when the change
+is made, provided no transaction admitted two generations back is still
+outstanding. Otherwise the toggle waits until those transactions have
+completed, so at most two generations are outstanding and two quick changes
+never mix them. STATUS.DRAIN_BUSY is high while any port
 has outstanding transactions admitted under a generation other than the
 current one. Work that must follow a change (the reclaim walk of section 6.4,
 the clean step of a remap) starts only after GEN has toggled and DRAIN_BUSY is
@@ -1171,12 +1173,13 @@ victim buffers, reorder buffers
 
 After reset each slice sweeps its tag and state arrays, writing one set
 invalid per cycle. The sweep takes NUM_SETS cycles (512 at full size, 64 in
-the layout build), and all slices sweep in parallel. STATUS.INIT_DONE rises no
-later than NUM_SETS + 6 cycles after rst_n rises. ARREADY and AWREADY stay low
-until then, so an AR or AW presented in the first cycle after reset is
-accepted only after INIT_DONE and then completes normally. Such an AR or AW is
-accepted NUM_SETS + 3 cycles after rst_n rises (515 cycles at full size, 67
-in the layout build).
+the layout build), and all slices sweep in parallel. Cycles after reset are
+counted from the first rising edge of clk at which rst_n is sampled high,
+which is cycle 0. STATUS.INIT_DONE rises no later than cycle NUM_SETS + 6.
+ARREADY and AWREADY stay low until then, so an AR or AW presented in the first
+cycle after reset is accepted only after INIT_DONE and then completes
+normally. Such an AR or AW is accepted at the edge of cycle NUM_SETS + 3 (515
+at full size, 67 in the layout build).
 
 11 Register map
 ===============
