@@ -655,12 +655,12 @@ completed.
 ---------------------------
 
 A miss allocates only in ways of its partition's stamped way mask. With
-CTRL.PART_EN set, a way is a candidate only if it is also invalid or holds a
-line owned by the requesting partition. Any partition hits in any way. Each
+PART_EN set in its stamp, a way is a candidate only if it is also invalid or
+holds a line owned by the requesting partition. Any partition hits in any way. Each
 line records its owner partition at allocation, also while PART_EN is clear.
 
-While PART_EN is set, no request of one partition evicts a line owned by
-another partition. This holds through mask changes. When a commit removes ways
+No request stamped with PART_EN set evicts a line owned by another
+partition. This holds through mask changes. When a commit removes ways
 from a partition's active mask, or PART_EN changes from 0 to 1, the block runs
 a reclaim walk once GEN has toggled and DRAIN_BUSY is low. The walk visits
 every set of every slice like a maintenance operation (section 7) and
