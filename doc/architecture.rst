@@ -87,10 +87,10 @@ size.
      - 8
      - Stages S1 to S5, conflict checks, victim selection, dispatch
    * - Tag store
-     - mnd_tag_store, mnd_inflight_table
+     - mnd_tag_store, mnd_inflight_table, mnd_refetch_targets
      - 8
      - Tag and state row arrays with SECDED, initialization sweep, in-flight
-       table
+       table, targets and store bytes of hits that may be refetched
    * - Data array
      - mnd_data_array
      - 8
@@ -503,11 +503,17 @@ Victim reads report no event here. Their flags travel with the victim to the
 write-back unit.
 
 A clean-line hit read whose requested beats hold an uncorrectable word sends
-no beat and keeps its in-flight entry. The array queues a FIXUP_REFETCH that
-names the entry, in a queue as deep as the in-flight table. In S4 the fix-up
-replays until an MSHR is free. In S5 it sets the way's fill pending, sends
-MSHR_REFETCH with the read's target (kept by the pipeline per in-flight
-entry), gives back the read's response space and releases the entry. The
+no beat and keeps its in-flight entry. A partial store to a clean line whose
+merged beats hold one drops its merge write and keeps its entry in the same
+way. The array queues a FIXUP_REFETCH that names the entry, in a queue as
+deep as the in-flight table, with its dirty flag set for a store. In S4 the
+fix-up replays until an MSHR is free. In S5 it sets the way's fill pending,
+sends MSHR_REFETCH and releases the entry. For a read the command carries the
+read's target and the read's response space goes back. For a store it
+carries the store's bytes as a merged write, so the MSHR's line buffer holds
+them under the fill and its fill-done fix-up sets dirty. The targets and the
+bytes are kept per in-flight entry in mnd_refetch_targets, the bytes in an 8
+x 576 mnd_ram_1r1w written by partial stores of clean lines only. The
 refetch then completes as a fill into the same way.
 
 5.7 MSHR file

@@ -12,6 +12,7 @@ rtl/chk/mnd_chk_mshr.sv
 rtl/chk/mnd_chk_poison.sv
 rtl/chk/mnd_chk_mem_port.sv
 rtl/chk/mnd_chk_mem_xbar.sv
+rtl/chk/mnd_chk_refetch.sv
 rtl/chk/mnd_miss_bind.sv
 rtl/chk/mnd_chk_port_adapter.sv
 rtl/chk/mnd_chk_router.sv

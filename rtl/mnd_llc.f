@@ -36,6 +36,7 @@ rtl/front/mnd_maint_engine.sv
 rtl/slice/mnd_slice_sched.sv
 rtl/slice/mnd_tag_store.sv
 rtl/slice/mnd_inflight_table.sv
+rtl/slice/mnd_refetch_targets.sv
 rtl/slice/mnd_victim_select.sv
 rtl/slice/mnd_lookup_maint.sv
 rtl/slice/mnd_lookup_s4.sv

@@ -7,7 +7,10 @@ module mnd_chk_data_array
 #(
     parameter  int unsigned MISS_WAIT_BOUND  = 10,
     parameter  int unsigned INFLIGHT_ENTRIES = 8,
-    localparam int unsigned INFLIGHT_W       = $clog2(INFLIGHT_ENTRIES)
+    localparam int unsigned INFLIGHT_W       = $clog2(INFLIGHT_ENTRIES),
+    // Keep flags and written banks of both pairs, pair 1 on top
+    localparam int unsigned KEEP_W           = 2 * BEATS * WORDS_PER_BEAT,
+    localparam int unsigned BANKS_W          = 2 * BEATS
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -33,9 +36,15 @@ module mnd_chk_data_array
     // Reads handed to the refetch fix-up, released later by S5
     input logic                  refetch_valid,
     input logic [INFLIGHT_W-1:0] refetch_inflight,
-    // Merge write
+    // Merge write, dropped for a store refetch
     input logic [           1:0] merge_due,
-    input logic [           1:0] merge_issued
+    input logic [           1:0] merge_issued,
+    input logic [           1:0] merge_dropped,
+    input logic [           1:0] merge_store,
+    input logic [    KEEP_W-1:0] merge_keep,
+    input logic [   BANKS_W-1:0] merge_banks,
+    input logic [           1:0] merge_line_dirty,
+    input logic                  refetch_store
 );
 
   // An unknown reset counts as asserted, because the reset stages start
@@ -56,8 +65,33 @@ module mnd_chk_data_array
   else $error("hit read asks for no beat");
 
   a_merge_follows_read :
-  assert property (@(posedge clk) disable iff (reset) merge_due == merge_issued)
+  assert property (@(posedge clk) disable iff (reset) merge_due == (merge_issued | merge_dropped))
   else $error("merge write not issued in the cycle after its read");
+
+  // A store never leaves an uncorrectable word in a clean line, which it
+  // would make dirty, so a clean line never reaches the poison table
+  for (genvar p = 0; p < 2; p++) begin : g_merge
+    logic keeps_word;
+
+    always_comb begin
+      keeps_word = 1'b0;
+      for (int b = 0; b < BEATS; b++) begin
+        keeps_word |= merge_banks[p*BEATS+b] &
+            |merge_keep[(p*BEATS+b)*WORDS_PER_BEAT+:WORDS_PER_BEAT];
+      end
+    end
+
+    a_store_keeps_word_dirty :
+    assert property (@(posedge clk) disable iff (reset)
+        merge_issued[p] && merge_store[p] && keeps_word |-> merge_line_dirty[p])
+    else $error("store merge of pair %0d keeps an uncorrectable word in a clean line", p);
+
+    a_dropped_merge_refetched :
+    assert property (@(posedge clk) disable iff (reset)
+        merge_dropped[p] |-> !merge_issued[p] && !merge_line_dirty[p] ##1
+        refetch_valid && refetch_store)
+    else $error("merge write of pair %0d dropped without a store refetch", p);
+  end
 
   // ==========================================================================
   // Beat output

@@ -209,3 +209,26 @@ bind mnd_slice mnd_chk_poison #(
     .err_valid  (evt.err.valid),
     .err_sum    (evt.err_sum)
 );
+
+// ============================================================================
+// Refetched stores, seen from the slice
+// ============================================================================
+bind mnd_slice mnd_chk_refetch #(
+    .NUM_MSHRS(NUM_MSHRS)
+) u_chk_refetch (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .cmd_valid  (mshr.cmd_valid),
+    .cmd        (mshr.cmd),
+    .alloc_entry(u_mshr.alloc_entry),
+    .miss_valid (darray.miss_valid),
+    .miss_ready (darray.miss_ready),
+    .miss       (darray.miss),
+    .xfer_valid (xfer_valid),
+    .xfer_ready (xfer_ready),
+    .xfer_entry (xfer_entry),
+    .xfer_data  (xfer_data),
+    .fixup_valid(fixup_mshr.valid),
+    .fixup_ready(fixup_mshr.ready),
+    .fixup      (fixup_mshr.op)
+);

@@ -328,6 +328,8 @@ package mnd_pkg;
     logic [SET_W-1:0]      set;
     logic [WAY_W-1:0]      way;
     logic [MSHR_W-1:0]     mshr;
+    // Fill done: merged writes make the line dirty. Refetch: the refetched
+    // hit is a store, whose bytes go to the MSHR.
     logic                  dirty;
     logic [PART_W-1:0]     part;
     // Aging sweep: partitions whose protected lines age by one

@@ -303,18 +303,34 @@ module mnd_data_array
   logic [PAIRS-1:0][BEATS-1:0] beat_corrected;
   logic [PAIRS-1:0][BEATS-1:0] beat_uncorrectable;
 
+  // A clean line with an uncorrectable word is not answered or merged here.
+  // A read whose requested beats hold the word, or a partial store whose
+  // merged beats do, becomes a refetch from memory, and its in-flight entry
+  // stays taken until the refetch fix-up passes S5. Only one hit returns in
+  // a cycle, so at most one pair asks.
+  logic [PAIRS-1:0]            read_refetch;
+  logic [PAIRS-1:0]            store_refetch;
+  logic [PAIRS-1:0]            refetch;
+
   for (genvar p = 0; p < PAIRS; p++) begin : g_return
     for (genvar b = 0; b < BEATS; b++) begin : g_beat
       assign beat_corrected[p][b]     = ret_q[p].read_bank[b] & |read_single[p][b];
       assign beat_uncorrectable[p][b] = ret_q[p].read_bank[b] & |read_double[p][b];
     end
 
+    assign read_refetch[p] = (ret_kind_q[p] == BANK_HIT_READ) & ~ret_q[p].dirty &
+        ~ret_q[p].poisoned & |(beat_uncorrectable[p] & ret_q[p].beats);
+    assign store_refetch[p] = merge_due[p] & ~ret_q[p].scrub & ~ret_q[p].dirty &
+        |beat_uncorrectable[p];
+    assign refetch[p] = read_refetch[p] | store_refetch[p];
+
     // Merge write: bytes of the store over the corrected beat. A word with an
     // uncorrectable error that the store does not fully cover is written back
-    // as it was read, so the error stays visible.
+    // as it was read, so the error stays visible. A store refetch writes
+    // nothing, because the refetch's fill replaces the whole line.
     always_comb begin
       merge_op[p]            = ret_q[p];
-      merge_op[p].kind       = BANK_MERGE_WRITE;
+      merge_op[p].kind       = store_refetch[p] ? BANK_IDLE : BANK_MERGE_WRITE;
       merge_op[p].read_bank  = '0;
       merge_op[p].write_bank = ret_q[p].merge_bank;
       merge_op[p].merge_bank = '0;
@@ -356,16 +372,6 @@ module mnd_data_array
   logic                               out_beat;
   logic                               out_last;
 
-  // A clean line whose requested beats hold an uncorrectable word is not
-  // answered here. The read becomes a refetch from memory, and its in-flight
-  // entry stays taken until the refetch fix-up passes S5.
-  logic      [ PAIRS-1:0]             refetch;
-
-  for (genvar p = 0; p < PAIRS; p++) begin : g_refetch
-    assign refetch[p] = (ret_kind_q[p] == BANK_HIT_READ) & ~ret_q[p].dirty & ~ret_q[p].poisoned &
-        |(beat_uncorrectable[p] & ret_q[p].beats);
-  end
-
   assign out_load = (ret_kind_q[0] == BANK_HIT_READ) | (ret_kind_q[1] == BANK_HIT_READ);
   assign out_pair = (ret_kind_q[1] == BANK_HIT_READ);
   assign out_beat = (&out_beats_q) ? out_first_q : out_beats_q[1];
@@ -377,7 +383,7 @@ module mnd_data_array
       out_valid_q <= 1'b0;
       out_beats_q <= '0;
     end else if (out_load) begin
-      out_valid_q <= |ret_q[out_pair].beats & ~refetch[out_pair];
+      out_valid_q <= |ret_q[out_pair].beats & ~read_refetch[out_pair];
       out_beats_q <= ret_q[out_pair].beats;
     end else if (out_send) begin
       out_valid_q <= ~out_last;
@@ -420,7 +426,7 @@ module mnd_data_array
   always_comb begin
     done_set = '0;
     for (int p = 0; p < PAIRS; p++) begin
-      if (ret_kind_q[p] == BANK_HIT_READ && !refetch[p]) begin
+      if (ret_kind_q[p] == BANK_HIT_READ && !read_refetch[p]) begin
         done_set[ret_q[p].inflight] = 1'b1;
       end
       if ((iss_kind_q[p] == BANK_HIT_WRITE && !(|iss_q[p].merge_bank)) ||
@@ -513,7 +519,7 @@ module mnd_data_array
     if (!rst_n) begin
       scrub_wanted_q <= 1'b0;
     end else begin
-      scrub_wanted_q <= out_load & |beat_corrected[out_pair] & ~refetch[out_pair];
+      scrub_wanted_q <= out_load & |beat_corrected[out_pair] & ~read_refetch[out_pair];
     end
   end
 
@@ -552,10 +558,16 @@ module mnd_data_array
   // ==========================================================================
   // Refetch fix-ups
   // ==========================================================================
-  // One per read turned into a refetch. Each holds an in-flight entry, so the
+  // One per hit turned into a refetch. Each holds an in-flight entry, so the
   // queue, as deep as the in-flight table, never refuses one.
   logic        refetch_wanted_q;
   mnd_inject_t refetch_request_q;
+
+  // A store's fix-up is marked dirty: its bytes go to the refetch's MSHR,
+  // so the line ends dirty.
+  logic refetch_pair;
+
+  assign refetch_pair = refetch[1];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -566,15 +578,16 @@ module mnd_data_array
   end
 
   always_ff @(posedge clk) begin
-    if (out_load) begin
+    if (|refetch) begin
       refetch_request_q       <= '0;
       refetch_request_q.op    <= OP_FIXUP;
       refetch_request_q.fixup <= FIXUP_REFETCH;
-      refetch_request_q.line  <= ret_q[out_pair].line;
-      refetch_request_q.set   <= ret_q[out_pair].set;
-      refetch_request_q.way   <= ret_q[out_pair].way;
-      refetch_request_q.part  <= ret_q[out_pair].part;
-      refetch_request_q.mshr  <= MSHR_W'(ret_q[out_pair].inflight);
+      refetch_request_q.line  <= ret_q[refetch_pair].line;
+      refetch_request_q.set   <= ret_q[refetch_pair].set;
+      refetch_request_q.way   <= ret_q[refetch_pair].way;
+      refetch_request_q.part  <= ret_q[refetch_pair].part;
+      refetch_request_q.mshr  <= MSHR_W'(ret_q[refetch_pair].inflight);
+      refetch_request_q.dirty <= store_refetch[refetch_pair];
     end
   end
 

@@ -402,6 +402,7 @@ module mnd_lookup_pipe
   mnd_req_t                           s4_refetch_req;
   logic                               s5_refetch;
   logic             [ INFLIGHT_W-1:0] s5_refetch_index;
+  mnd_wdata_t                         s5_refetch_wdata;
   logic                               inflight_line_busy;
   logic             [   MAX_WAYS-1:0] inflight_busy_ways;
   logic                               inflight_full;
@@ -626,39 +627,28 @@ module mnd_lookup_pipe
     s5_poisoned      <= mshr.s4_poisoned & s4_request & ~s4_req.write;
   end
 
-  // Read targets of hits in flight
-  // A clean-line read hit that finds an uncorrectable word becomes a refetch.
-  // Its fix-up names the read's in-flight entry, and the read's target is
-  // taken from here into the MSHR command, so the read keeps its place.
-  logic [PORT_W-1:0] target_port_q  [INFLIGHT_ENTRIES];
-  logic [ ROB_W-1:0] target_tag_q   [INFLIGHT_ENTRIES];
-  logic [ BEATS-1:0] target_beats_q [INFLIGHT_ENTRIES];
-  logic              target_first_q [INFLIGHT_ENTRIES];
-  logic [S_ID_W-1:0] target_axi_id_q[INFLIGHT_ENTRIES];
-
-  always_ff @(posedge clk) begin
-    if (s5_hit) begin
-      target_port_q[s5_inflight]   <= s5_req.port;
-      target_tag_q[s5_inflight]    <= s5_req.tag;
-      target_beats_q[s5_inflight]  <= s5_req.beats;
-      target_first_q[s5_inflight]  <= s5_req.first_beat;
-      target_axi_id_q[s5_inflight] <= s5_req.axi_id;
-    end
-  end
-
+  // Targets of hits in flight
+  // A clean-line hit that finds an uncorrectable word becomes a refetch. Its
+  // fix-up names the hit's in-flight entry, and the hit's target, with a
+  // store's bytes, is taken from here into the MSHR command, so the hit
+  // keeps its place.
   assign s4_refetch = (s4_op == OP_FIXUP) && (s4_inject.fixup == FIXUP_REFETCH);
   assign s4_refetch_index = s4_inject.mshr[INFLIGHT_W-1:0];
 
-  always_comb begin
-    s4_refetch_req            = '0;
-    s4_refetch_req.line       = s4_inject.line;
-    s4_refetch_req.beats      = target_beats_q[s4_refetch_index];
-    s4_refetch_req.first_beat = target_first_q[s4_refetch_index];
-    s4_refetch_req.port       = target_port_q[s4_refetch_index];
-    s4_refetch_req.tag        = target_tag_q[s4_refetch_index];
-    s4_refetch_req.axi_id     = target_axi_id_q[s4_refetch_index];
-    s4_refetch_req.stamp.part = s4_inject.part;
-  end
+  mnd_refetch_targets #(
+      .ENTRIES(INFLIGHT_ENTRIES)
+  ) u_refetch_targets (
+      .clk          (clk),
+      .hit_valid    (s5_hit),
+      .hit_index    (s5_inflight),
+      .hit_req      (s5_req),
+      .hit_store    (s5_req.write & ~s5_req.full & ~s5_scrub & ~s5_line_dirty),
+      .hit_wdata    (sched.wdata),
+      .fixup_valid  (s4_valid & s4_refetch),
+      .fixup        (s4_inject),
+      .refetch_req  (s4_refetch_req),
+      .refetch_wdata(s5_refetch_wdata)
+  );
 
   // Data errors of a hit count for the owner of the line
   always_comb begin
@@ -724,7 +714,7 @@ module mnd_lookup_pipe
       mshr.cmd.req.stamp.part = s5_victim_owner;
     end
   end
-  assign mshr.cmd.wdata = sched.wdata;
+  assign mshr.cmd.wdata = (s5_refetch & s5_req.write) ? s5_refetch_wdata : sched.wdata;
 
   // Write acknowledgement, space reserved at issue
   assign wack.valid = s5_wack;

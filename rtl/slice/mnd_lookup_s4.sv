@@ -350,9 +350,10 @@ module mnd_lookup_s4
   end
 
   // Reads that do not hit get their data from the MSHR file, so their
-  // response space goes back; a write keeps it for its acknowledgement.
+  // response space goes back; a write keeps it for its acknowledgement. A
+  // refetched store was acknowledged as a hit and has no space left.
   assign rsp_give = (is_request & (replay | park | (go & ~is_write & ~hit))) |
-      (go & refetch_fixup);
+      (go & refetch_fixup & ~inject.dirty);
   assign wack     = go & is_request & is_write;
 
   // ==========================================================================
@@ -461,7 +462,8 @@ module mnd_lookup_s4
                 end
               end
               // The way keeps its line with the fill pending, so requests of
-              // the line merge into the refetch's MSHR
+              // the line merge into the refetch's MSHR. A refetched store's
+              // bytes ride in that MSHR, and its fill-done fix-up sets dirty.
               FIXUP_REFETCH: begin
                 inject_tags[w].dirty     = 1'b0;
                 inject_states[w].pending = 1'b1;

@@ -32,6 +32,7 @@ rtl/chk/mnd_chk_mem_port.sv
 rtl/chk/mnd_chk_mem_xbar.sv
 rtl/chk/mnd_common_bind.sv
 rtl/chk/mnd_chk_poison.sv
+rtl/chk/mnd_chk_refetch.sv
 rtl/chk/mnd_miss_bind.sv
 dv/unit/mem_port/mnd_miss_tb_pkg.sv
 dv/unit/mem_port/mnd_miss_dram.sv

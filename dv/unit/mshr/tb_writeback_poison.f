@@ -20,5 +20,6 @@ rtl/chk/mnd_chk_fifo.sv
 rtl/chk/mnd_chk_onehot.sv
 rtl/chk/mnd_common_bind.sv
 rtl/chk/mnd_chk_poison.sv
+rtl/chk/mnd_chk_refetch.sv
 rtl/chk/mnd_miss_bind.sv
 dv/unit/mshr/tb_writeback_poison.sv

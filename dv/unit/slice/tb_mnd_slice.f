@@ -29,6 +29,7 @@ rtl/ram/mnd_ram_1r1w.sv
 rtl/slice/mnd_slice_sched.sv
 rtl/slice/mnd_tag_store.sv
 rtl/slice/mnd_inflight_table.sv
+rtl/slice/mnd_refetch_targets.sv
 rtl/slice/mnd_victim_select.sv
 rtl/slice/mnd_lookup_maint.sv
 rtl/slice/mnd_lookup_s4.sv
@@ -62,6 +63,7 @@ rtl/chk/mnd_slice_core_bind.sv
 rtl/chk/mnd_chk_poison.sv
 rtl/chk/mnd_chk_stash_sweep.sv
 rtl/chk/mnd_stash_bind.sv
+rtl/chk/mnd_chk_refetch.sv
 rtl/chk/mnd_miss_bind.sv
 rtl/chk/mnd_chk_walker.sv
 rtl/chk/mnd_walker_bind.sv
