@@ -5,14 +5,21 @@
 module mnd_chk_refetch
   import mnd_pkg::*;
 #(
-    parameter  int unsigned NUM_MSHRS = DEF_MSHRS,
-    localparam int unsigned INDEX_W   = (NUM_MSHRS > 1) ? $clog2(NUM_MSHRS) : 1
+    parameter  int unsigned NUM_MSHRS  = DEF_MSHRS,
+    localparam int unsigned INDEX_W    = (NUM_MSHRS > 1) ? $clog2(NUM_MSHRS) : 1,
+    localparam int unsigned INFLIGHTS  = 8,
+    localparam int unsigned INFLIGHT_W = $clog2(INFLIGHTS)
 ) (
     input logic clk,
     input logic rst_n,
 
     // Records are passed whole; the checks read a few fields of each.
     /* verilator lint_off UNUSEDSIGNAL */
+
+    // Hits into the data array, and the in-flight entry of a refetch in S5
+    input logic                             hit_valid,
+    input mnd_darray_hit_t                  hit,
+    input logic            [INFLIGHT_W-1:0] refetch_index,
 
     // S5 commands and the entry they allocate
     input logic                        cmd_valid,
@@ -42,6 +49,34 @@ module mnd_chk_refetch
   logic reset;
 
   assign reset = rst_n !== 1'b1;
+
+  // ==========================================================================
+  // Hits that may be refetched
+  // ==========================================================================
+  // A refetch names the in-flight entry of its hit, so its command must
+  // carry that hit's kind and, for a store, exactly the store's bytes.
+  logic       [INFLIGHTS-1:0] hit_store_q;
+  mnd_wdata_t                 hit_bytes_q         [INFLIGHTS];
+  logic                       command_any_refetch;
+
+  always_ff @(posedge clk) begin
+    if (hit_valid) begin
+      hit_store_q[hit.inflight] <= hit.write & ~hit.scrub;
+      hit_bytes_q[hit.inflight] <= hit.wdata;
+    end
+  end
+
+  assign command_any_refetch = cmd_valid & (cmd.cmd == MSHR_REFETCH);
+
+  a_refetch_kind :
+  assert property (@(posedge clk) disable iff (reset)
+      command_any_refetch |-> cmd.req.write === hit_store_q[refetch_index])
+  else $error("refetch of in-flight entry %0d does not match its hit's kind", refetch_index);
+
+  a_refetch_store_bytes :
+  assert property (@(posedge clk) disable iff (reset)
+      command_any_refetch && cmd.req.write |-> cmd.wdata === hit_bytes_q[refetch_index])
+  else $error("refetch of in-flight entry %0d lost its store's bytes", refetch_index);
 
   // ==========================================================================
   // Bytes owed per entry

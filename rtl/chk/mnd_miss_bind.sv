@@ -216,19 +216,22 @@ bind mnd_slice mnd_chk_poison #(
 bind mnd_slice mnd_chk_refetch #(
     .NUM_MSHRS(NUM_MSHRS)
 ) u_chk_refetch (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .cmd_valid  (mshr.cmd_valid),
-    .cmd        (mshr.cmd),
-    .alloc_entry(u_mshr.alloc_entry),
-    .miss_valid (darray.miss_valid),
-    .miss_ready (darray.miss_ready),
-    .miss       (darray.miss),
-    .xfer_valid (xfer_valid),
-    .xfer_ready (xfer_ready),
-    .xfer_entry (xfer_entry),
-    .xfer_data  (xfer_data),
-    .fixup_valid(fixup_mshr.valid),
-    .fixup_ready(fixup_mshr.ready),
-    .fixup      (fixup_mshr.op)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .hit_valid    (darray.hit_valid),
+    .hit          (darray.hit),
+    .refetch_index(u_pipe.s5_refetch_index),
+    .cmd_valid    (mshr.cmd_valid),
+    .cmd          (mshr.cmd),
+    .alloc_entry  (u_mshr.alloc_entry),
+    .miss_valid   (darray.miss_valid),
+    .miss_ready   (darray.miss_ready),
+    .miss         (darray.miss),
+    .xfer_valid   (xfer_valid),
+    .xfer_ready   (xfer_ready),
+    .xfer_entry   (xfer_entry),
+    .xfer_data    (xfer_data),
+    .fixup_valid  (fixup_mshr.valid),
+    .fixup_ready  (fixup_mshr.ready),
+    .fixup        (fixup_mshr.op)
 );

@@ -54,12 +54,13 @@ module tb_mnd_data_array;
 
   assign rdata.ready = 1'b1;
 
-  // Refetch fix-ups stand for the pipeline's S5, which releases the read's
+  // Refetch fix-ups stand for the pipeline's S5, which releases the hit's
   // in-flight entry when the fix-up passes
   typedef struct {
     int unsigned set;
     int unsigned way;
     int unsigned entry;
+    bit          store;
   } refetch_expect_t;
 
   refetch_expect_t refetch_queue     [$];
@@ -295,7 +296,29 @@ module tb_mnd_data_array;
     next_tag++;
 
     if (write) begin
-      model_write(key, data, be);
+      logic [LINE_BE_W-1:0] whole_beats;
+      bit                   refetch;
+      // A partly covered beat of a clean line that holds an uncorrectable
+      // word turns the store into a refetch: whole beats are still written,
+      // the merge is dropped
+      whole_beats = '0;
+      refetch     = 1'b0;
+      for (int b = 0; b < BEATS; b++) begin
+        if (&be[b*STRB_W+:STRB_W]) whole_beats[b*STRB_W+:STRB_W] = '1;
+      end
+      for (int w = 0; w < BEATS * WORDS_PER_BEAT; w++) begin
+        int b = w / WORDS_PER_BEAT;
+        if (!dirty && model_error[key][w] == ERROR_DOUBLE && |be[b*STRB_W+:STRB_W] &&
+            !(&be[b*STRB_W+:STRB_W])) begin
+          refetch = 1'b1;
+        end
+      end
+      if (refetch) begin
+        model_write(key, data, be & whole_beats);
+        refetch_queue.push_back('{set: set, way: way, entry: entry, store: 1'b1});
+      end else begin
+        model_write(key, data, be);
+      end
     end else begin
       expect_read.port        = hit.port;
       expect_read.tag         = hit.tag;
@@ -314,7 +337,7 @@ module tb_mnd_data_array;
       // A clean line with an uncorrectable word in a requested beat is
       // refetched instead of answered
       if (expect_read.resp == RESP_SLVERR && !dirty && !hit.poisoned) begin
-        refetch_queue.push_back('{set: set, way: way, entry: entry});
+        refetch_queue.push_back('{set: set, way: way, entry: entry, store: 1'b0});
       end else begin
         read_queue.push_back(expect_read);
       end
@@ -455,12 +478,12 @@ module tb_mnd_data_array;
         expected = refetch_queue.pop_front();
         if (fixup.op.op != OP_FIXUP || fixup.op.fixup != FIXUP_REFETCH ||
             fixup.op.set != SET_W'(expected.set) || fixup.op.way != WAY_W'(expected.way) ||
-            fixup.op.mshr != MSHR_W'(expected.entry) ||
+            fixup.op.mshr != MSHR_W'(expected.entry) || fixup.op.dirty != expected.store ||
             fixup.op.line != LINE_ADDR_W'(line_key(
                 expected.set, expected.way
             )) + 34'h100) begin
-          $error("refetch fix-up %p, expected set %0d way %0d entry %0d", fixup.op, expected.set,
-                 expected.way, expected.entry);
+          $error("refetch fix-up %p, expected set %0d way %0d entry %0d store %0b", fixup.op,
+                 expected.set, expected.way, expected.entry, expected.store);
           errors++;
         end
         if (!inflight_busy[expected.entry]) begin
@@ -879,6 +902,32 @@ module tb_mnd_data_array;
       $error("%0d refetches seen, expected 2", refetches_checked);
       errors++;
     end
+    err_log.delete();
+    scrub_log.delete();
+
+    // A partial store to a clean line that reads the uncorrectable word asks
+    // for a refetch and drops its merge, also when it covers the word. One
+    // that leaves the word's beat alone merges, one to a dirty line keeps the
+    // word uncorrectable, and one that covers the word's beat whole clears it.
+    issue_hit(1'b1, 4, 11, 2'b10, random_line(), LINE_BE_W'(64'h0F) << 32, 1'b0);
+    wait_idle();
+    check_event(ERR_DATA_UNCORR_CLEAN, 4, 11);
+    err_log.delete();
+    issue_hit(1'b1, 4, 11, 2'b10, random_line(), LINE_BE_W'(64'hFF) << 48, 1'b0);
+    wait_idle();
+    check_event(ERR_DATA_UNCORR_CLEAN, 4, 11);
+    issue_hit(1'b1, 4, 11, 2'b01, random_line(), LINE_BE_W'(64'hF0), 1'b0);
+    wait_idle();
+    issue_hit(1'b1, 4, 11, 2'b10, random_line(), LINE_BE_W'(64'h0F) << 32, 1'b1);
+    wait_idle();
+    issue_hit(1'b1, 4, 11, 2'b11, random_line(), {32'hFFFF_FFFF, 32'h00FF_0000}, 1'b0);
+    wait_idle();
+    if (refetches_checked != 4 || refetch_queue.size() != 0 || fixup.valid) begin
+      $error("%0d refetches seen after the stores, expected 4", refetches_checked);
+      errors++;
+    end
+    issue_hit(1'b0, 4, 11, 2'b11, '0, '0, 1'b1);
+    wait_idle();
     err_log.delete();
     scrub_log.delete();
 
