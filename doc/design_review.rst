@@ -85,8 +85,9 @@ and the test or run that covers it.
        memory still holds.
      - Data corruption
      - On a clean line the store becomes an allocating miss that merges with
-       a refetch. Only dirty lines are poisoned.
-     - top_ecc_clean_store (fails, the conversion to a miss is not built)
+       a refetch. It takes the read's refetch fix-up, which carries the
+       store's bytes into the MSHR. Only dirty lines are poisoned.
+     - top_ecc_clean_store, core_darray
    * - 8
      - A read hit finds a clean-line double-bit error two cycles after S5,
        while a full-line write to the line has already passed S4.

@@ -512,9 +512,19 @@ or one resource, or states that the order is free.
        it. An operation that meets a selected line with a fill or a hit in
        progress waits for it. Section 7.3 gives the completion guarantee.
    * - Uncorrectable error on a clean line against younger requests
-     - The read that finds the error is turned into a refetch in its own
-       place in the order. Younger requests to the line wait behind it and
-       then merge into the refetch, so nothing is reordered.
+     - The read or partial store that finds the error is turned into a
+       refetch in its own place in the order. Younger requests to the line
+       wait behind it and then merge into the refetch, so nothing is
+       reordered.
+   * - Refetched store against the requests around it
+     - The store's B is sent when the store is serialized, before the error
+       is found. Its bytes are the first merged write of the refetch's MSHR,
+       so a full-line write serialized after the store, which waits for the
+       fix-up, merges over them. Reads merged behind the store get the
+       memory's data with the store's bytes and the later merged writes. A
+       write that arrives after such a read waits until the MSHR retires. If
+       the refetch fill fails, the store is handled as a merged write of a
+       failed fill.
    * - Write-back against refetch
      - A miss to a line whose write-back is not yet acknowledged issues its
        fill read only after the write-back's B, and returns the written-back
@@ -588,6 +598,11 @@ sweep_parts  For OP_SWEEP, the partitions whose protected lines the visit
 A testbench matches the records to AXI transactions by (port, AXI ID, line)
 in order, applies each write's bytes at its record and takes each read's
 expected data at its record.
+
+A refetch fix-up (op OP_FIXUP, outcome SER_OTHER) follows the record of the
+hit it refetches and carries that hit's line, port, AXI ID and tag, with
+write set for a store. It matches no transaction, and the hit's own record
+stays its place in the order.
 
 A maintenance visit (op OP_MAINT, outcome SER_OTHER) has the fields below. The
 set of a maintenance record is always line[log2(NUM_SETS)-1:0]. Fields not
@@ -1065,7 +1080,17 @@ errors are counted (section 8.1).
      - None
    * - Double-bit error in a data word of a clean line, partial store hit
      - The line is invalidated and the store becomes an allocating miss that
-       merges with a refetch.
+       merges with a refetch. The store keeps its place in the order (its
+       record has outcome SER_HIT and it counts as HIT), and its B is OKAY.
+       Its bytes are not written into the array. A refetch fix-up, as for a
+       read hit, gives the way to an MSHR with the fill pending and the
+       store's bytes merged, so the way is filled with the memory's data under
+       those bytes and is dirty. Later reads return that data with OKAY, and
+       nothing is poisoned. A beat that the store covers in part is read and
+       checked whole, so the refetch happens also when the store covers the
+       bad word. A word in a beat that the store covers whole is overwritten
+       unchecked, and a word in a beat it does not touch is not read.
+       DATA_UNCORR_CLEAN is reported once, by the store that finds the word.
      - None
    * - Double-bit error in a data word of a dirty line, read hit
      - The read returns SLVERR for that line request. The line stays valid
