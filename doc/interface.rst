@@ -1004,7 +1004,8 @@ SLVERR. Otherwise the read is served as a miss whose fill answers SLVERR, so
 the line is never allocated from memory while it is poisoned. The fill read of a
 line always waits for the write-back of that line and is checked against the
 table when it is issued, so a read serialized after the eviction but before
-the entry also returns SLVERR.
+the entry also returns SLVERR. A fill answered SLVERR by the table is not a
+memory error and reports no FILL_RESP.
 
 A write that covers the whole line clears the entry in its serialization
 cycle, whether it hits, allocates, merges or bypasses, and reads serialized
@@ -1013,7 +1014,7 @@ write-back of its line is still waiting, no entry is made for that write-back.
 Partial writes are performed and leave the entry. A partial write of a line
 that is not cached is served as a miss whose fill answers SLVERR, so its bytes
 are written to memory with their byte enables as for a failed fill (section
-9). Each fill answered SLVERR this way is also reported as FILL_RESP.
+9).
 
 When the table is full, the line is written back without an entry,
 ERR_POISON_FULL is logged and IRQ_STATUS.POISON_FULL is set. The next

@@ -90,6 +90,7 @@ module mnd_fv_miss
   mnd_wdata_t                                         xfer_data;
   logic         [     NUM_MSHRS-1:0]                  write_busy;
   logic                                               mem_r_valid;
+  logic                                               mem_r_poisoned;
   mnd_mem_r_t                                         mem_r;
   mnd_err_evt_t                                       mshr_err;
   mnd_err_evt_t                                       writeback_err;
@@ -132,6 +133,7 @@ module mnd_fv_miss
       .write_busy      (write_busy),
       .mem_r_valid     (mem_r_valid),
       .mem_r           (mem_r),
+      .mem_r_poisoned  (mem_r_poisoned),
       .err             (mshr_err)
   );
 
@@ -170,6 +172,7 @@ module mnd_fv_miss
       .write_busy        (write_busy),
       .mem_r_valid       (mem_r_valid),
       .mem_r             (mem_r),
+      .mem_r_poisoned    (mem_r_poisoned),
       .write_err         (writeback_err),
       .data_err          (written_data_err),
       .poison_err        (poison_err)

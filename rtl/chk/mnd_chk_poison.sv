@@ -136,6 +136,23 @@ module mnd_chk_poison
   )-1:0]] |-> r_resp == RESP_SLVERR)
   else $error("beat of a poisoned fill for MSHR %0d answered %s", r_id, r_resp.name());
 
+  // A poisoned fill fails without a memory error, so none of its beats is
+  // followed by FILL_RESP
+  logic fill_resp_event;
+
+  always_comb begin
+    fill_resp_event = 1'b0;
+    for (int source = 0; source < ERR_SOURCES; source++) begin
+      fill_resp_event |= err_in[source].valid & (err_in[source].kind == ERR_FILL_RESP);
+    end
+  end
+
+  a_poisoned_fill_silent :
+  assert property (@(posedge clk) disable iff (reset) r_valid && issued_poisoned_q[r_id[$clog2(
+      NUM_MSHRS
+  )-1:0]] |=> !fill_resp_event)
+  else $error("poisoned fill reported as FILL_RESP");
+
   a_clean_fill_untouched :
   assert property (@(posedge clk) disable iff (reset) r_valid && !issued_poisoned_q[r_id[$clog2(
       NUM_MSHRS

@@ -45,9 +45,10 @@ module mnd_mshr_file
     // Write reservation held per slot, until its write response
     input logic [NUM_MSHRS-1:0] write_busy,
 
-    // Memory read beats
+    // Memory read beats, and the poisoned flag of the beat's fill
     input logic       mem_r_valid,
     input mnd_mem_r_t mem_r,
+    input logic       mem_r_poisoned,
 
     // Fill error events
     output mnd_err_evt_t err
@@ -757,8 +758,9 @@ module mnd_mshr_file
   logic         [INDEX_W-1:0] beat_entry;
 
   assign beat_entry = INDEX_W'(mem_r.id);
-  // The second beat of a fill decides the line's outcome.
-  assign error_arrives = mem_r_valid & beats_q[beat_entry][~mem_beat] &
+  // The second beat of a fill decides the line's outcome. A poisoned fill
+  // fails without a memory error, so it reports none.
+  assign error_arrives = mem_r_valid & ~mem_r_poisoned & beats_q[beat_entry][~mem_beat] &
       (mem_r.resp[1] | resp_q[beat_entry][~mem_beat][1]);
 
   always_ff @(posedge clk) begin

@@ -189,6 +189,7 @@ module mnd_slice
   logic         [     NUM_MSHRS-1:0]                  write_busy;
   logic                                               mem_r_valid;
   mnd_mem_r_t                                         mem_r;
+  logic                                               mem_r_poisoned;
   mnd_err_evt_t                                       mshr_err;
   mnd_err_evt_t                                       write_err;
   mnd_err_evt_t                                       written_data_err;
@@ -230,6 +231,7 @@ module mnd_slice
       .write_busy      (write_busy),
       .mem_r_valid     (mem_r_valid),
       .mem_r           (mem_r),
+      .mem_r_poisoned  (mem_r_poisoned),
       .err             (mshr_err)
   );
 
@@ -277,6 +279,7 @@ module mnd_slice
       .write_busy        (write_busy),
       .mem_r_valid       (mem_r_valid),
       .mem_r             (mem_r),
+      .mem_r_poisoned    (mem_r_poisoned),
       .write_err         (write_err),
       .data_err          (written_data_err),
       .poison_err        (poison_err)

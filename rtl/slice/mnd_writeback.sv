@@ -49,9 +49,11 @@ module mnd_writeback
     // Write reservation per slot, held until its write response
     output logic [NUM_MSHRS-1:0] write_busy,
 
-    // Memory read beats to the MSHR file
+    // Memory read beats to the MSHR file, and whether the beat's SLVERR
+    // comes from the poison table rather than from memory
     output logic       mem_r_valid,
     output mnd_mem_r_t mem_r,
+    output logic       mem_r_poisoned,
 
     // Lost data on a failed write, data errors of written lines, poison entries
     output mnd_err_evt_t write_err,
@@ -469,11 +471,12 @@ module mnd_writeback
     end
   end
 
-  assign mem_r_valid = mem_r_valid_q;
+  assign mem_r_valid    = mem_r_valid_q;
+  assign mem_r_poisoned = read_poisoned_q[INDEX_W'(mem_r_q.id)];
 
   always_comb begin
     mem_r = mem_r_q;
-    if (read_poisoned_q[INDEX_W'(mem_r_q.id)]) begin
+    if (mem_r_poisoned) begin
       mem_r.resp = RESP_SLVERR;
     end
   end

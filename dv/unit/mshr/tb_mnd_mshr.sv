@@ -55,6 +55,7 @@ module tb_mnd_mshr;
   mnd_wdata_t                                         xfer_data;
   logic         [     NUM_MSHRS-1:0]                  write_busy;
   logic                                               mem_r_valid;
+  logic                                               mem_r_poisoned;
   mnd_mem_r_t                                         mem_r;
   mnd_err_evt_t                                       mshr_err;
   mnd_err_evt_t                                       writeback_err;
@@ -95,6 +96,7 @@ module tb_mnd_mshr;
       .write_busy      (write_busy),
       .mem_r_valid     (mem_r_valid),
       .mem_r           (mem_r),
+      .mem_r_poisoned  (mem_r_poisoned),
       .err             (mshr_err)
   );
 
@@ -134,6 +136,7 @@ module tb_mnd_mshr;
       .write_busy        (write_busy),
       .mem_r_valid       (mem_r_valid),
       .mem_r             (mem_r),
+      .mem_r_poisoned    (mem_r_poisoned),
       .write_err         (writeback_err),
       .data_err          (written_data_err),
       .poison_err        (poison_err)

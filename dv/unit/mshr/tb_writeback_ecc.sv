@@ -41,6 +41,7 @@ module tb_writeback_ecc;
   logic                                               xfer_ready;
   logic         [     NUM_MSHRS-1:0]                  write_busy;
   logic                                               mem_r_valid;
+  logic                                               mem_r_poisoned;
   mnd_mem_r_t                                         mem_r;
   mnd_err_evt_t                                       write_err;
   mnd_err_evt_t                                       data_err;
@@ -82,6 +83,7 @@ module tb_writeback_ecc;
       .write_busy        (write_busy),
       .mem_r_valid       (mem_r_valid),
       .mem_r             (mem_r),
+      .mem_r_poisoned    (mem_r_poisoned),
       .write_err         (write_err),
       .data_err          (data_err),
       .poison_err        (poison_err)
