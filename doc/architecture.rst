@@ -490,31 +490,35 @@ A hit read reads and corrects both beats before the first goes out on the
 slice's rdata interface, and sends only the beats the request asked for. A hit
 write writes fully covered beats directly. A partly covered beat is read,
 merged with the byte enables, re-encoded and written, which takes the pair for
-two cycles. Fill writes and victim reads from the MSHR file share each pair
-with hits. Hits go first, but a miss operation that has waited more than 8
-cycles goes ahead. done_valid releases the hit's in-flight entry, fill_done
-reports a completed fill write, and victim data goes to the write-back unit.
-Each pair reports one error event per hit access, so no event waits for
-another. A hit read that corrected a word pushes a scrub request into a queue
-of four towards the scheduler's scrub port. The scrub passes S4 as a hit when
-its line is still in the way and not in flight, takes an in-flight entry and
-is executed as a read-modify-write of both beats with no bytes of its own.
-Victim reads report no event here. Their flags travel with the victim to the
-write-back unit.
+two cycles. A store to a clean line also reads a beat it does not touch, only
+to check it, in the same cycle as its other bank accesses. A store that writes
+one beat whole and leaves the other alone therefore holds its in-flight entry
+until that read returns, two cycles longer than a write without a read, as
+long as a read hit does. Fill writes and victim reads from the MSHR file share
+each pair with hits. Hits go first, but a miss operation that has waited more
+than 8 cycles goes ahead. done_valid releases the hit's in-flight entry,
+fill_done reports a completed fill write, and victim data goes to the
+write-back unit. Each pair reports one error event per hit access, so no event
+waits for another. A hit read that corrected a word pushes a scrub request
+into a queue of four towards the scheduler's scrub port. The scrub passes S4
+as a hit when its line is still in the way and not in flight, takes an
+in-flight entry and is executed as a read-modify-write of both beats with no
+bytes of its own. Victim reads report no event here. Their flags travel with
+the victim to the write-back unit.
 
 A clean-line hit read whose requested beats hold an uncorrectable word sends
-no beat and keeps its in-flight entry. A partial store to a clean line whose
-merged beats hold one drops its merge write and keeps its entry in the same
-way. The array queues a FIXUP_REFETCH that names the entry, in a queue as
-deep as the in-flight table, with its dirty flag set for a store. In S4 the
-fix-up replays until an MSHR is free. In S5 it sets the way's fill pending,
-sends MSHR_REFETCH and releases the entry. For a read the command carries the
-read's target and the read's response space goes back. For a store it
-carries the store's bytes as a merged write, so the MSHR's line buffer holds
-them under the fill and its fill-done fix-up sets dirty. The targets and the
-bytes are kept per in-flight entry in mnd_refetch_targets, the bytes in an 8
-x 576 mnd_ram_1r1w written by partial stores of clean lines only. The
-refetch then completes as a fill into the same way.
+no beat and keeps its in-flight entry. A store to a clean line whose read
+beats hold one drops its merge write and keeps its entry in the same way. The
+array queues a FIXUP_REFETCH that names the entry, in a queue as deep as the
+in-flight table, with its dirty flag set for a store. In S4 the fix-up replays
+until an MSHR is free. In S5 it sets the way's fill pending, sends
+MSHR_REFETCH and releases the entry. For a read the command carries the read's
+target and the read's response space goes back. For a store it carries the
+store's bytes as a merged write, so the MSHR's line buffer holds them under
+the fill and its fill-done fix-up sets dirty. The targets and the bytes are
+kept per in-flight entry in mnd_refetch_targets, the bytes in an 8 x 576
+mnd_ram_1r1w written by partial stores of clean lines only. The refetch then
+completes as a fill into the same way.
 
 5.7 MSHR file
 -------------

@@ -44,7 +44,11 @@ module mnd_chk_data_array
     input logic [    KEEP_W-1:0] merge_keep,
     input logic [   BANKS_W-1:0] merge_banks,
     input logic [           1:0] merge_line_dirty,
-    input logic                  refetch_store
+    input logic                  refetch_store,
+    // Write hits returning from their bank reads
+    input logic [           1:0] store_return,
+    input logic [   BANKS_W-1:0] store_read_banks,
+    input logic [   BANKS_W-1:0] store_full_banks
 );
 
   // An unknown reset counts as asserted, because the reset stages start
@@ -85,6 +89,13 @@ module mnd_chk_data_array
     assert property (@(posedge clk) disable iff (reset)
         merge_issued[p] && merge_store[p] && keeps_word |-> merge_line_dirty[p])
     else $error("store merge of pair %0d keeps an uncorrectable word in a clean line", p);
+
+    // A store to a clean line checks every beat it does not write whole
+    a_clean_store_reads_rest :
+    assert property (@(posedge clk) disable iff (reset)
+        store_return[p] && merge_store[p] && !merge_line_dirty[p] |->
+        store_read_banks[p*BEATS+:BEATS] == ~store_full_banks[p*BEATS+:BEATS])
+    else $error("store to a clean line on pair %0d left a beat unchecked", p);
 
     a_dropped_merge_refetched :
     assert property (@(posedge clk) disable iff (reset)

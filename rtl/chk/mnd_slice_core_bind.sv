@@ -183,12 +183,15 @@ bind mnd_data_array mnd_chk_data_array #(
     .refetch_inflight(INFLIGHT_W'(refetch_request_q.mshr)),
     .merge_due       (merge_due),
     .merge_issued    ({iss_next[1].kind == BANK_MERGE_WRITE, iss_next[0].kind == BANK_MERGE_WRITE}),
-    .merge_dropped   (store_refetch),
+    .merge_dropped   (store_refetch & merge_due),
     .merge_store     ({~ret_q[1].scrub, ~ret_q[0].scrub}),
     .merge_keep      ({merge_op[1].keep, merge_op[0].keep}),
     .merge_banks     ({merge_op[1].write_bank, merge_op[0].write_bank}),
     .merge_line_dirty({ret_q[1].dirty, ret_q[0].dirty}),
-    .refetch_store   (refetch_request_q.dirty)
+    .refetch_store   (refetch_request_q.dirty),
+    .store_return    ({ret_kind_q[1] == BANK_HIT_WRITE, ret_kind_q[0] == BANK_HIT_WRITE}),
+    .store_read_banks({ret_q[1].read_bank, ret_q[0].read_bank}),
+    .store_full_banks({ret_q[1].write_bank, ret_q[0].write_bank})
 );
 
 bind mnd_data_array mnd_chk_valid_ready #(

@@ -200,12 +200,15 @@ module mnd_data_array
       hit_op.read_bank  = '1;
       hit_op.merge_bank = '1;
     end else if (hit_candidate.write) begin
+      // A store to a clean line also reads the beats it leaves alone, so an
+      // uncorrectable word there is refetched before the store makes the
+      // line dirty
       hit_op.kind = BANK_HIT_WRITE;
       hit_op.be   = hit_candidate.wdata.be;
       hit_op.data = hit_candidate.wdata.data;
       for (int b = 0; b < BEATS; b++) begin
         hit_op.write_bank[b] = &hit_op.be[b];
-        hit_op.read_bank[b]  = |hit_op.be[b] & ~&hit_op.be[b];
+        hit_op.read_bank[b]  = ~&hit_op.be[b] & (|hit_op.be[b] | ~hit_candidate.dirty);
         hit_op.merge_bank[b] = |hit_op.be[b] & ~&hit_op.be[b];
       end
     end else begin
@@ -304,10 +307,10 @@ module mnd_data_array
   logic [PAIRS-1:0][BEATS-1:0] beat_uncorrectable;
 
   // A clean line with an uncorrectable word is not answered or merged here.
-  // A read whose requested beats hold the word, or a partial store whose
-  // merged beats do, becomes a refetch from memory, and its in-flight entry
-  // stays taken until the refetch fix-up passes S5. Only one hit returns in
-  // a cycle, so at most one pair asks.
+  // A read whose requested beats hold the word, or a store whose read beats
+  // do, becomes a refetch from memory, and its in-flight entry stays taken
+  // until the refetch fix-up passes S5. Only one hit returns in a cycle, so
+  // at most one pair asks.
   logic [PAIRS-1:0]            read_refetch;
   logic [PAIRS-1:0]            store_refetch;
   logic [PAIRS-1:0]            refetch;
@@ -320,8 +323,8 @@ module mnd_data_array
 
     assign read_refetch[p] = (ret_kind_q[p] == BANK_HIT_READ) & ~ret_q[p].dirty &
         ~ret_q[p].poisoned & |(beat_uncorrectable[p] & ret_q[p].beats);
-    assign store_refetch[p] = merge_due[p] & ~ret_q[p].scrub & ~ret_q[p].dirty &
-        |beat_uncorrectable[p];
+    assign store_refetch[p] = (ret_kind_q[p] == BANK_HIT_WRITE) & ~ret_q[p].scrub &
+        ~ret_q[p].dirty & |beat_uncorrectable[p];
     assign refetch[p] = read_refetch[p] | store_refetch[p];
 
     // Merge write: bytes of the store over the corrected beat. A word with an
@@ -415,8 +418,10 @@ module mnd_data_array
   // In-flight release
   // ==========================================================================
   // A read is done once its data is captured and a write once its last bank
-  // write is issued. Releases leave one per cycle in round robin, because a
-  // fixed priority starved an entry behind a stream of hits.
+  // write is issued. A store that reads only to check a beat it leaves alone
+  // is done when that read returns without a refetch. Releases leave one per
+  // cycle in round robin, because a fixed priority starved an entry behind a
+  // stream of hits.
   logic [INFLIGHT_ENTRIES-1:0] done_pending_q;
   logic [INFLIGHT_ENTRIES-1:0] done_set;
   logic [INFLIGHT_ENTRIES-1:0] done_onehot;
@@ -429,8 +434,12 @@ module mnd_data_array
       if (ret_kind_q[p] == BANK_HIT_READ && !read_refetch[p]) begin
         done_set[ret_q[p].inflight] = 1'b1;
       end
-      if ((iss_kind_q[p] == BANK_HIT_WRITE && !(|iss_q[p].merge_bank)) ||
-          iss_kind_q[p] == BANK_MERGE_WRITE) begin
+      if (ret_kind_q[p] == BANK_HIT_WRITE && !(|ret_q[p].merge_bank) && |ret_q[p].read_bank &&
+          !store_refetch[p]) begin
+        done_set[ret_q[p].inflight] = 1'b1;
+      end
+      if ((iss_kind_q[p] == BANK_HIT_WRITE && !(|iss_q[p].merge_bank) &&
+           !(|iss_q[p].read_bank)) || iss_kind_q[p] == BANK_MERGE_WRITE) begin
         done_set[iss_q[p].inflight] = 1'b1;
       end
     end
@@ -562,12 +571,12 @@ module mnd_data_array
   // queue, as deep as the in-flight table, never refuses one.
   logic        refetch_wanted_q;
   mnd_inject_t refetch_request_q;
+  logic        refetch_pair;
+
+  assign refetch_pair = refetch[1];
 
   // A store's fix-up is marked dirty: its bytes go to the refetch's MSHR,
   // so the line ends dirty.
-  logic refetch_pair;
-
-  assign refetch_pair = refetch[1];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -616,7 +625,9 @@ module mnd_data_array
   // Each pair reports one event per hit access, the worst word deciding its
   // kind. The flags and the operation's fields are registered first, so the
   // event leaves one cycle after the data. Victim reads report through the
-  // write-back unit, which knows the line.
+  // write-back unit, which knows the line. A corrected word in a beat that a
+  // store only checks is not reported, because the store does not rewrite
+  // it and the next read corrects it and asks for a scrub.
   typedef struct packed {
     logic [PART_W-1:0]      part;
     logic [LINE_ADDR_W-1:0] line;
@@ -635,7 +646,8 @@ module mnd_data_array
       pair_uncorrectable_q <= '0;
     end else begin
       for (int p = 0; p < PAIRS; p++) begin
-        pair_corrected_q[p]     <= |beat_corrected[p] & (ret_kind_q[p] != BANK_VICTIM) &
+        pair_corrected_q[p] <= |(beat_corrected[p] & (ret_q[p].merge_bank |
+            {BEATS{ret_kind_q[p] != BANK_HIT_WRITE}})) & (ret_kind_q[p] != BANK_VICTIM) &
             ~ret_q[p].scrub;
         pair_uncorrectable_q[p] <= |beat_uncorrectable[p] & (ret_kind_q[p] != BANK_VICTIM) &
             ~ret_q[p].scrub;

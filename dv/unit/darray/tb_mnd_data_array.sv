@@ -298,9 +298,9 @@ module tb_mnd_data_array;
     if (write) begin
       logic [LINE_BE_W-1:0] whole_beats;
       bit                   refetch;
-      // A partly covered beat of a clean line that holds an uncorrectable
-      // word turns the store into a refetch: whole beats are still written,
-      // the merge is dropped
+      // A beat of a clean line that the store does not write whole is read,
+      // and an uncorrectable word in it turns the store into a refetch:
+      // whole beats are still written, the merge is dropped
       whole_beats = '0;
       refetch     = 1'b0;
       for (int b = 0; b < BEATS; b++) begin
@@ -308,8 +308,7 @@ module tb_mnd_data_array;
       end
       for (int w = 0; w < BEATS * WORDS_PER_BEAT; w++) begin
         int b = w / WORDS_PER_BEAT;
-        if (!dirty && model_error[key][w] == ERROR_DOUBLE && |be[b*STRB_W+:STRB_W] &&
-            !(&be[b*STRB_W+:STRB_W])) begin
+        if (!dirty && model_error[key][w] == ERROR_DOUBLE && !(&be[b*STRB_W+:STRB_W])) begin
           refetch = 1'b1;
         end
       end
@@ -905,10 +904,11 @@ module tb_mnd_data_array;
     err_log.delete();
     scrub_log.delete();
 
-    // A partial store to a clean line that reads the uncorrectable word asks
-    // for a refetch and drops its merge, also when it covers the word. One
-    // that leaves the word's beat alone merges, one to a dirty line keeps the
-    // word uncorrectable, and one that covers the word's beat whole clears it.
+    // A store to a clean line asks for a refetch and drops its merge when a
+    // beat it does not write whole holds the uncorrectable word: a beat it
+    // writes in part, also over the bad word, or one it leaves alone. A
+    // store to a dirty line keeps the word uncorrectable, and one that
+    // writes the word's beat whole clears it.
     issue_hit(1'b1, 4, 11, 2'b10, random_line(), LINE_BE_W'(64'h0F) << 32, 1'b0);
     wait_idle();
     check_event(ERR_DATA_UNCORR_CLEAN, 4, 11);
@@ -916,14 +916,36 @@ module tb_mnd_data_array;
     issue_hit(1'b1, 4, 11, 2'b10, random_line(), LINE_BE_W'(64'hFF) << 48, 1'b0);
     wait_idle();
     check_event(ERR_DATA_UNCORR_CLEAN, 4, 11);
+    err_log.delete();
     issue_hit(1'b1, 4, 11, 2'b01, random_line(), LINE_BE_W'(64'hF0), 1'b0);
     wait_idle();
+    check_event(ERR_DATA_UNCORR_CLEAN, 4, 11);
+    err_log.delete();
+    issue_hit(1'b1, 4, 11, 2'b01, random_line(), LINE_BE_W'(32'hFFFF_FFFF), 1'b0);
+    wait_idle();
+    check_event(ERR_DATA_UNCORR_CLEAN, 4, 11);
     issue_hit(1'b1, 4, 11, 2'b10, random_line(), LINE_BE_W'(64'h0F) << 32, 1'b1);
     wait_idle();
     issue_hit(1'b1, 4, 11, 2'b11, random_line(), {32'hFFFF_FFFF, 32'h00FF_0000}, 1'b0);
     wait_idle();
-    if (refetches_checked != 4 || refetch_queue.size() != 0 || fixup.valid) begin
-      $error("%0d refetches seen after the stores, expected 4", refetches_checked);
+    if (refetches_checked != 6 || refetch_queue.size() != 0 || fixup.valid) begin
+      $error("%0d refetches seen after the stores, expected 6", refetches_checked);
+      errors++;
+    end
+    issue_hit(1'b0, 4, 11, 2'b11, '0, '0, 1'b1);
+    wait_idle();
+    err_log.delete();
+    scrub_log.delete();
+
+    // A single-bit error in a beat that a clean-line store only checks is
+    // neither reported nor rewritten; the next read corrects it
+    key = line_key(4, 11);
+    flip_word_bit(4, 11, 1, 33);
+    model_error[key][1] = ERROR_SINGLE;
+    issue_hit(1'b1, 4, 11, 2'b10, random_line(), {32'hFFFF_FFFF, 32'h0}, 1'b0);
+    wait_idle();
+    if (err_log.size() != 0) begin
+      $error("store that only checked a corrected beat raised %0d events", err_log.size());
       errors++;
     end
     issue_hit(1'b0, 4, 11, 2'b11, '0, '0, 1'b1);
