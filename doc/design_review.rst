@@ -86,7 +86,9 @@ and the test or run that covers it.
      - Data corruption
      - On a clean line the store becomes an allocating miss that merges with
        a refetch. It takes the read's refetch fix-up, which carries the
-       store's bytes into the MSHR. Only dirty lines are poisoned.
+       store's bytes into the MSHR, and it checks every beat it does not
+       write whole, also one it does not touch. Only dirty lines are
+       poisoned.
      - top_ecc_clean_store, core_darray
    * - 8
      - A read hit finds a clean-line double-bit error two cycles after S5,

@@ -1082,15 +1082,16 @@ errors are counted (section 8.1).
    * - Double-bit error in a data word of a clean line, partial store hit
      - The line is invalidated and the store becomes an allocating miss that
        merges with a refetch. The store keeps its place in the order (its
-       record has outcome SER_HIT and it counts as HIT), and its B is OKAY.
-       Its bytes are not written into the array. A refetch fix-up, as for a
-       read hit, gives the way to an MSHR with the fill pending and the
-       store's bytes merged, so the way is filled with the memory's data under
-       those bytes and is dirty. Later reads return that data with OKAY, and
-       nothing is poisoned. A beat that the store covers in part is read and
-       checked whole, so the refetch happens also when the store covers the
-       bad word. A word in a beat that the store covers whole is overwritten
-       unchecked, and a word in a beat it does not touch is not read.
+       record has outcome SER_HIT and it counts as HIT), and its B is OKAY. A
+       refetch fix-up, as for a read hit, gives the way to an MSHR with the
+       fill pending and the store's bytes merged, so the way is filled with the
+       memory's data under those bytes and is dirty. Later reads return that
+       data with OKAY, and nothing is poisoned. A partial store to a clean line
+       reads every beat that it does not write whole, including a beat it does
+       not touch, and an uncorrectable word in any of them turns the store into
+       this refetch, also when the store covers the word. A single-bit error
+       found in a beat that the store does not touch is not reported and is
+       left to the next read, which corrects it and asks for a scrub.
        DATA_UNCORR_CLEAN is reported once, by the store that finds the word.
      - None
    * - Double-bit error in a data word of a dirty line, read hit
