@@ -575,9 +575,6 @@ module mnd_data_array
 
   assign refetch_pair = refetch[1];
 
-  // A store's fix-up is marked dirty: its bytes go to the refetch's MSHR,
-  // so the line ends dirty.
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       refetch_wanted_q <= 1'b0;
@@ -586,6 +583,8 @@ module mnd_data_array
     end
   end
 
+  // A store's fix-up is marked dirty: its bytes go to the refetch's MSHR,
+  // so the line ends dirty.
   always_ff @(posedge clk) begin
     if (|refetch) begin
       refetch_request_q       <= '0;
