@@ -18,10 +18,18 @@ module mnd_chk_fifo #(
 );
 
   // An unknown reset counts as asserted, because the reset stages start
-  // unknown in a four-state run.
-  logic reset;
+  // unknown in a four-state run. The two edges after a reset are left out
+  // too, so that no property compares the reset state with values from
+  // before a one-cycle reset, whether the simulator reads the disable
+  // condition before or after the register updates of an edge.
+  logic       reset;
+  logic [1:0] reset_q;
 
-  assign reset = rst_n !== 1'b1;
+  always_ff @(posedge clk) begin
+    reset_q <= {reset_q[0], rst_n !== 1'b1};
+  end
+
+  assign reset = (rst_n !== 1'b1) | (|reset_q);
 
   logic               push;
   logic               pop;
@@ -57,8 +65,9 @@ module mnd_chk_fifo #(
   assert property (@(posedge clk) disable iff (reset) full == (count == COUNT_W'(DEPTH)))
   else $error("full disagrees with count %0d", count);
 
+  // This one runs at the first edge out of reset, which the others skip
   a_count_after_reset :
-  assert property (@(posedge clk) disable iff (reset) $rose(rst_n) |-> count == '0)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $rose(rst_n) |-> count == '0)
   else $error("count %0d not zero after reset", count);
 
   a_count_up :
