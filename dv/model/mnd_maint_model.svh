@@ -445,12 +445,25 @@ class mnd_maint_model;
   function bit needs_visit(int slice, int set);
     int unsigned sets = model.num_sets;
     if (walk == WALK_MAINT && kind == MAINT_BY_SET_WAY) return slice == sel_slice && set == sel_set;
-    if (walk == WALK_MAINT && kind == MAINT_BY_RANGE) begin
-      if (limit < base) return 1'b0;
-      if (limit - base >= line_addr_t'(sets)) return 1'b1;
-      return (set + sets - int'(base % sets)) % sets <= int'(limit - base);
+    if (walk == WALK_MAINT && kind == MAINT_BY_RANGE) return range_visits(base, limit, set);
+
+    // A remap cleans the pages of each enabled entry as a range
+    if (walk == WALK_REMAP) begin
+      for (int r = 0; r < 2; r++) begin
+        line_addr_t first = line_addr_t'(page_lo[r]) << (12 - LINE_OFFSET_W);
+        line_addr_t last = ((line_addr_t'(page_hi[r]) + 1) << (12 - LINE_OFFSET_W)) - 1;
+        if (page_on[r] && range_visits(first, last, set)) return 1'b1;
+      end
+      return 1'b0;
     end
     return 1'b1;
+  endfunction
+
+  function bit range_visits(line_addr_t first, line_addr_t last, int set);
+    int unsigned sets = model.num_sets;
+    if (last < first) return 1'b0;
+    if (last - first >= line_addr_t'(sets)) return 1'b1;
+    return (set + sets - int'(first % sets)) % sets <= int'(last - first);
   endfunction
 
   // No line the records placed sits in a way outside its owner's mask

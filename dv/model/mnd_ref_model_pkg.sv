@@ -179,6 +179,9 @@ package mnd_ref_model_pkg;
     // Configuration the tests have programmed
     int            qos_map                 [        MAX_PORTS] [QOS_MAP_ENTRIES];
     mnd_region_t   regions                 [      NUM_REGIONS];
+    mnd_region_t   old_regions             [      NUM_REGIONS];
+    longint        remap_window_first;
+    longint        remap_window_last;
     mnd_maint_model maint;
     mnd_line_model lines;
 
@@ -221,6 +224,9 @@ package mnd_ref_model_pkg;
         for (int i = 0; i < QOS_MAP_ENTRIES; i++) qos_map[p][i] = -1;
       end
       foreach (regions[r]) regions[r] = '0;
+      old_regions        = regions;
+      remap_window_first = -1;
+      remap_window_last  = -1;
       lines = new(slices, sets, MAX_WAYS);
       maint = new(this);
       ecc_reset();
@@ -276,6 +282,26 @@ package mnd_ref_model_pkg;
         end
       end
       return hashed_slice(line);
+    endfunction
+
+    // Table of the last remap started under traffic, and the cycles within
+    // which an accepted transaction may use either table
+    function int table_slice(mnd_region_t entries[NUM_REGIONS], line_addr_t line);
+      logic [ADDR_W-12-1:0] page = (ADDR_W - 12)'(line >> (12 - LINE_OFFSET_W));
+      for (int r = 0; r < NUM_REGIONS; r++) begin
+        if (entries[r].enable && page >= entries[r].base && page <= entries[r].limit) begin
+          return entries[r].pinned ? int'(entries[r].slice) : hashed_slice(line);
+        end
+      end
+      return hashed_slice(line);
+    endfunction
+
+    function void remap_under_traffic(int region, mnd_region_t entry, longint first,
+                                      longint last);
+      old_regions        = regions;
+      regions[region]    = entry;
+      remap_window_first = first;
+      remap_window_last  = last;
     endfunction
 
     function int hashed_slice(line_addr_t line);
@@ -405,16 +431,6 @@ package mnd_ref_model_pkg;
                  ));
       end
 
-      expected_slice = slice_of(rec.line);
-      if (expected_slice != slice) begin
-        tb_error($sformatf(
-                 "model: line %09h serialized in slice %0d, its slice is %0d",
-                 rec.line,
-                 slice,
-                 expected_slice
-                 ));
-      end
-
       // Oldest open transaction of this port and ID with an unserialized
       // request of this line
       if (rec.op == OP_WRITE) begin
@@ -451,6 +467,23 @@ package mnd_ref_model_pkg;
                  cycle
                  ));
         return;
+      end
+
+      // A transaction accepted before a remap's hold uses the old table, one
+      // accepted after its release the new one
+      expected_slice = slice_of(rec.line);
+      if (txn.accept_cycle <= remap_window_last && table_slice(old_regions, rec.line) == slice) begin
+        expected_slice = slice;
+      end
+      if (txn.accept_cycle < remap_window_first) expected_slice = table_slice(old_regions, rec.line);
+      if (expected_slice != slice) begin
+        tb_error($sformatf(
+                 "model: line %09h of %s serialized in slice %0d, its slice is %0d",
+                 rec.line,
+                 txn.describe(),
+                 slice,
+                 expected_slice
+                 ));
       end
 
       // Partition from the programmed QoS map
@@ -731,6 +764,9 @@ package mnd_ref_model_pkg;
         for (int i = 0; i < QOS_MAP_ENTRIES; i++) qos_map[p][i] = -1;
       end
       foreach (regions[r]) regions[r] = '0;
+      old_regions        = regions;
+      remap_window_first = -1;
+      remap_window_last  = -1;
       maint.reset();
       ecc_reset();
     endfunction

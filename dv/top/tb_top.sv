@@ -754,6 +754,7 @@ module tb_top
   `include "tests/mnd_test_stash.svh"
   `include "tests/mnd_test_ecc_inject.svh"
   `include "tests/mnd_test_ecc.svh"
+  `include "tests/mnd_test_stress.svh"
 
   initial begin
     string test_name;
@@ -797,6 +798,7 @@ module tb_top
       "stash_target":   test_stash_target();
       "stash_rate":     test_stash_rate();
       "isolation":      test_isolation();
+      "stress":         test_stress();
       default: begin
         bit known;
         run_ecc_test(test_name, known);

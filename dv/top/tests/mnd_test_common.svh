@@ -294,6 +294,7 @@ endfunction
 // Issue count transactions of a profile on its port, at most in_flight
 // open at once, with a random gap of up to gap cycles between them
 bit stop_traffic = 1'b0;
+bit drops_allowed = 1'b0;
 
 task automatic run_profile(profile_e profile, mnd_traffic traffic, int count, int in_flight,
                            int gap);
@@ -372,9 +373,9 @@ task automatic finish_test(string name);
     mnd_axi_master_state master = get_master(p);
     $display("port %0d: %0d reads, %0d writes completed, %0d dropped by reset", p,
              master.reads_done, master.writes_done, master.aborted);
-    // Only the reset tests may lose transactions, or a test could pass on
-    // stimulus that never ran
-    if (master.aborted != 0 && name.substr(0, 4) != "reset") begin
+    // Only the reset tests and tests that ran a reset step may lose
+    // transactions, or a test could pass on stimulus that never ran
+    if (master.aborted != 0 && name.substr(0, 4) != "reset" && !drops_allowed) begin
       tb_error($sformatf(
                "port %0d: %0d transactions dropped outside a reset test", p, master.aborted));
     end
