@@ -556,11 +556,12 @@ module tb_top
 
   // While rst_n is low no port is ready.  From the first edge that samples it
   // low, no response, memory request, memory RREADY or BREADY, or irq is high.
-  // The block leaves reset RESET_STAGES edges after rst_n does.  Out of reset
-  // a memory port may lower RREADY or BREADY while another memory port
-  // delivers to the same slice.  Which slice a held beat is for is not visible
-  // at the ports, so only the bound of NUM_MEM_PORTS - 1 cycles in a row is
-  // checked.
+  // The block leaves reset RESET_STAGES edges after rst_n does, so after a
+  // pulse of one cycle the first edge that samples rst_n high is still in
+  // reset and is checked the same way.  Out of reset a memory port may lower
+  // RREADY or BREADY while another memory port delivers to the same slice.
+  // Which slice a held beat is for is not visible at the ports, so only the
+  // bound of NUM_MEM_PORTS - 1 cycles in a row is checked.
   localparam int unsigned RESET_STAGES = 2;
 
   int unsigned low_edges = 0;
@@ -579,8 +580,14 @@ module tb_top
     end
   end
 
+  logic in_reset;
+  logic ready_barred;
+
+  assign ready_barred = (!rst_n && cycle > 1) || (rst_n && high_edges == 0 && cycle > 1);
+  assign in_reset     = (!rst_n && low_edges != 0) || (rst_n && high_edges == 0 && cycle > 1);
+
   always @(posedge clk) begin
-    if (!rst_n && cycle > 1) begin
+    if (ready_barred) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (s_arready[p] !== 1'b0 || s_awready[p] !== 1'b0 || s_wready[p] !== 1'b0) begin
           rule_error("ready in reset", $sformatf(
@@ -596,7 +603,7 @@ module tb_top
       if (pready !== 1'b0)
         rule_error("PREADY in reset", $sformatf("PREADY=%b in reset at cycle %0d", pready, cycle));
     end
-    if (!rst_n && low_edges != 0) begin
+    if (in_reset) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (s_rvalid[p] !== 1'b0 || s_bvalid[p] !== 1'b0) begin
           rule_error("valid in reset", $sformatf(
@@ -799,6 +806,7 @@ module tb_top
       "stash_rate":     test_stash_rate();
       "isolation":      test_isolation();
       "stress":         test_stress();
+      "stress_part_en_stamp": test_stress_part_en_stamp();
       default: begin
         bit known;
         run_ecc_test(test_name, known);
@@ -806,6 +814,49 @@ module tb_top
       end
     endcase
     finish_test(test_name);
+  end
+
+  // ==========================================================================
+  // Record trace
+  // ==========================================================================
+
+  // TRACE_SLICE and TRACE_SET print every record of one set from TRACE_FROM
+  // on.  It comes after the test's own process, so it leaves the seeds of the
+  // stimulus as they are.
+  int     trace_slice = -1;
+  int     trace_set = -1;
+  int     trace_port = -1;
+  int     trace_id = -1;
+  longint trace_from = 0;
+
+  initial begin
+    void'($value$plusargs("TRACE_SLICE=%d", trace_slice));
+    void'($value$plusargs("TRACE_SET=%d", trace_set));
+    void'($value$plusargs("TRACE_PORT=%d", trace_port));
+    void'($value$plusargs("TRACE_ID=%d", trace_id));
+    void'($value$plusargs("TRACE_FROM=%d", trace_from));
+  end
+
+  always @(posedge clk) begin
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      if (cycle >= trace_from && ser_valid[s] === 1'b1 &&
+          ((s == trace_slice && model.set_of(ser_rec[s].line) == trace_set) ||
+           (int'(ser_rec[s].port) == trace_port && int'(ser_rec[s].axi_id) == trace_id))) begin
+        $display("trace %0d: slice %0d op %0d outcome %0d line %09h write %0b stash %0b port %0d id %0h part %0d way %0d",
+                 cycle, s, ser_rec[s].op, ser_rec[s].outcome, ser_rec[s].line, ser_rec[s].write,
+                 ser_rec[s].stash, ser_rec[s].port, ser_rec[s].axi_id, ser_rec[s].part,
+                 ser_rec[s].way);
+      end
+    end
+    if (trace_port >= 0 && cycle >= trace_from && s_awvalid[trace_port] &&
+        s_awready[trace_port] === 1'b1 && int'(s_awid[trace_port]) == trace_id) begin
+      $display("trace %0d: port %0d AW id %0h addr %010h len %0d", cycle, trace_port,
+               s_awid[trace_port], s_awaddr[trace_port], s_awlen[trace_port]);
+    end
+    if (trace_port >= 0 && cycle >= trace_from && s_bvalid[trace_port] === 1'b1 &&
+        s_bready[trace_port] && int'(s_bid[trace_port]) == trace_id) begin
+      $display("trace %0d: port %0d B id %0h", cycle, trace_port, s_bid[trace_port]);
+    end
   end
 
 endmodule

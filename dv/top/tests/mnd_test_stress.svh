@@ -75,7 +75,7 @@ endfunction
 always @(posedge clk) begin
   if (!rst_n) begin
     stress_clear_tallies();
-  end else begin
+  end else if (monitors_on) begin
     for (int s = 0; s < NUM_SLICES; s++) begin
       if (ser_valid[s] === 1'b1 && (ser_rec[s].op == OP_READ || ser_rec[s].op == OP_WRITE)) begin
         automatic int               part = int'(ser_rec[s].part);
@@ -270,6 +270,7 @@ task automatic stress_toggle_part_en(string name);
   read_gen(gen);
   apb_write(regs("MND_CTRL"), 0);
   stress_wait_gen(name, gen, walk_seen);
+  $display("%s: partitioning off, GEN toggled and drain over by cycle %0d", name, cycle);
   require(!walk_seen, $sformatf("%s: turning partitioning off started a walk", name));
   repeat ($urandom_range(400, 50)) @(posedge clk);
   read_gen(gen);
@@ -410,6 +411,8 @@ endtask
 // the reset, then every port presents a read and a write, and the ISP a
 // stash, in the first cycle after rst_n rises.  Each is accepted exactly
 // when initialization ends and completes with the memory's data.
+int stress_reset_low = -1;
+
 task automatic stress_reset(string name);
   mnd_axi_txn first[$];
   int         cut = $urandom_range(2);
@@ -423,14 +426,25 @@ task automatic stress_reset(string name);
   repeat ($urandom_range(40)) @(posedge clk);
   $display("%s: reset at cycle %0d with %0d transactions open", name, cycle, model.open_count());
 
+  // The block takes the reset RESET_STAGES edges after rst_n, so after a
+  // short pulse records of the old state can still appear once rst_n is
+  // high.  The models start afresh once the reset has ended.
   stop_traffic = 1'b1;
   rst_n <= 1'b0;
   @(posedge clk);
-  model.reset();
-  repeat ($urandom_range(6)) @(posedge clk);
+  monitors_on = 1'b0;
+  repeat (stress_reset_low >= 0 ? stress_reset_low - 1 : $urandom_range(6)) @(posedge clk);
   rst_n <= 1'b1;
   @(negedge clk);
-  model.resync_from_memories();
+  fork
+    begin
+      repeat (RESET_STAGES + 1) @(posedge clk);
+      model.reset();
+      model.resync_from_memories();
+      stress_clear_tallies();
+      monitors_on = 1'b1;
+    end
+  join_none
   for (int p = 0; p < NUM_PORTS; p++) begin
     first.push_back(make_line_read(addr_of(fresh_line()), 96, 0));
     first.push_back(make_line_write(addr_of(fresh_line()), 97, 0));
@@ -462,7 +476,8 @@ endtask
 // Random traffic of all four profiles, the ISP stashing half its writes,
 // over memories with variable latency and backpressure.  Every step of the
 // list runs once in random order, then STEPS more picked at random, each
-// after a random stretch of traffic.  The reference and line models check
+// after a random stretch of traffic.  ONLY picks one step for all of them,
+// SKIP leaves one out, and RESET_LOW fixes the cycles rst_n is held low.  The reference and line models check
 // data, ownership, protection and the completion bound throughout, the
 // counters are compared with the records before each reset and at the end,
 // and the test ends with a read of every line.
@@ -470,11 +485,19 @@ task automatic test_stress();
   stress_step_e order[$];
   int           extra = 2;
   int           skip = -1;
+  int           only = -1;
   void'($value$plusargs("STEPS=%d", extra));
   void'($value$plusargs("SKIP=%d", skip));
-  for (int s = 0; s <= int'(STEP_RESET); s++) if (s != skip) order.push_back(stress_step_e'(s));
+  void'($value$plusargs("ONLY=%d", only));
+  void'($value$plusargs("RESET_LOW=%d", stress_reset_low));
+  for (int s = 0; s <= int'(STEP_RESET); s++) begin
+    if (s != skip && (only < 0 || s == only)) order.push_back(stress_step_e'(s));
+  end
   order.shuffle();
-  for (int i = 0; i < extra; i++) order.push_back(stress_step_e'($urandom_range(int'(STEP_RESET))));
+  for (int i = 0; i < extra; i++) begin
+    order.push_back(only >= 0 ? stress_step_e'(only) : stress_step_e'($urandom_range(
+                    int'(STEP_RESET))));
+  end
   stress_setup();
   set_memories(4, 160, 70, 15);
   set_requesters(75, 15, 3);
@@ -522,4 +545,100 @@ task automatic test_stress();
   set_requesters(100, 0, 0);
   readback_sweep();
   stress_check_counters("end");
+endtask
+
+// ============================================================================
+// Partitioning turned off under a waiting write
+// ============================================================================
+
+// Lines of the reader partition and partition 1 fill one set, so a miss of
+// partition 0 stamped with partitioning on has no candidate way
+task automatic stress_fill_set(string name, int slice, int set, int ways,
+                               ref line_addr_t lines[$]);
+  int filled = 0;
+  stress_set_lines(slice, set, 49, lines);
+  for (int i = 0; i < 48 && filled < ways; i++) begin
+    if (i % 3 == 2) touch_lines(role_port(PROFILE_CPU), 1, lines[i:i], 1'b1, 100);
+    else touch_lines(role_port(PROFILE_NPU), STRESS_READER, lines[i:i], 1'b0, 100);
+    filled = 0;
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      int unsigned key = model.lines.way_key(slice, set, way);
+      if (model.lines.ways.exists(key) && model.lines.ways[key].owner > 0) filled++;
+    end
+  end
+  $display("%s: %0d of %0d ways of slice %0d set %0d hold lines of partitions 1 and 5", name,
+           filled, NUM_WAYS, slice, set);
+  require(filled == ways, $sformatf("%s: the set did not fill with other partitions' lines",
+                                    name));
+endtask
+
+// Partitioning is turned off while a write of partition 0 into such a set,
+// accepted with partitioning on, waits: first for its own W beats, then, in
+// a second round, behind a bypass read of its line, which no write may join.
+// DRAIN_BUSY stays high once GEN has toggled, and the write is served under
+// its stamp, as a bypass that evicts nothing.  In a third round the set
+// holds one line of partition 0, recently hit, which is then the only way
+// the write may take.  In a fourth round four writes with held W beats fill
+// the port's class queue first, so the write waits in the port's address
+// register after its AW handshake, which is where it is stamped.
+task automatic test_stress_part_en_stamp();
+  int                  bulk = role_port(PROFILE_BULK);
+  int                  cpu = role_port(PROFILE_CPU);
+  mnd_axi_master_state master = get_master(bulk);
+  stress_setup();
+  set_requesters(100, 0, 0);
+  for (int round = 0; round < 4; round++) begin
+    string       name = $sformatf("stress_part_en_stamp round %0d", round);
+    line_addr_t  lines[$];
+    mnd_axi_txn  held;
+    mnd_axi_txn  blocker;
+    int unsigned gen;
+    int unsigned status;
+    set_memories(20, 40, 100, 0);
+    stress_fill_set(name, NUM_SLICES - 1, NUM_SETS - 4 + round, round == 2 ? NUM_WAYS - 1 :
+                    NUM_WAYS, lines);
+    if (round == 2) begin
+      touch_lines(bulk, 0, lines[47:47], 1'b0, 100);
+      repeat (3) touch_lines(bulk, 0, lines[47:47], 1'b0, 100);
+    end
+    if (round != 1) begin
+      master.w_hold = 1'b1;
+    end else begin
+      set_memories(400, 400, 100, 0);
+      blocker = make_line_read(addr_of(lines[48]), 102, 3);
+      send_watched(cpu, blocker);
+      wait_serialized(blocker, name);
+      expect_outcome(cpu, blocker, SER_BYPASS, {name, ", read of the no-allocate partition"});
+    end
+    if (round == 3) begin
+      for (int k = 0; k < 4; k++) send(bulk, make_line_write(addr_of(fresh_line()), 101, 0));
+    end
+    held = make_line_write(addr_of(lines[48]), 101, 0);
+    send_watched(bulk, held);
+    for (int k = 0; k < 200 && held.accept_cycle < 0; k++) @(posedge clk);
+    require(held.accept_cycle >= 0, {name, ": the write's AW was not accepted"});
+    repeat (20) @(posedge clk);
+    require(record_of(held).cycle < 0, {name, ": the write was served before the change"});
+    read_gen(gen);
+    apb_write(regs("MND_CTRL"), 0);
+    repeat (20) begin
+      apb_read(regs("MND_STATUS"), status);
+      if ((status & regs("MND_STATUS_GEN")) != gen) begin
+        require((status & regs("MND_STATUS_DRAIN_BUSY")) != 0, $sformatf(
+                "%s: STATUS %08h without DRAIN_BUSY while a write of the old generation waits",
+                name, status));
+      end
+    end
+
+    master.w_hold = 1'b0;
+    wait_txn(held);
+    if (round != 2) begin
+      expect_outcome(bulk, held, SER_BYPASS, {
+                     name, ", write stamped with partitioning on into a set of other partitions"});
+    end
+    wait_all_idle();
+    wait_settled();
+    apb_write(regs("MND_CTRL"), regs("MND_CTRL_PART_EN"));
+    wait_maint_idle();
+  end
 endtask
