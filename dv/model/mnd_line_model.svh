@@ -603,12 +603,13 @@ class mnd_line_model;
       end
       if (stamp.part_en_known && stamp.part_en && victim.owner >= 0 && victim.owner != part) begin
         violation($sformatf(
-                  "model: partition %0d evicted a line of partition %0d with partitioning on: %s at cycle %0d evicted %s",
+                  "model: partition %0d evicted a line of partition %0d with partitioning on: %s at cycle %0d evicted %s, PART_EN last written at cycle %0d",
                   part,
                   victim.owner,
                   what,
                   cycle,
-                  victim.describe()
+                  victim.describe(),
+                  part_en_history.size() != 0 ? part_en_history[$].cycle : -1
                   ));
       end
       drop(victim);

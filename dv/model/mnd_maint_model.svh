@@ -74,9 +74,14 @@ class mnd_maint_model;
   int unsigned           dirty_lost;
   int unsigned           unknown_records;
 
+  // Set of a walk that was visited more often than its lines allow, which
+  // ends the test, since a walk that restarts keeps producing records
+  bit                    runaway;
+
   function new(mnd_ref_model owner);
     model = owner;
     walk  = WALK_NONE;
+    runaway = 1'b0;
     clear_stats();
   endfunction
 
@@ -250,6 +255,18 @@ class mnd_maint_model;
     records++;
     first = !visited.exists(set_key);
     visited[set_key] = first ? 1 : visited[set_key] + 1;
+    if (visited[set_key] > visit_limit()) begin
+      tb_error($sformatf(
+               "model: %s visited slice %0d set %0d %0d times at cycle %0d, at most %0d allowed",
+               describe(),
+               slice,
+               set,
+               visited[set_key],
+               cycle,
+               visit_limit()
+               ));
+      runaway = 1'b1;
+    end
     visit_cycle[set_key] = cycle;
     check_record(slice, set, rec, cycle);
     if (walk == WALK_MAINT && kind == MAINT_BY_SET_WAY && (slice != sel_slice || set != sel_set))
@@ -291,6 +308,15 @@ class mnd_maint_model;
     end
 
     if (rec.write) write_back(slice, set, rec, cycle);
+  endfunction
+
+  // Each visit writes back at most one dirty line, and the next visit of the
+  // set looks only at the ways above it, so a walk visits a set at most once
+  // per way.  A remap cleans two ranges, and a reclaim walk can be followed
+  // by a second one for a change made while it ran.
+  function int unsigned visit_limit();
+    int unsigned walks = walk == WALK_MAINT ? 1 : 2;
+    return walks * model.lines.num_ways;
   endfunction
 
   // A dirty line leaves through its own record.  A way whose content the

@@ -482,6 +482,16 @@ module tb_top
     end
   end
 
+  // A walk that keeps visiting the same sets never lets its busy flag fall,
+  // while its records keep the hang check above quiet
+  always @(posedge clk) begin
+    if (model.maint.runaway) begin
+      model.maint.runaway = 1'b0;
+      $display("TEST FAILED: a walk visits its sets over and over");
+      $finish;
+    end
+  end
+
   // ==========================================================================
   // Register snoop
   // ==========================================================================

@@ -578,9 +578,9 @@ endtask
 // DRAIN_BUSY stays high once GEN has toggled, and the write is served under
 // its stamp, as a bypass that evicts nothing.  In a third round the set
 // holds one line of partition 0, recently hit, which is then the only way
-// the write may take.  In a fourth round four writes with held W beats fill
-// the port's class queue first, so the write waits in the port's address
-// register after its AW handshake, which is where it is stamped.
+// the write may take.  In a fourth round ten such writes with held W beats
+// fill the port's queues, so the last ones wait in the port after their AW
+// handshakes.  Only writes accepted before the change are checked.
 task automatic test_stress_part_en_stamp();
   int                  bulk = role_port(PROFILE_BULK);
   int                  cpu = role_port(PROFILE_CPU);
@@ -590,8 +590,11 @@ task automatic test_stress_part_en_stamp();
   for (int round = 0; round < 4; round++) begin
     string       name = $sformatf("stress_part_en_stamp round %0d", round);
     line_addr_t  lines[$];
+    line_addr_t  more[$];
+    mnd_axi_txn  queued[$];
     mnd_axi_txn  held;
     mnd_axi_txn  blocker;
+    longint      change;
     int unsigned gen;
     int unsigned status;
     set_memories(20, 40, 100, 0);
@@ -611,15 +614,21 @@ task automatic test_stress_part_en_stamp();
       expect_outcome(cpu, blocker, SER_BYPASS, {name, ", read of the no-allocate partition"});
     end
     if (round == 3) begin
-      for (int k = 0; k < 4; k++) send(bulk, make_line_write(addr_of(fresh_line()), 101, 0));
+      stress_set_lines(NUM_SLICES - 1, NUM_SETS - 4 + round, 60, more);
+      for (int k = 0; k < 10; k++) begin
+        mnd_axi_txn txn = make_line_write(addr_of(more[50 + k]), 101, 0);
+        send_watched(bulk, txn);
+        queued.push_back(txn);
+      end
     end
     held = make_line_write(addr_of(lines[48]), 101, 0);
     send_watched(bulk, held);
-    for (int k = 0; k < 200 && held.accept_cycle < 0; k++) @(posedge clk);
-    require(held.accept_cycle >= 0, {name, ": the write's AW was not accepted"});
+    for (int k = 0; k < 200 && (round == 3 || held.accept_cycle < 0); k++) @(posedge clk);
+    require(round == 3 || held.accept_cycle >= 0, {name, ": the write's AW was not accepted"});
     repeat (20) @(posedge clk);
     require(record_of(held).cycle < 0, {name, ": the write was served before the change"});
     read_gen(gen);
+    change = cycle;
     apb_write(regs("MND_CTRL"), 0);
     repeat (20) begin
       apb_read(regs("MND_STATUS"), status);
@@ -632,9 +641,17 @@ task automatic test_stress_part_en_stamp();
 
     master.w_hold = 1'b0;
     wait_txn(held);
-    if (round != 2) begin
+    foreach (queued[k]) wait_txn(queued[k]);
+    if (round != 2 && held.accept_cycle < change) begin
       expect_outcome(bulk, held, SER_BYPASS, {
                      name, ", write stamped with partitioning on into a set of other partitions"});
+    end
+    foreach (queued[k]) begin
+      if (queued[k].accept_cycle < change) begin
+        expect_outcome(bulk, queued[k], SER_BYPASS, $sformatf(
+                       "%s, write %0d accepted at cycle %0d before the change at %0d, queued in the port",
+                       name, k, queued[k].accept_cycle, change));
+      end
     end
     wait_all_idle();
     wait_settled();
