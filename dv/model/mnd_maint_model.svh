@@ -77,6 +77,7 @@ class mnd_maint_model;
   // Set of a walk that was visited more often than its lines allow, which
   // ends the test, since a walk that restarts keeps producing records
   bit                    runaway;
+  int unsigned           unknown_visits [int unsigned];
 
   function new(mnd_ref_model owner);
     model = owner;
@@ -247,8 +248,21 @@ class mnd_maint_model;
 
     if (walk == WALK_NONE) begin
       // A walk the test did not announce, such as a reclaim after another
-      // test's mask change; the set's ways are no longer known
+      // test's mask change; the set's ways are no longer known.  Since the
+      // last APB write at most a reclaim walk, a second one, a remap's two
+      // walks and a maintenance operation can run.
       unknown_records++;
+      unknown_visits[set_key] = unknown_visits.exists(set_key) ? unknown_visits[set_key] + 1 : 1;
+      if (unknown_visits[set_key] > 5 * model.lines.num_ways) begin
+        tb_error($sformatf(
+                 "model: walks nobody announced visited slice %0d set %0d %0d times since the last APB write, at cycle %0d",
+                 slice,
+                 set,
+                 unknown_visits[set_key],
+                 cycle
+                 ));
+        runaway = 1'b1;
+      end
       for (int way = 0; way < MAX_WAYS; way++) forget(way_key(slice, set, way));
       return;
     end
@@ -543,6 +557,7 @@ class mnd_maint_model;
     dropped_at.delete();
     versions.delete();
     visit_version.delete();
+    unknown_visits.delete();
     walk = WALK_NONE;
   endfunction
 endclass

@@ -416,6 +416,7 @@ module tb_top
   mnd_ref_model model;
   int unsigned  latency_max_configured;
   longint       last_activity;
+  longint       last_record = 0;
   bit           monitors_on;
 
   initial begin
@@ -432,6 +433,7 @@ module tb_top
         if (ser_valid[s] === 1'b1) begin
           model.ser(s, ser_rec[s], cycle);
           last_activity = cycle;
+          last_record   = cycle;
         end
       end
       for (int p = 0; p < NUM_PORTS; p++) begin
@@ -478,16 +480,6 @@ module tb_top
                  ).stall);
       end
       $display("TEST FAILED: hang");
-      $finish;
-    end
-  end
-
-  // A walk that keeps visiting the same sets never lets its busy flag fall,
-  // while its records keep the hang check above quiet
-  always @(posedge clk) begin
-    if (model.maint.runaway) begin
-      model.maint.runaway = 1'b0;
-      $display("TEST FAILED: a walk visits its sets over and over");
       $finish;
     end
   end
@@ -541,6 +533,7 @@ module tb_top
       register_image.delete();
     end else if (psel && penable && pwrite && pready === 1'b1 && pslverr === 1'b0) begin
       snoop_register_write(int'(paddr), pwdata, pstrb);
+      model.maint.unknown_visits.delete();
     end
   end
 
@@ -771,7 +764,6 @@ module tb_top
   `include "tests/mnd_test_stash.svh"
   `include "tests/mnd_test_ecc_inject.svh"
   `include "tests/mnd_test_ecc.svh"
-  `include "tests/mnd_test_stress.svh"
 
   initial begin
     string test_name;
@@ -825,6 +817,50 @@ module tb_top
     endcase
     finish_test(test_name);
   end
+
+  // ==========================================================================
+  // Walk watchdogs
+  // ==========================================================================
+
+  // The blocks below come after the test's own process, so they leave the
+  // seeds of every test's stimulus as they are
+
+  // Walks and remaps are followed through the STATUS reads that wait for
+  // them.  Each visit of a walk is served like a request, so a busy flag
+  // read when neither a serialization record nor an APB write was seen for
+  // a request bound means the operation has stopped.
+  int unsigned status_address;
+  int unsigned status_busy;
+
+  initial begin
+    status_address = regs("MND_STATUS");
+    status_busy = regs("MND_STATUS_MAINT_BUSY") | regs("MND_STATUS_REMAP_BUSY") |
+        regs("MND_STATUS_DRAIN_BUSY");
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || (psel && penable && pwrite)) last_record = cycle;
+    if (rst_n && monitors_on && psel && penable && !pwrite && pready === 1'b1 &&
+        int'(paddr) == status_address && (prdata & status_busy) != 0 &&
+        cycle - last_record > model.bound + model.extra_bound) begin
+      tb_error($sformatf("STATUS %08h at cycle %0d, no serialization record for %0d cycles",
+                         prdata, cycle, cycle - last_record));
+      $display("TEST FAILED: a walk, remap or drain has stopped");
+      $finish;
+    end
+  end
+
+  // A walk that keeps visiting the same sets never lets its busy flag fall,
+  // while its records keep the checks above quiet
+  always @(posedge clk) begin
+    if (model.maint.runaway) begin
+      model.maint.runaway = 1'b0;
+      $display("TEST FAILED: a walk visits its sets over and over");
+      $finish;
+    end
+  end
+
+  `include "tests/mnd_test_stress.svh"
 
   // ==========================================================================
   // Record trace

@@ -477,7 +477,8 @@ endtask
 // over memories with variable latency and backpressure.  Every step of the
 // list runs once in random order, then STEPS more picked at random, each
 // after a random stretch of traffic.  ONLY picks one step for all of them,
-// SKIP leaves one out, and RESET_LOW fixes the cycles rst_n is held low.  The reference and line models check
+// SKIP leaves one out, STRETCH sets the longest stretch of traffic, and
+// RESET_LOW fixes the cycles rst_n is held low.  The reference and line models check
 // data, ownership, protection and the completion bound throughout, the
 // counters are compared with the records before each reset and at the end,
 // and the test ends with a read of every line.
@@ -486,7 +487,9 @@ task automatic test_stress();
   int           extra = 2;
   int           skip = -1;
   int           only = -1;
+  int           stretch = 600;
   void'($value$plusargs("STEPS=%d", extra));
+  void'($value$plusargs("STRETCH=%d", stretch));
   void'($value$plusargs("SKIP=%d", skip));
   void'($value$plusargs("ONLY=%d", only));
   void'($value$plusargs("RESET_LOW=%d", stress_reset_low));
@@ -508,7 +511,7 @@ task automatic test_stress();
 
   foreach (order[i]) begin
     string name = $sformatf("stress step %0d", i);
-    repeat ($urandom_range(600, 200)) @(posedge clk);
+    repeat ($urandom_range(stretch, stretch / 3)) @(posedge clk);
     case (order[i])
       STEP_MAINT:      stress_maint(name, 1'b1);
       STEP_SHRINK: begin
