@@ -661,4 +661,57 @@ task automatic test_stress_part_en_stamp();
     apb_write(regs("MND_CTRL"), regs("MND_CTRL_PART_EN"));
     wait_maint_idle();
   end
+  stress_part_en_reads();
+endtask
+
+// Reads of partition 0 into such a set, with the memories stalled, take
+// every MSHR of the slice as bypasses and back up into the bulk port, so
+// the last ones accepted wait in the port when partitioning is turned off.
+// Each read accepted before the change must still be a bypass.
+task automatic stress_part_en_reads();
+  string       name = "stress_part_en_stamp reads";
+  int          bulk = role_port(PROFILE_BULK);
+  int          slice = NUM_SLICES - 1;
+  int          set = NUM_SETS - 5;
+  int          checked = 0;
+  line_addr_t  lines[$];
+  line_addr_t  more[$];
+  mnd_axi_txn  reads[$];
+  longint      change;
+  longint      stall_start;
+  int unsigned gen;
+  set_memories(20, 40, 100, 0);
+  stress_fill_set(name, slice, set, NUM_WAYS, lines);
+  stress_set_lines(slice, set, 70, more);
+  extra_bound = 2000;
+  update_bound();
+  set_stall(1'b1);
+  stall_start = cycle;
+  foreach (more[k]) begin
+    mnd_axi_txn txn = make_line_read(addr_of(more[k]), 128 + k, 0);
+    send_watched(bulk, txn);
+    reads.push_back(txn);
+  end
+  repeat (300) @(posedge clk);
+  read_gen(gen);
+  change = cycle;
+  apb_write(regs("MND_CTRL"), 0);
+  repeat (100) @(posedge clk);
+  set_stall(1'b0);
+  foreach (reads[k]) wait_txn(reads[k]);
+  $display("%s: memories stalled for %0d cycles", name, cycle - stall_start);
+  foreach (reads[k]) begin
+    if (reads[k].accept_cycle >= 0 && reads[k].accept_cycle < change) begin
+      checked++;
+      expect_outcome(bulk, reads[k], SER_BYPASS, $sformatf(
+                     "%s, read %0d accepted at cycle %0d before the change at %0d", name, k,
+                     reads[k].accept_cycle, change));
+    end
+  end
+  $display("%s: %0d reads accepted before the change", name, checked);
+  require(checked < reads.size(), {name, ": the port took every read before the change"});
+  extra_bound = 0;
+  update_bound();
+  wait_all_idle();
+  wait_settled();
 endtask
