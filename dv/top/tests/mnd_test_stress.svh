@@ -16,7 +16,6 @@ localparam int STRESS_FULL_B = 7;
 int unsigned stress_mask       [NUM_PARTS];
 int unsigned stress_policy     [NUM_PARTS];
 int unsigned stress_base_mask  [NUM_PARTS];
-bit          stress_part_en    = 1'b1;
 
 function automatic void stress_settings();
   foreach (stress_base_mask[p]) stress_base_mask[p] = regs("MND_PART_WAY_MASK_RESET");
@@ -43,10 +42,8 @@ task automatic stress_setup();
   stress_settings();
   set_partitions(8'hFF, stress_mask, stress_policy);
   wait_maint_idle();
-  if (stress_part_en) begin
-    apb_write(regs("MND_CTRL"), regs("MND_CTRL_PART_EN"));
-    wait_maint_idle();
-  end
+  apb_write(regs("MND_CTRL"), regs("MND_CTRL_PART_EN"));
+  wait_maint_idle();
 endtask
 
 // ============================================================================
