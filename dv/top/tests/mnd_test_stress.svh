@@ -213,6 +213,15 @@ task automatic stress_maint(string name, bit wait_end);
   else maint_launch(op, kind, first, last, part, slice, set, way);
 endtask
 
+// Nothing admitted two generations back is outstanding at any change of
+// this test, so GEN toggles as soon as the change is made
+task automatic stress_expect_toggle(string name, int unsigned gen_before);
+  int unsigned status;
+  apb_read(regs("MND_STATUS"), status);
+  require((status & regs("MND_STATUS_GEN")) != gen_before, $sformatf(
+          "%s: STATUS %08h, GEN did not toggle when the change was made", name, status));
+endtask
+
 // GEN toggled and the drain of the old generation over
 task automatic stress_wait_gen(string name, int unsigned gen_before, inout bit walk_seen);
   int unsigned status;
@@ -243,6 +252,7 @@ task automatic stress_new_mask(string name, int part, int unsigned mask);
   read_gen(gen);
   if (removes) model.maint.start_reclaim(stress_mask, cycle);
   set_partitions(1 << part, stress_mask, stress_policy);
+  stress_expect_toggle(name, gen);
   if (removes) begin
     reclaim_wait(name, gen);
     return;
@@ -266,6 +276,7 @@ task automatic stress_toggle_part_en(string name);
   $display("%s: partitioning off and on at cycle %0d", name, cycle);
   read_gen(gen);
   apb_write(regs("MND_CTRL"), 0);
+  stress_expect_toggle(name, gen);
   stress_wait_gen(name, gen, walk_seen);
   $display("%s: partitioning off, GEN toggled and drain over by cycle %0d", name, cycle);
   require(!walk_seen, $sformatf("%s: turning partitioning off started a walk", name));
@@ -273,6 +284,7 @@ task automatic stress_toggle_part_en(string name);
   read_gen(gen);
   model.maint.start_reclaim(stress_mask, cycle);
   apb_write(regs("MND_CTRL"), regs("MND_CTRL_PART_EN"));
+  stress_expect_toggle(name, gen);
   reclaim_wait(name, gen);
 endtask
 
@@ -452,14 +464,11 @@ task automatic stress_reset(string name);
   wait fork;
   stop_traffic = 1'b0;
 
-  // rst_n rises just after an edge, and reset_release_cycle is the next
-  // edge.  The access must be taken NUM_SETS + 3 cycles after the rise,
-  // which counts to that edge or to the one after it.
-  require(first_accept_cycle - reset_release_cycle + 1 inside {NUM_SETS + 3, NUM_SETS + 4},
-          $sformatf(
-          "%s: first access accepted %0d edges after the rise of rst_n, expected %0d",
+  // Cycle 0 is the first edge that samples rst_n high, reset_release_cycle
+  require(first_accept_cycle - reset_release_cycle == NUM_SETS + 3, $sformatf(
+          "%s: first access accepted at cycle %0d after reset, expected %0d",
           name,
-          first_accept_cycle - reset_release_cycle + 1,
+          first_accept_cycle - reset_release_cycle,
           NUM_SETS + 3
           ));
   stress_setup();
@@ -575,7 +584,7 @@ endtask
 // Partitioning is turned off while a write of partition 0 into such a set,
 // accepted with partitioning on, waits: first for its own W beats, then, in
 // a second round, behind a bypass read of its line, which no write may join.
-// DRAIN_BUSY stays high once GEN has toggled, and the write is served under
+// GEN toggles at once and DRAIN_BUSY stays high, and the write is served under
 // its stamp, as a bypass that evicts nothing.  In a third round the set
 // holds one line of partition 0, recently hit, which is then the only way
 // the write may take.  In a fourth round ten such writes with held W beats
@@ -632,11 +641,11 @@ task automatic test_stress_part_en_stamp();
     apb_write(regs("MND_CTRL"), 0);
     repeat (20) begin
       apb_read(regs("MND_STATUS"), status);
-      if ((status & regs("MND_STATUS_GEN")) != gen) begin
-        require((status & regs("MND_STATUS_DRAIN_BUSY")) != 0, $sformatf(
-                "%s: STATUS %08h without DRAIN_BUSY while a write of the old generation waits",
-                name, status));
-      end
+      require((status & regs("MND_STATUS_GEN")) != gen, $sformatf(
+              "%s: STATUS %08h, GEN did not toggle when the change was made", name, status));
+      require((status & regs("MND_STATUS_DRAIN_BUSY")) != 0, $sformatf(
+              "%s: STATUS %08h without DRAIN_BUSY while a write of the old generation waits",
+              name, status));
     end
 
     master.w_hold = 1'b0;
