@@ -25,6 +25,10 @@ class mnd_maint_model;
   // lines in the cache; a line outside the cache has the image's value
   line_data_t            committed      [ line_addr_t];
 
+  // Lines in the cache a write request reached since their allocation or
+  // write-back, which the block holds dirty even when no byte changed
+  bit                    written        [ line_addr_t];
+
   // Lines invalidated at a visit and not allocated since, with the cycle
   longint                dropped_at     [ line_addr_t];
 
@@ -186,6 +190,9 @@ class mnd_maint_model;
                dropped_at[rec.line]
                ));
     end
+    if (rec.write && (rec.outcome == SER_HIT || rec.outcome == SER_MISS_MERGE)) begin
+      written[rec.line] = 1'b1;
+    end
     if (rec.outcome != SER_MISS_ALLOC) return;
 
     // The victim leaves the cache, written back if dirty
@@ -194,8 +201,11 @@ class mnd_maint_model;
       if (where.exists(victim) && where[victim] == key) begin
         where.delete(victim);
         committed.delete(victim);
+        written.delete(victim);
       end
     end
+    if (rec.write) written[rec.line] = 1'b1;
+    else written.delete(rec.line);
     resident[key].line  = rec.line;
     resident[key].owner = int'(rec.part);
     if (!where.exists(rec.line)) committed[rec.line] = model.read_line(rec.line);
@@ -312,6 +322,13 @@ class mnd_maint_model;
           drop(key, cycle);
         end else if (is_dirty(line) && !(rec.write && rec.line == line)) begin
           awaiting_write[key] = line;
+        end else if (written.exists(line) && where.exists(line) &&
+                     !(rec.write && rec.line == line)) begin
+          // Written without a byte changing: the block may write it back at a
+          // later visit, which memory does not tell apart, or drop it now
+          if (versions.exists(line) && !visit_version.exists(line)) begin
+            visit_version[line] = versions[line].size() - 1;
+          end
         end else begin
           if (versions.exists(line) && !visit_version.exists(line)) begin
             visit_version[line] = versions[line].size() - 1;
@@ -375,6 +392,7 @@ class mnd_maint_model;
     lines_written++;
     if (versions.exists(line)) visit_version[line] = versions[line].size() - 1;
     committed[line] = model.read_line(line);
+    written.delete(line);
     if (op != MAINT_CLEAN) drop(key, cycle);
   endfunction
 
@@ -411,6 +429,7 @@ class mnd_maint_model;
     if (where.exists(resident[key].line) && where[resident[key].line] == key) begin
       where.delete(resident[key].line);
       committed.delete(resident[key].line);
+      written.delete(resident[key].line);
     end
     resident.delete(key);
   endfunction
@@ -554,6 +573,7 @@ class mnd_maint_model;
     resident.delete();
     where.delete();
     committed.delete();
+    written.delete();
     dropped_at.delete();
     versions.delete();
     visit_version.delete();

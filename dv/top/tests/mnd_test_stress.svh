@@ -425,6 +425,7 @@ int stress_reset_low = -1;
 task automatic stress_reset(string name);
   mnd_axi_txn first[$];
   int         cut = $urandom_range(2);
+  int         low;
   drops_allowed = 1'b1;
   stress_traffic_stop();
   stress_check_counters({name, " before the reset"});
@@ -433,7 +434,9 @@ task automatic stress_reset(string name);
   if (cut == 1) stress_maint({name, " cut by the reset"}, 1'b0);
   if (cut == 2) stress_remap({name, " cut by the reset"}, 1'b0);
   repeat ($urandom_range(40)) @(posedge clk);
-  $display("%s: reset at cycle %0d with %0d transactions open", name, cycle, model.open_count());
+  low = stress_reset_low >= 0 ? stress_reset_low : 1 + $urandom_range(6);
+  $display("%s: reset at cycle %0d for %0d cycles with %0d transactions open", name, cycle, low,
+           model.open_count());
 
   // The block takes the reset RESET_STAGES edges after rst_n, so after a
   // short pulse records of the old state can still appear once rst_n is
@@ -442,7 +445,7 @@ task automatic stress_reset(string name);
   rst_n <= 1'b0;
   @(posedge clk);
   monitors_on = 1'b0;
-  repeat (stress_reset_low >= 0 ? stress_reset_low - 1 : $urandom_range(6)) @(posedge clk);
+  repeat (low - 1) @(posedge clk);
   rst_n <= 1'b1;
   @(negedge clk);
   fork
