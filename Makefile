@@ -93,14 +93,11 @@ coverage:
 # SymbiYosys proofs of the miss path, victim choice and data-array bounds,
 # longest first, so make -j starts it at once.  Every proof of formal/ must be
 # listed, so none is left out unnoticed.
-FORMAL_PROOFS  := dhit drelease dmiss mshr order answers victim
+FORMAL_PROOFS  := drelease dmiss dhit ddone mshr order answers victim
 FORMAL_TIMEOUT ?= 3600
 FORMAL_FILES   := $(basename $(notdir $(wildcard formal/*.sby)))
 
-# The hit-bound run (dhit) is left out of CI because its bounded check has not
-# reached its depth of 32 within the time-out since the refetch and scrub
-# paths entered the data array. It still runs under make formal.
-FORMAL_CI      := $(filter-out dhit,$(FORMAL_PROOFS))
+FORMAL_CI      := $(FORMAL_PROOFS)
 
 formal: formal-listed $(addprefix formal-,$(FORMAL_PROOFS))
 

@@ -9,6 +9,7 @@ module mnd_fv_darray
     parameter int unsigned NUM_WAYS        = 2,
     parameter int unsigned MISS_WAIT_LIMIT = 8,
     parameter bit          CHECK_HIT       = 1,
+    parameter bit          CHECK_DONE      = 1,
     parameter bit          CHECK_MISS      = 1,
     parameter bit          CHECK_RELEASE   = 1,
     parameter bit          NARROW_TRAFFIC  = 0
@@ -148,10 +149,89 @@ module mnd_fv_darray
   end
 
   // ==========================================================================
+  // Helper invariants
+  // ==========================================================================
+  // Asserted, not assumed, so they only guide the induction. Every hit that
+  // still owes a release sits in exactly one place (a hit queue row, the
+  // queue head, or the issue or return stage of a pair), holds its in-flight
+  // entry and is not yet waiting for release.
+  if (CHECK_DONE) begin : g_helpers
+    localparam int unsigned QUEUE_ROWS = INFLIGHT_ENTRIES - 1;
+    localparam int unsigned PLACES = INFLIGHT_ENTRIES + 4;
+
+    // Operation kinds of the array's bank_op_e
+    localparam logic [2:0] KIND_HIT_READ = 3'd1;
+    localparam logic [2:0] KIND_HIT_WRITE = 3'd2;
+    localparam logic [2:0] KIND_MERGE_WRITE = 3'd3;
+
+    logic [PLACES-1:0]                               place_valid;
+    logic [PLACES-1:0][$clog2(INFLIGHT_ENTRIES)-1:0] place_entry;
+    logic [$clog2(INFLIGHT_ENTRIES+1)-1:0]           queue_count;
+    logic [$clog2(QUEUE_ROWS)-1:0]                   queue_read;
+    logic [$clog2(QUEUE_ROWS)-1:0]                   queue_write;
+    logic [INFLIGHT_ENTRIES-1:0]                     pending;
+    int unsigned                                     queue_body;
+
+    assign queue_count = u_darray.u_hit_queue.count_q;
+    assign queue_read  = u_darray.u_hit_queue.g_body.read_pointer_q;
+    assign queue_write = u_darray.u_hit_queue.g_body.write_pointer_q;
+    assign pending     = u_darray.done_pending_q;
+    assign queue_body  = 32'(queue_read) + ((queue_count > 1) ? 32'(queue_count) - 1 : 0);
+
+    // Queue rows in use
+    for (genvar row = 0; row < QUEUE_ROWS; row++) begin : g_row_place
+      logic [$clog2(QUEUE_ROWS):0] offset;
+      mnd_darray_hit_t             stored;
+
+      assign offset = (row >= queue_read) ? (row - queue_read) : (row + QUEUE_ROWS - queue_read);
+      assign stored = u_darray.u_hit_queue.g_body.body_q[row];
+      assign place_valid[row] = (queue_count > 1) && (32'(offset) < 32'(queue_count) - 1);
+      assign place_entry[row] = stored.inflight;
+    end
+
+    // Queue head
+    assign place_valid[QUEUE_ROWS] = (queue_count != '0);
+    assign place_entry[QUEUE_ROWS] = u_darray.hit_head.inflight;
+
+    // Issue and return stages
+    for (genvar p = 0; p < 2; p++) begin : g_stage_place
+      assign place_valid[QUEUE_ROWS+1+p] = u_darray.iss_kind_q[p] inside {
+        KIND_HIT_READ, KIND_HIT_WRITE, KIND_MERGE_WRITE};
+      assign place_entry[QUEUE_ROWS+1+p] = u_darray.iss_q[p].inflight;
+      // A store that wrote without reading was released at issue
+      assign place_valid[QUEUE_ROWS+3+p] = (u_darray.ret_kind_q[p] == KIND_HIT_READ) ||
+          ((u_darray.ret_kind_q[p] == KIND_HIT_WRITE) &&
+           (|u_darray.ret_q[p].read_bank || |u_darray.ret_q[p].merge_bank));
+      assign place_entry[QUEUE_ROWS+3+p] = u_darray.ret_q[p].inflight;
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        assert (u_props.held_q == busy_q);
+        assert ((pending & ~busy_q) == '0);
+        assert (queue_count <= INFLIGHT_ENTRIES);
+        assert (queue_read < QUEUE_ROWS);
+        assert (queue_write < QUEUE_ROWS);
+        assert (32'(queue_write) == ((queue_body >= QUEUE_ROWS) ? queue_body - QUEUE_ROWS :
+                                                                 queue_body));
+        for (int place = 0; place < PLACES; place++) begin
+          if (place_valid[place]) begin
+            assert (busy_q[place_entry[place]] && !pending[place_entry[place]]);
+            for (int other = place + 1; other < PLACES; other++) begin
+              assert (!place_valid[other] || place_entry[other] != place_entry[place]);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
   // Properties
   // ==========================================================================
   mnd_fv_darray_props #(
       .CHECK_HIT      (CHECK_HIT),
+      .CHECK_DONE     (CHECK_DONE),
       .CHECK_MISS     (CHECK_MISS),
       .CHECK_RELEASE  (CHECK_RELEASE),
       .MISS_WAIT_LIMIT(MISS_WAIT_LIMIT)

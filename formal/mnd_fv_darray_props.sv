@@ -4,6 +4,7 @@
 
 module mnd_fv_darray_props #(
     parameter  bit          CHECK_HIT       = 1,
+    parameter  bit          CHECK_DONE      = 1,
     parameter  bit          CHECK_MISS      = 1,
     parameter  bit          CHECK_RELEASE   = 1,
     parameter  int unsigned MISS_WAIT_LIMIT = 8,
@@ -70,10 +71,12 @@ module mnd_fv_darray_props #(
   // ==========================================================================
   // Bounds
   // ==========================================================================
-  if (CHECK_HIT) begin : g_hit_bounds
+  if (CHECK_DONE) begin : g_done_owed
     a_done_owed :
     assert property (@(posedge clk) disable iff (!rst_n) !done_valid || held_q[done_inflight]);
+  end
 
+  if (CHECK_HIT) begin : g_hit_bounds
     for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_hit
       a_hit_bound :
       assert property (@(posedge clk) disable iff (!rst_n) age_q[entry] <= AGE_W'(HIT_BOUND));
