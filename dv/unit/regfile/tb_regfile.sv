@@ -52,6 +52,7 @@ module tb_regfile
 
   localparam longint unsigned WATCHDOG_BASE = 3_000_000;
   localparam longint unsigned COUNT_TARGET = 64'hFFFF_FFF8;
+  localparam int unsigned PRELOAD_CYCLES = 16;
 
   typedef enum int {
     REG_NONE,
@@ -172,7 +173,6 @@ module tb_regfile
   logic agent_clk;
   logic fast_mode;
   logic rst_n;
-  longint unsigned watchdog_cycles = WATCHDOG_BASE;
 
   initial begin
     clk = 1'b0;
@@ -185,11 +185,8 @@ module tb_regfile
   assign agent_clk = clk && !fast_mode;
 
   initial begin
-    longint unsigned limit;
-    #1;
-    limit = watchdog_cycles;
-    #(limit * 10);
-    $fatal(1, "watchdog: no end after %0d cycles", limit);
+    #(WATCHDOG_BASE * 10);
+    $fatal(1, "watchdog: no end after %0d cycles", WATCHDOG_BASE);
   end
 
   // ==========================================================================
@@ -2756,9 +2753,42 @@ module tb_regfile
   // Test steps: counter saturation
   // ==========================================================================
 
+  // Counting from zero to all ones takes 2^32 events, so the counted counters
+  // of the partition are preloaded by force and release, and the model with
+  // them. The events that follow run through the same adders as any other.
+  logic [31:0]                        preload_value;
+  logic [NUM_PARTS-1:0][COUNTERS-1:0] preload_select;
+  event                               preload_now;
+
+  for (genvar part = 0; part < NUM_PARTS; part++) begin : gen_preload_part
+    for (genvar index = 0; index < COUNTERS; index++) begin : gen_preload_counter
+      always @(preload_now) begin
+        if (preload_select[part][index]) begin
+          force dut.u_counters.counter[part][index] = preload_value;
+          release dut.u_counters.counter[part][index];
+        end
+      end
+    end
+  end
+
+  task automatic preload_counters(input int unsigned part, input mnd_err_e kind,
+                                  input logic [31:0] value);
+    @(negedge clk);
+    preload_value  = value;
+    preload_select = '0;
+    for (int unsigned counter = 0; counter < COUNTERS; counter++) begin
+      if (counter <= COUNT_PROT_OVERFLOW || counter == error_counter(kind)) begin
+        preload_select[part][counter_offset(counter)/4] = 1'b1;
+        model_counter[part][counter] = value;
+      end
+    end
+    ->preload_now;
+    @(posedge clk);
+  endtask
+
   // Every slice reports a hit, miss, bypass and overflow record and one error
-  // of the chosen kind each cycle. The model adds the bulk of them at once,
-  // because all ones takes 2^32 events.
+  // of the chosen kind each cycle. The model adds the bulk of them at once
+  // while the testbench clock stands.
   task automatic steady_events(input int unsigned part, input mnd_err_e kind,
                                input longint unsigned length);
     mnd_err_evt_t record;
@@ -2826,15 +2856,29 @@ module tb_regfile
     clear_events();
   endtask
 
-  // All ones less 8, up to three short, then a cycle that would carry past
+  // A carry into every bit in turn, each read back, then all ones less 8, up
+  // to three short, and a cycle that would carry past
   task automatic test_saturation(input mnd_err_e kind);
-    int unsigned part;
+    int unsigned     part;
+    longint unsigned boundary;
+    longint unsigned lead;
     part = $urandom_range(NUM_PARTS - 1);
     clear_counters();
     write(h("MND_ERRLOG_STATUS"), h("MND_ERRLOG_VALID"));
     settle();
 
-    steady_events(part, kind, COUNT_TARGET / NUM_SLICES);
+    // Carry walk
+    lead = NUM_SLICES * PRELOAD_CYCLES / 2;
+    for (int unsigned bit_index = 1; bit_index < 32; bit_index++) begin
+      boundary = longint'(1) << bit_index;
+      preload_counters(part, kind, (boundary > lead) ? 32'(boundary - lead) : '0);
+      steady_events(part, kind, PRELOAD_CYCLES);
+      read_all();
+    end
+
+    // Up to all ones less 8
+    preload_counters(part, kind, 32'(COUNT_TARGET - NUM_SLICES * PRELOAD_CYCLES));
+    steady_events(part, kind, PRELOAD_CYCLES);
     read_all();
     burst_events(part, (NUM_SLICES > 2) ? 2 : 1, kind);
     burst_events(part, (NUM_SLICES > 2) ? 3 : 1, kind);
@@ -2871,7 +2915,6 @@ module tb_regfile
 
     if (!$value$plusargs("saturation=%s", saturation)) saturation = "";
     if (saturation != "") begin
-      watchdog_cycles = WATCHDOG_BASE + COUNT_TARGET / NUM_SLICES;
       saturation_kind = (saturation == "corr") ? ERR_TAG_CORR : ERR_DATA_UNCORR_DIRTY;
       if (saturation != "corr" && saturation != "uncorr")
         tb_error({"unknown +saturation=", saturation});
