@@ -77,7 +77,10 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 # Tests and mutants
 # ============================================================================
 
+# The testbenches take the register header through a generated package, so a
+# package older than the header fails the target.
 test:
+	dv/top/mnd_regs_pkg.sh --check
 	dv/run_tests.sh
 
 mutants:

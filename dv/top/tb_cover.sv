@@ -158,10 +158,7 @@ module tb_cover
   // Maintenance operations started over APB
   // ==========================================================================
 
-  import "DPI-C" function int unsigned mnd_reg_value(
-    input string name,
-    output int known
-  );
+  import mnd_regs_pkg::*;
 
   function automatic int unsigned field(string name);
     int known;

@@ -5,6 +5,7 @@
 +incdir+dv/top
 +incdir+dv/model
 dv/bfm/mnd_tb_pkg.sv
+dv/top/mnd_regs_pkg.sv
 dv/inject/mnd_inject_pkg.sv
 dv/inject/mnd_macro_tap_1rw.sv
 dv/inject/mnd_macro_tap_1r1w.sv
@@ -15,4 +16,3 @@ dv/bfm/mnd_axi_mem_model.sv
 dv/bfm/mnd_apb_master_bfm.sv
 dv/top/tb_cover.sv
 dv/top/tb_top.sv
-dv/top/mnd_regs_dpi.c

@@ -697,36 +697,7 @@ module tb_top
   // Register header values
   // ==========================================================================
 
-  import "DPI-C" function int unsigned mnd_reg_value(
-    input string name,
-    output int known
-  );
-  import "DPI-C" function int unsigned mnd_part_reg(
-    input int partition,
-    input int offset
-  );
-  import "DPI-C" function int unsigned mnd_qos_map_index(
-    input int partition_id,
-    input int qos
-  );
-  import "DPI-C" function int unsigned mnd_qos_map_reg(
-    input int port,
-    input int index
-  );
-  import "DPI-C" function int unsigned mnd_qos_map_shift(input int index);
-  import "DPI-C" function int unsigned mnd_region_reg(
-    input int region,
-    input int offset
-  );
-  import "DPI-C" function int unsigned mnd_cnt_reg(
-    input int partition,
-    input int counter
-  );
-  import "DPI-C" function int unsigned mnd_poison_reg(
-    input int slice,
-    input int entry,
-    input int offset
-  );
+  import mnd_regs_pkg::*;
 
   function automatic int unsigned regs(string name);
     int known;

@@ -7,5 +7,6 @@ rtl/front/mnd_reg_control.sv
 rtl/front/mnd_reg_counters.sv
 rtl/front/mnd_regfile.sv
 dv/bfm/mnd_tb_pkg.sv
+dv/top/mnd_regs_pkg.sv
 dv/bfm/mnd_apb_master_bfm.sv
 dv/unit/regfile/tb_regfile.sv

@@ -109,39 +109,10 @@ module tb_regfile
   } output_check_e;
 
   // ==========================================================================
-  // Register header through DPI
+  // Register header
   // ==========================================================================
 
-  import "DPI-C" function int unsigned mnd_reg_value(
-    input string name,
-    output int known
-  );
-  import "DPI-C" function int unsigned mnd_part_reg(
-    input int partition,
-    input int offset
-  );
-  import "DPI-C" function int unsigned mnd_qos_map_index(
-    input int partition_id,
-    input int qos
-  );
-  import "DPI-C" function int unsigned mnd_qos_map_reg(
-    input int port,
-    input int index
-  );
-  import "DPI-C" function int unsigned mnd_qos_map_shift(input int index);
-  import "DPI-C" function int unsigned mnd_region_reg(
-    input int region,
-    input int offset
-  );
-  import "DPI-C" function int unsigned mnd_cnt_reg(
-    input int partition,
-    input int counter
-  );
-  import "DPI-C" function int unsigned mnd_poison_reg(
-    input int slice,
-    input int entry,
-    input int offset
-  );
+  import mnd_regs_pkg::*;
 
   int unsigned header_cache[string];
 
@@ -2956,7 +2927,7 @@ module tb_regfile
     for (int unsigned port = 0; port < NUM_PORTS; port++) drain_length[port] = 0;
     clear_events();
 
-    // Header and DPI address macros agree with the decode
+    // Header address macros agree with the decode
     for (int unsigned part = 0; part < NUM_PARTS; part++) begin
       if (decode(
               mnd_part_reg(part, h("MND_PART_EPOCH"))
