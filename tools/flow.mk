@@ -39,8 +39,13 @@ SIM_STATUS_OPT  := --status-ended --status
 SIM_REFUSED     := refused
 SIM_RANDOM_INIT := --two-state=random:@SEED@ --two-state-module @MODULE@
 
+# Compiled designs are kept in the cache folder and reused by runs of the same
+# sources and options, whatever their seed and plusargs. Runs with DPI-C code
+# or a two-state part are compiled anew each time, and say nothing of it.
+SIM_CACHE_OPT   := --cache
+
 export SIM SIM_FLAGS SIM_LIST_OPT SIM_TOP_OPT SIM_SEED_OPT
-export SIM_STATUS_OPT SIM_REFUSED SIM_RANDOM_INIT
+export SIM_STATUS_OPT SIM_REFUSED SIM_RANDOM_INIT SIM_CACHE_OPT
 
 # ============================================================================
 # Synthesis
