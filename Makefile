@@ -81,7 +81,7 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 # package older than the header fails the target.
 test:
 	dv/top/mnd_regs_pkg.sh --check
-	dv/run_tests.sh
+	TEST_CACHE=1 dv/run_tests.sh
 
 mutants:
 	dv/mutants/run.sh

@@ -13,6 +13,8 @@ out=${BUILD_DIR:-build}/${TEST_DIR:-tests}
 rtl=${RTL_DIR:-$root/rtl}
 jobs=${JOBS:-$(nproc)}
 limit=${TEST_TIMEOUT:-300}
+cache=
+[[ ${TEST_CACHE:-0} == 1 && -n ${SIM_CACHE_OPT:-} ]] && cache=$out/cache
 : "${SIM:?run through make, which sets the simulator}"
 
 # ============================================================================
@@ -25,12 +27,13 @@ run_one() {
   local name=$1 file_list=$2 top=$3 seed=$4 dir=$out/$1 entry arg text code result limit=$limit
   local -a extra=() words=()
   shift 4
-  rm -rf "$dir" && mkdir -p "$dir"
+  mkdir -p "$dir"
   for entry in "$root"/*; do
     [[ $(basename "$entry") == build ]] || ln -s "$entry" "$dir/"
   done
   ln -sfn "$rtl" "$dir/rtl"
 
+  [[ -n $cache ]] && extra+=($SIM_CACHE_OPT "$cache")
   for arg in "$@"; do
     if [[ $arg == timeout=* ]]; then
       limit=${arg#*=}
@@ -96,12 +99,41 @@ while read -r row; do
   rows+=("$row")
 done < "$test_list"
 
-for row in "${rows[@]}"; do
-  read -ra fields <<< "$row"
-  while (($(jobs -rp | wc -l) >= jobs)); do wait -n; done
-  run_one "${fields[@]}" &
+# Rows that differ only in seed and plusargs share one compiled design in the
+# cache. The first row of each such group runs alone, and the others start
+# once it has ended, so no two runs write the same cache entry at once.
+declare -A first_of=()
+leader=()
+for index in "${!rows[@]}"; do
+  read -ra fields <<< "${rows[index]}"
+  key="${fields[1]} ${fields[2]}"
+  for arg in "${fields[@]:4}"; do
+    [[ $arg == +* || $arg == timeout=* ]] || key+=" $arg"
+  done
+  [[ -z $cache || $key == *random-init=* ]] && key="row $index"
+  [[ -n ${first_of[$key]:-} ]] || first_of[$key]=$index
+  leader+=("${first_of[$key]}")
+  rm -rf "${out:?}/${names[index]}"
+done
+
+pending=("${!rows[@]}")
+while ((${#pending[@]})); do
+  started=0
+  for slot in "${!pending[@]}"; do
+    index=${pending[slot]}
+    lead=${leader[index]}
+    ((lead == index)) || [[ -f $out/${names[lead]}/result ]] || [[ -z $(jobs -rp) ]] || continue
+    while (($(jobs -rp | wc -l) >= jobs)); do wait -n; done
+    read -ra fields <<< "${rows[index]}"
+    run_one "${fields[@]}" &
+    unset 'pending[slot]'
+    started=1
+    break
+  done
+  ((started)) || wait -n
 done
 wait
+[[ -n $cache ]] && rm -rf "$cache"
 
 # ============================================================================
 # Summary
