@@ -30,8 +30,10 @@ elab_check = gatesyn lint --rules chip --no-latches --top $(1) \
 # build apart from a run that failed a check.  The runner starts one test per
 # core, so each run keeps to one thread: the default of one thread per core for
 # build and run oversubscribes the machine and costs about a third more CPU.
+# The first error or failed assertion ends the run, with status "stopped", so a
+# failing test does not run on to its time-out.
 SIM             := poppy sim
-SIM_FLAGS       := --threads 1 --build-threads 1
+SIM_FLAGS       := --threads 1 --build-threads 1 --stop-after-errors 1
 SIM_LIST_OPT    := -f
 SIM_TOP_OPT     := --top
 SIM_SEED_OPT    := --seed
