@@ -27,10 +27,13 @@ rm -rf "$out/runs" && mkdir -p "$out"
 # sources, which select the build, and plusargs, which go to the run.  Every
 # run starts from random register values, so random-init= is taken as read.
 #
-# The injection taps reach the macro models by an upward function reference
-# from a bound module, which Verilator cannot link, so the bind is left out of
-# the file lists and the runs that inject are not listed.
-drop=dv/inject/mnd_macro_bind.sv
+# Under Verilator the injection taps reach the macro models through exported
+# functions that a C dispatcher calls in each tap's scope. The dispatcher is
+# added here, and not in the file lists, because the simulator keeps no
+# compiled design that holds DPI-C code. Without the dispatcher the bind is
+# left out, and a run that injects then fails.
+bind=dv/inject/mnd_macro_bind.sv
+dispatcher=dv/inject/mnd_inject_dpi.c
 names=() builds=() seeds=() plusargs=()
 declare -A build_args=()
 mkdir -p "$out/lists"
@@ -40,8 +43,14 @@ while read -r row; do
   [[ -z $name || $name == \#* ]] && continue
   ((${#fields[@]} >= 4)) || { echo "$run_list: $name needs a file list, a top and a seed"; exit 1; }
   file_list=$out/lists/$(basename "${fields[1]}")
-  grep -vxF "$drop" "${fields[1]}" > "$file_list" || { echo "$run_list: $name: no ${fields[1]}"; exit 1; }
+  [[ -f ${fields[1]} ]] || { echo "$run_list: $name: no ${fields[1]}"; exit 1; }
   args=(-f "$file_list" --top-module "${fields[2]}") run_args=()
+  if [[ -f $dispatcher ]]; then
+    cp "${fields[1]}" "$file_list"
+    grep -qxF "$bind" "$file_list" && args+=("$dispatcher")
+  else
+    grep -vxF "$bind" "${fields[1]}" > "$file_list"
+  fi
   for ((i = 4; i < ${#fields[@]}; i++)); do
     case ${fields[i]} in
       -G) args+=("-G${fields[i + 1]}"); i=$((i + 1)) ;;
