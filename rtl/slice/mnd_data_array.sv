@@ -200,12 +200,15 @@ module mnd_data_array
       hit_op.read_bank  = '1;
       hit_op.merge_bank = '1;
     end else if (hit_candidate.write) begin
+      // A store to a clean line also reads the beats it leaves alone, so an
+      // uncorrectable word there is refetched before the store makes the
+      // line dirty
       hit_op.kind = BANK_HIT_WRITE;
       hit_op.be   = hit_candidate.wdata.be;
       hit_op.data = hit_candidate.wdata.data;
       for (int b = 0; b < BEATS; b++) begin
         hit_op.write_bank[b] = &hit_op.be[b];
-        hit_op.read_bank[b]  = |hit_op.be[b] & ~&hit_op.be[b];
+        hit_op.read_bank[b]  = ~&hit_op.be[b] & (|hit_op.be[b] | ~hit_candidate.dirty);
         hit_op.merge_bank[b] = |hit_op.be[b] & ~&hit_op.be[b];
       end
     end else begin
@@ -303,18 +306,34 @@ module mnd_data_array
   logic [PAIRS-1:0][BEATS-1:0] beat_corrected;
   logic [PAIRS-1:0][BEATS-1:0] beat_uncorrectable;
 
+  // A clean line with an uncorrectable word is not answered or merged here.
+  // A read whose requested beats hold the word, or a store whose read beats
+  // do, becomes a refetch from memory, and its in-flight entry stays taken
+  // until the refetch fix-up passes S5. Only one hit returns in a cycle, so
+  // at most one pair asks.
+  logic [PAIRS-1:0]            read_refetch;
+  logic [PAIRS-1:0]            store_refetch;
+  logic [PAIRS-1:0]            refetch;
+
   for (genvar p = 0; p < PAIRS; p++) begin : g_return
     for (genvar b = 0; b < BEATS; b++) begin : g_beat
       assign beat_corrected[p][b]     = ret_q[p].read_bank[b] & |read_single[p][b];
       assign beat_uncorrectable[p][b] = ret_q[p].read_bank[b] & |read_double[p][b];
     end
 
+    assign read_refetch[p] = (ret_kind_q[p] == BANK_HIT_READ) & ~ret_q[p].dirty &
+        ~ret_q[p].poisoned & |(beat_uncorrectable[p] & ret_q[p].beats);
+    assign store_refetch[p] = (ret_kind_q[p] == BANK_HIT_WRITE) & ~ret_q[p].scrub &
+        ~ret_q[p].dirty & |beat_uncorrectable[p];
+    assign refetch[p] = read_refetch[p] | store_refetch[p];
+
     // Merge write: bytes of the store over the corrected beat. A word with an
     // uncorrectable error that the store does not fully cover is written back
-    // as it was read, so the error stays visible.
+    // as it was read, so the error stays visible. A store refetch writes
+    // nothing, because the refetch's fill replaces the whole line.
     always_comb begin
       merge_op[p]            = ret_q[p];
-      merge_op[p].kind       = BANK_MERGE_WRITE;
+      merge_op[p].kind       = store_refetch[p] ? BANK_IDLE : BANK_MERGE_WRITE;
       merge_op[p].read_bank  = '0;
       merge_op[p].write_bank = ret_q[p].merge_bank;
       merge_op[p].merge_bank = '0;
@@ -356,16 +375,6 @@ module mnd_data_array
   logic                               out_beat;
   logic                               out_last;
 
-  // A clean line whose requested beats hold an uncorrectable word is not
-  // answered here. The read becomes a refetch from memory, and its in-flight
-  // entry stays taken until the refetch fix-up passes S5.
-  logic      [ PAIRS-1:0]             refetch;
-
-  for (genvar p = 0; p < PAIRS; p++) begin : g_refetch
-    assign refetch[p] = (ret_kind_q[p] == BANK_HIT_READ) & ~ret_q[p].dirty & ~ret_q[p].poisoned &
-        |(beat_uncorrectable[p] & ret_q[p].beats);
-  end
-
   assign out_load = (ret_kind_q[0] == BANK_HIT_READ) | (ret_kind_q[1] == BANK_HIT_READ);
   assign out_pair = (ret_kind_q[1] == BANK_HIT_READ);
   assign out_beat = (&out_beats_q) ? out_first_q : out_beats_q[1];
@@ -377,7 +386,7 @@ module mnd_data_array
       out_valid_q <= 1'b0;
       out_beats_q <= '0;
     end else if (out_load) begin
-      out_valid_q <= |ret_q[out_pair].beats & ~refetch[out_pair];
+      out_valid_q <= |ret_q[out_pair].beats & ~read_refetch[out_pair];
       out_beats_q <= ret_q[out_pair].beats;
     end else if (out_send) begin
       out_valid_q <= ~out_last;
@@ -409,8 +418,10 @@ module mnd_data_array
   // In-flight release
   // ==========================================================================
   // A read is done once its data is captured and a write once its last bank
-  // write is issued. Releases leave one per cycle in round robin, because a
-  // fixed priority starved an entry behind a stream of hits.
+  // write is issued. A store that reads only to check a beat it leaves alone
+  // is done when that read returns without a refetch. Releases leave one per
+  // cycle in round robin, because a fixed priority starved an entry behind a
+  // stream of hits.
   logic [INFLIGHT_ENTRIES-1:0] done_pending_q;
   logic [INFLIGHT_ENTRIES-1:0] done_set;
   logic [INFLIGHT_ENTRIES-1:0] done_onehot;
@@ -420,11 +431,15 @@ module mnd_data_array
   always_comb begin
     done_set = '0;
     for (int p = 0; p < PAIRS; p++) begin
-      if (ret_kind_q[p] == BANK_HIT_READ && !refetch[p]) begin
+      if (ret_kind_q[p] == BANK_HIT_READ && !read_refetch[p]) begin
         done_set[ret_q[p].inflight] = 1'b1;
       end
-      if ((iss_kind_q[p] == BANK_HIT_WRITE && !(|iss_q[p].merge_bank)) ||
-          iss_kind_q[p] == BANK_MERGE_WRITE) begin
+      if (ret_kind_q[p] == BANK_HIT_WRITE && !(|ret_q[p].merge_bank) && |ret_q[p].read_bank &&
+          !store_refetch[p]) begin
+        done_set[ret_q[p].inflight] = 1'b1;
+      end
+      if ((iss_kind_q[p] == BANK_HIT_WRITE && !(|iss_q[p].merge_bank) &&
+           !(|iss_q[p].read_bank)) || iss_kind_q[p] == BANK_MERGE_WRITE) begin
         done_set[iss_q[p].inflight] = 1'b1;
       end
     end
@@ -513,7 +528,7 @@ module mnd_data_array
     if (!rst_n) begin
       scrub_wanted_q <= 1'b0;
     end else begin
-      scrub_wanted_q <= out_load & |beat_corrected[out_pair] & ~refetch[out_pair];
+      scrub_wanted_q <= out_load & |beat_corrected[out_pair] & ~read_refetch[out_pair];
     end
   end
 
@@ -552,10 +567,13 @@ module mnd_data_array
   // ==========================================================================
   // Refetch fix-ups
   // ==========================================================================
-  // One per read turned into a refetch. Each holds an in-flight entry, so the
+  // One per hit turned into a refetch. Each holds an in-flight entry, so the
   // queue, as deep as the in-flight table, never refuses one.
   logic        refetch_wanted_q;
   mnd_inject_t refetch_request_q;
+  logic        refetch_pair;
+
+  assign refetch_pair = refetch[1];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -565,16 +583,19 @@ module mnd_data_array
     end
   end
 
+  // A store's fix-up is marked dirty: its bytes go to the refetch's MSHR,
+  // so the line ends dirty.
   always_ff @(posedge clk) begin
-    if (out_load) begin
+    if (|refetch) begin
       refetch_request_q       <= '0;
       refetch_request_q.op    <= OP_FIXUP;
       refetch_request_q.fixup <= FIXUP_REFETCH;
-      refetch_request_q.line  <= ret_q[out_pair].line;
-      refetch_request_q.set   <= ret_q[out_pair].set;
-      refetch_request_q.way   <= ret_q[out_pair].way;
-      refetch_request_q.part  <= ret_q[out_pair].part;
-      refetch_request_q.mshr  <= MSHR_W'(ret_q[out_pair].inflight);
+      refetch_request_q.line  <= ret_q[refetch_pair].line;
+      refetch_request_q.set   <= ret_q[refetch_pair].set;
+      refetch_request_q.way   <= ret_q[refetch_pair].way;
+      refetch_request_q.part  <= ret_q[refetch_pair].part;
+      refetch_request_q.mshr  <= MSHR_W'(ret_q[refetch_pair].inflight);
+      refetch_request_q.dirty <= store_refetch[refetch_pair];
     end
   end
 
@@ -603,7 +624,9 @@ module mnd_data_array
   // Each pair reports one event per hit access, the worst word deciding its
   // kind. The flags and the operation's fields are registered first, so the
   // event leaves one cycle after the data. Victim reads report through the
-  // write-back unit, which knows the line.
+  // write-back unit, which knows the line. A corrected word in a beat that a
+  // store only checks is not reported, because the store does not rewrite
+  // it and the next read corrects it and asks for a scrub.
   typedef struct packed {
     logic [PART_W-1:0]      part;
     logic [LINE_ADDR_W-1:0] line;
@@ -622,7 +645,8 @@ module mnd_data_array
       pair_uncorrectable_q <= '0;
     end else begin
       for (int p = 0; p < PAIRS; p++) begin
-        pair_corrected_q[p]     <= |beat_corrected[p] & (ret_kind_q[p] != BANK_VICTIM) &
+        pair_corrected_q[p] <= |(beat_corrected[p] & (ret_q[p].merge_bank |
+            {BEATS{ret_kind_q[p] != BANK_HIT_WRITE}})) & (ret_kind_q[p] != BANK_VICTIM) &
             ~ret_q[p].scrub;
         pair_uncorrectable_q[p] <= |beat_uncorrectable[p] & (ret_kind_q[p] != BANK_VICTIM) &
             ~ret_q[p].scrub;
