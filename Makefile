@@ -77,8 +77,11 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 # Tests and mutants
 # ============================================================================
 
+# The testbenches take the register header through a generated package, so a
+# package older than the header fails the target.
 test:
-	dv/run_tests.sh
+	dv/top/mnd_regs_pkg.sh --check
+	TEST_CACHE=1 dv/run_tests.sh
 
 mutants:
 	dv/mutants/run.sh
