@@ -22,6 +22,9 @@ package mnd_pkg;
   localparam int unsigned WORDS_PER_BEAT = DATA_W / WORD_W;
   localparam int unsigned ECC_WORD_W    = 72;
   localparam int unsigned BANK_ROW_W    = WORDS_PER_BEAT * ECC_WORD_W;
+  localparam int unsigned LINE_WORDS    = BEATS * WORDS_PER_BEAT;
+  // Words of a line with its byte enables (mnd_wdata_t)
+  localparam int unsigned WDATA_WORDS   = LINE_WORDS + LINE_BE_W / WORD_W;
 
   localparam int unsigned NUM_PARTS     = 8;
   localparam int unsigned PART_W        = 3;
@@ -423,8 +426,8 @@ package mnd_pkg;
   // Error events of one slice in one cycle: counts by partition, the kinds
   // seen, and whether more than the logged record occurred. Units report on
   // ERR_SOURCES records, so a count never exceeds ERR_SOURCES.
-  localparam int unsigned ERR_SOURCES = 7;
-  localparam int unsigned ERR_COUNT_W = 3;
+  localparam int unsigned ERR_SOURCES = 8;
+  localparam int unsigned ERR_COUNT_W = 4;
   localparam int unsigned ERR_KINDS   = 16;
 
   typedef struct packed {

@@ -40,6 +40,8 @@ module mnd_mshr_file
     output logic       [      WAY_W-1:0] xfer_way,
     output logic       [     PART_W-1:0] xfer_part,
     output logic                         xfer_lost,
+    output logic                         xfer_corrected,
+    output logic                         xfer_uncorrectable,
     output mnd_wdata_t                   xfer_data,
 
     // Write reservation held per slot, until its write response
@@ -49,8 +51,9 @@ module mnd_mshr_file
     input logic       mem_r_valid,
     input mnd_mem_r_t mem_r,
 
-    // Fill error events
-    output mnd_err_evt_t err
+    // Fill error events and line buffer data errors
+    output mnd_err_evt_t err,
+    output mnd_err_evt_t buffer_err
 );
 
   localparam int unsigned COUNT_W = 3;
@@ -84,6 +87,7 @@ module mnd_mshr_file
   logic         [  NUM_MSHRS-1:0]              victim_wait_q;
   logic         [  NUM_MSHRS-1:0]              closed_q;
   logic         [  NUM_MSHRS-1:0]              fill_started_q;
+  logic         [  NUM_MSHRS-1:0]              fill_spoiled_q;
   logic         [  NUM_MSHRS-1:0]              fill_written_q;
   logic         [  NUM_MSHRS-1:0]              injected_q;
   logic         [  NUM_MSHRS-1:0]              send_started_q;
@@ -111,8 +115,10 @@ module mnd_mshr_file
     assign kind_bypass_read[entry] = (kind_q[entry] == KIND_BYPASS_READ);
     assign kind_bypass_write[entry] = (kind_q[entry] == KIND_BYPASS_WRITE);
     assign fill_complete[entry] = &beats_q[entry];
-    // SLVERR and DECERR both have bit 1 set
-    assign fill_error[entry] = fill_complete[entry] & (resp_q[entry][0][1] | resp_q[entry][1][1]);
+    // SLVERR and DECERR both have bit 1 set. A fill whose buffered line
+    // turned out uncorrectable fails the same way.
+    assign fill_error[entry] = fill_complete[entry] &
+        (resp_q[entry][0][1] | resp_q[entry][1][1] | fill_spoiled_q[entry]);
     assign send_needed[entry]       = active[entry] & ~send_done_q[entry] &
         (kind_bypass_write[entry] | (kind_alloc[entry] & fill_error[entry] & has_write_q[entry]));
     assign targets_empty[entry] = (target_count[entry] == '0);
@@ -221,14 +227,22 @@ module mnd_mshr_file
   // ==========================================================================
   // Line buffer and targets
   // ==========================================================================
-  logic                     buffer_write;
-  logic                     target_push;
-  logic                     buffer_read_valid;
-  logic                     buffer_read_ready;
-  logic       [INDEX_W-1:0] buffer_read_entry;
-  logic       [ LINE_W-1:0] buffer_fill;
-  mnd_wdata_t               buffer_merge;
-  logic                     mem_beat;
+  logic                         buffer_write;
+  logic                         target_push;
+  logic                         buffer_read_valid;
+  logic                         buffer_read_ready;
+  logic       [    INDEX_W-1:0] buffer_read_entry;
+  logic       [     LINE_W-1:0] buffer_fill;
+  logic       [ LINE_WORDS-1:0] buffer_fill_single;
+  logic       [ LINE_WORDS-1:0] buffer_fill_double;
+  mnd_wdata_t                   buffer_merge;
+  logic       [WDATA_WORDS-1:0] buffer_merge_single;
+  logic       [WDATA_WORDS-1:0] buffer_merge_double;
+  logic                         modify_check;
+  logic       [    INDEX_W-1:0] modify_check_entry;
+  logic                         modify_corrected;
+  logic                         modify_uncorrectable;
+  logic                         mem_beat;
 
   // Every allocation writes its row, empty for a read, so that byte enables
   // left by the entry's previous line never leak into the new one.
@@ -239,55 +253,77 @@ module mnd_mshr_file
   mnd_mshr_buffer #(
       .NUM_MSHRS(NUM_MSHRS)
   ) u_buffer (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .write_valid(buffer_write),
-      .write_fresh(command_alloc),
-      .write_entry(command_alloc ? alloc_entry : command_entry),
-      .write_data (command_write ? command.wdata : '0),
-      .fill_valid (mem_r_valid),
-      .fill_entry (INDEX_W'(mem_r.id)),
-      .fill_beat  (mem_beat),
-      .fill_data  (mem_r.data),
-      .read_valid (buffer_read_valid),
-      .read_ready (buffer_read_ready),
-      .read_entry (buffer_read_entry),
-      .read_fill  (buffer_fill),
-      .read_merge (buffer_merge)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .write_valid         (buffer_write),
+      .write_fresh         (command_alloc),
+      .write_entry         (command_alloc ? alloc_entry : command_entry),
+      .write_data          (command_write ? command.wdata : '0),
+      .fill_valid          (mem_r_valid),
+      .fill_entry          (INDEX_W'(mem_r.id)),
+      .fill_beat           (mem_beat),
+      .fill_data           (mem_r.data),
+      .read_valid          (buffer_read_valid),
+      .read_ready          (buffer_read_ready),
+      .read_entry          (buffer_read_entry),
+      .read_fill           (buffer_fill),
+      .read_fill_single    (buffer_fill_single),
+      .read_fill_double    (buffer_fill_double),
+      .read_merge          (buffer_merge),
+      .read_merge_single   (buffer_merge_single),
+      .read_merge_double   (buffer_merge_double),
+      .modify_check        (modify_check),
+      .modify_check_entry  (modify_check_entry),
+      .modify_corrected    (modify_corrected),
+      .modify_uncorrectable(modify_uncorrectable)
   );
 
   logic               deliver_request;
   logic               deliver_grant;
   logic [INDEX_W-1:0] deliver_entry;
+  logic               deliver_check;
+  logic [INDEX_W-1:0] deliver_check_entry;
+  logic               deliver_corrected;
+  logic               deliver_uncorrectable;
+  logic               deliver_dirty;
 
   mnd_mshr_targets #(
       .NUM_MSHRS(NUM_MSHRS),
       .NUM_PORTS(NUM_PORTS)
   ) u_targets (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .push_valid      (target_push),
-      .push_entry      (command_alloc ? alloc_entry : command_entry),
-      .push_port       (command.req.port),
-      .push_tag        (command.req.tag),
-      .push_beats      (command.req.beats),
-      .push_after_write(command_merge & has_write_q[command_entry]),
-      .beat_present    (beats_q),
-      .beat_resp       (resp_q),
-      .arrive_valid    (mem_r_valid),
-      .arrive_entry    (INDEX_W'(mem_r.id)),
-      .arrive_beat     (mem_beat),
-      .arrive_resp     (mem_r.resp),
-      .arrive_data     (mem_r.data),
-      .read_valid      (deliver_request),
-      .read_grant      (deliver_grant),
-      .read_entry      (deliver_entry),
-      .read_fill       (buffer_fill),
-      .read_merge      (buffer_merge),
-      .target_count    (target_count),
-      .out_valid       (rdata.valid),
-      .out_ready       (rdata.ready),
-      .out_beat        (rdata.beat)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .push_valid         (target_push),
+      .push_entry         (command_alloc ? alloc_entry : command_entry),
+      .push_port          (command.req.port),
+      .push_tag           (command.req.tag),
+      .push_beats         (command.req.beats),
+      .push_after_write   (command_merge & has_write_q[command_entry]),
+      .beat_present       (beats_q),
+      .beat_resp          (resp_q),
+      .arrive_valid       (mem_r_valid),
+      .arrive_entry       (INDEX_W'(mem_r.id)),
+      .arrive_beat        (mem_beat),
+      .arrive_resp        (mem_r.resp),
+      .arrive_data        (mem_r.data),
+      .read_valid         (deliver_request),
+      .read_grant         (deliver_grant),
+      .read_entry         (deliver_entry),
+      .read_fill          (buffer_fill),
+      .read_fill_single   (buffer_fill_single),
+      .read_fill_double   (buffer_fill_double),
+      .read_merge         (buffer_merge),
+      .read_merge_single  (buffer_merge_single),
+      .read_merge_double  (buffer_merge_double),
+      .target_count       (target_count),
+      .check_valid        (deliver_check),
+      .check_entry        (deliver_check_entry),
+      .check_corrected    (deliver_corrected),
+      .check_uncorrectable(deliver_uncorrectable),
+      .check_dirty        (deliver_dirty),
+      .out_valid          (rdata.valid),
+      .out_ready          (rdata.ready),
+      .out_beat           (rdata.beat)
   );
 
   // ==========================================================================
@@ -415,12 +451,39 @@ module mnd_mshr_file
     end
   end
 
+  // Line-out errors
+  // Merged bytes count only once the entry has a write, and a fill word that
+  // they wholly overwrite is not used. A fill that finds an uncorrectable
+  // word is not written to the array: the entry fails as if memory had
+  // answered SLVERR, and its merged bytes go to memory with their errors.
+  logic                  stage_has_write;
+  logic [LINE_WORDS-1:0] stage_fill_used;
+  logic                  stage_merge_corrected;
+  logic                  stage_merge_uncorrectable;
+  logic                  stage_fill_corrected;
+  logic                  stage_fill_uncorrectable;
+  logic                  stage_spoiled;
+  logic                  stage_fill_ok;
+
+  assign stage_has_write = has_write_q[stage_entry_q];
+
+  for (genvar word = 0; word < LINE_WORDS; word++) begin : g_stage_used
+    assign stage_fill_used[word] = ~stage_has_write | ~&buffer_merge.be[word*(WORD_W/8)+:WORD_W/8];
+  end
+
+  assign stage_merge_corrected = stage_has_write & (|buffer_merge_single);
+  assign stage_merge_uncorrectable = stage_has_write & (|buffer_merge_double);
+  assign stage_fill_corrected = |(buffer_fill_single & stage_fill_used);
+  assign stage_fill_uncorrectable = |(buffer_fill_double & stage_fill_used);
+  assign stage_spoiled = stage_fill_uncorrectable | stage_merge_uncorrectable;
+  assign stage_fill_ok = stage_fill_busy & ~stage_spoiled;
+
   logic [LINE_W-1:0] merged_line;
 
   always_comb begin
     merged_line = buffer_fill;
     for (int unsigned byte_index = 0; byte_index < LINE_BE_W; byte_index++) begin
-      if (buffer_merge.be[byte_index]) begin
+      if (stage_has_write && buffer_merge.be[byte_index]) begin
         merged_line[byte_index*8+:8] = buffer_merge.data[byte_index*8+:8];
       end
     end
@@ -429,7 +492,7 @@ module mnd_mshr_file
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       miss_valid_q <= 1'b0;
-    end else if (victim_load || stage_fill_busy) begin
+    end else if (victim_load || stage_fill_ok) begin
       miss_valid_q <= 1'b1;
     end else if (darray.miss_ready) begin
       miss_valid_q <= 1'b0;
@@ -437,7 +500,7 @@ module mnd_mshr_file
   end
 
   always_ff @(posedge clk) begin
-    if (stage_fill_busy) begin
+    if (stage_fill_ok) begin
       miss_q <= mnd_darray_miss_t'{
           fill: 1'b1,
           set: set_q[stage_entry_q],
@@ -473,12 +536,14 @@ module mnd_mshr_file
   always_ff @(posedge clk) begin
     if (stage_send_busy) begin
       xfer_entry <= stage_entry_q;
-      xfer_line  <= line_q[stage_entry_q];
-      xfer_set   <= set_q[stage_entry_q];
-      xfer_way   <= way_q[stage_entry_q];
-      xfer_part  <= part_q[stage_entry_q];
-      xfer_lost  <= kind_alloc[stage_entry_q];
-      xfer_data  <= buffer_merge;
+      xfer_line <= line_q[stage_entry_q];
+      xfer_set <= set_q[stage_entry_q];
+      xfer_way <= way_q[stage_entry_q];
+      xfer_part <= part_q[stage_entry_q];
+      xfer_lost <= kind_alloc[stage_entry_q];
+      xfer_corrected <= |buffer_merge_single;
+      xfer_uncorrectable <= |buffer_merge_double;
+      xfer_data <= buffer_merge;
     end
   end
 
@@ -594,6 +659,7 @@ module mnd_mshr_file
       victim_wait_q      <= '0;
       closed_q           <= '0;
       fill_started_q     <= '0;
+      fill_spoiled_q     <= '0;
       fill_written_q     <= '0;
       injected_q         <= '0;
       send_started_q     <= '0;
@@ -613,6 +679,7 @@ module mnd_mshr_file
               (command.cmd != MSHR_REFETCH) & (command_fill | command_nofill));
           closed_q[entry] <= 1'b0;
           fill_started_q[entry] <= 1'b0;
+          fill_spoiled_q[entry] <= 1'b0;
           fill_written_q[entry] <= 1'b0;
           injected_q[entry] <= 1'b0;
           send_started_q[entry] <= 1'b0;
@@ -655,6 +722,9 @@ module mnd_mshr_file
 
           if (read_grant[READ_FILL] && fill_onehot[entry]) begin
             fill_started_q[entry] <= 1'b1;
+          end
+          if (stage_fill_busy && stage_spoiled && stage_entry_q == INDEX_W'(entry)) begin
+            fill_spoiled_q[entry] <= 1'b1;
           end
           if (fill_done_event[entry]) begin
             fill_written_q[entry] <= 1'b1;
@@ -780,5 +850,66 @@ module mnd_mshr_file
 
   assign mshr.wake = wake_q;
   assign err       = err_q;
+
+  // ==========================================================================
+  // Line buffer data errors
+  // ==========================================================================
+  // One buffer row is read out per cycle, so one record covers the merge
+  // read, the delivery and the fill write. Rows sent to memory carry their
+  // errors to the write-back unit, which reports them when the row leaves,
+  // and so does the merged part of a fill that fails here.
+  logic                       check_corrected;
+  logic                       check_uncorrectable;
+  logic                       check_dirty;
+  logic         [INDEX_W-1:0] check_entry;
+  mnd_err_evt_t               buffer_err_q;
+
+  always_comb begin
+    check_corrected     = 1'b0;
+    check_uncorrectable = 1'b0;
+    check_dirty         = 1'b0;
+    check_entry         = stage_entry_q;
+    if (modify_check) begin
+      check_corrected     = modify_corrected;
+      check_uncorrectable = modify_uncorrectable;
+      check_dirty         = 1'b1;
+      check_entry         = modify_check_entry;
+    end else if (deliver_check) begin
+      check_corrected     = deliver_corrected;
+      check_uncorrectable = deliver_uncorrectable;
+      check_dirty         = deliver_dirty;
+      check_entry         = deliver_check_entry;
+    end else if (stage_fill_busy) begin
+      check_corrected     = stage_fill_corrected | stage_merge_corrected;
+      check_uncorrectable = stage_fill_uncorrectable;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      buffer_err_q <= '0;
+    end else begin
+      buffer_err_q <= mnd_err_evt_t'{
+          valid: check_corrected | check_uncorrectable,
+          kind:
+          !
+          check_uncorrectable
+          ?
+          ERR_DATA_CORR
+          :
+          check_dirty
+          ?
+          ERR_DATA_UNCORR_DIRTY
+          :
+          ERR_DATA_UNCORR_CLEAN,
+          part: part_q[check_entry],
+          line: line_q[check_entry],
+          set: set_q[check_entry],
+          way: way_q[check_entry]
+      };
+    end
+  end
+
+  assign buffer_err = buffer_err_q;
 
 endmodule

@@ -35,14 +35,25 @@ module mnd_mshr_targets
     input logic      [ DATA_W-1:0] arrive_data,
 
     // Buffer read port, data one cycle after the grant
-    output logic                     read_valid,
-    input  logic                     read_grant,
-    output logic       [INDEX_W-1:0] read_entry,
-    input  logic       [ LINE_W-1:0] read_fill,
-    input  mnd_wdata_t               read_merge,
+    output logic                         read_valid,
+    input  logic                         read_grant,
+    output logic       [    INDEX_W-1:0] read_entry,
+    input  logic       [     LINE_W-1:0] read_fill,
+    input  logic       [ LINE_WORDS-1:0] read_fill_single,
+    input  logic       [ LINE_WORDS-1:0] read_fill_double,
+    input  mnd_wdata_t                   read_merge,
+    input  logic       [WDATA_WORDS-1:0] read_merge_single,
+    input  logic       [WDATA_WORDS-1:0] read_merge_double,
 
     // Targets held per entry
     output logic [NUM_MSHRS-1:0][COUNT_W-1:0] target_count,
+
+    // Errors in the buffered beat sent this cycle
+    output logic               check_valid,
+    output logic [INDEX_W-1:0] check_entry,
+    output logic               check_corrected,
+    output logic               check_uncorrectable,
+    output logic               check_dirty,
 
     // Beats toward the slice response unit
     output logic       out_valid,
@@ -51,6 +62,7 @@ module mnd_mshr_targets
 );
 
   localparam int unsigned OUT_DEPTH = 3;
+  localparam int unsigned WORD_BYTES = WORD_W / 8;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
 
   typedef struct packed {
@@ -338,12 +350,14 @@ module mnd_mshr_targets
   // ==========================================================================
   // Buffered read stage
   // ==========================================================================
-  mnd_rdata_t              stage_beat_q;
-  logic                    stage_after_write_q;
-  logic       [DATA_W-1:0] stage_fill;
-  logic       [DATA_W-1:0] stage_written;
-  logic       [STRB_W-1:0] stage_enables;
-  logic       [DATA_W-1:0] stage_data;
+  mnd_rdata_t               stage_beat_q;
+  logic                     stage_after_write_q;
+  logic       [INDEX_W-1:0] stage_entry_q;
+  logic       [ DATA_W-1:0] stage_fill;
+  logic       [ DATA_W-1:0] stage_written;
+  logic       [ STRB_W-1:0] stage_enables;
+  logic       [ DATA_W-1:0] stage_data;
+  mnd_resp_e                stage_resp;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -364,6 +378,7 @@ module mnd_mshr_targets
           data: '0
       };
       stage_after_write_q <= pick_after_write;
+      stage_entry_q <= pick_index_q;
     end
   end
 
@@ -382,12 +397,45 @@ module mnd_mshr_targets
     end
   end
 
+  // Buffer errors of the beat
+  // Fill words wholly overwritten by merged bytes are not used. Merged words
+  // count only for a target behind a write, and then the byte enable word too.
+  logic [WORDS_PER_BEAT-1:0] fill_used;
+  logic [WORDS_PER_BEAT-1:0] fill_single;
+  logic [WORDS_PER_BEAT-1:0] fill_double;
+  logic [WORDS_PER_BEAT-1:0] merge_single;
+  logic [WORDS_PER_BEAT-1:0] merge_double;
+  logic                      merge_corrected;
+  logic                      merge_uncorrectable;
+
+  for (genvar word = 0; word < WORDS_PER_BEAT; word++) begin : g_fill_used
+    assign fill_used[word] = ~stage_after_write_q | ~&stage_enables[word*WORD_BYTES+:WORD_BYTES];
+  end
+
+  assign fill_single = read_fill_single[stage_beat_q.beat*WORDS_PER_BEAT+:WORDS_PER_BEAT];
+  assign fill_double = read_fill_double[stage_beat_q.beat*WORDS_PER_BEAT+:WORDS_PER_BEAT];
+  assign merge_single = read_merge_single[1+stage_beat_q.beat*WORDS_PER_BEAT+:WORDS_PER_BEAT];
+  assign merge_double = read_merge_double[1+stage_beat_q.beat*WORDS_PER_BEAT+:WORDS_PER_BEAT];
+  assign merge_corrected = stage_after_write_q & (read_merge_single[0] | (|merge_single));
+  assign merge_uncorrectable = stage_after_write_q & (read_merge_double[0] | (|merge_double));
+
+  assign check_valid = stage_valid_q;
+  assign check_entry = stage_entry_q;
+  assign check_corrected = stage_valid_q & (merge_corrected | (|(fill_single & fill_used)));
+  assign check_uncorrectable = stage_valid_q & (merge_uncorrectable | (|(fill_double & fill_used)));
+  assign check_dirty = merge_uncorrectable;
+
+  // An uncorrectable word answers SLVERR, unless memory already failed the beat
+  assign stage_resp = (check_uncorrectable && !stage_beat_q.resp[1]) ? RESP_SLVERR :
+      stage_beat_q.resp;
+
   // ==========================================================================
   // Output queue
   // ==========================================================================
   always_comb begin
     queue_push_beat = stage_beat_q;
     queue_push_beat.data = stage_data;
+    queue_push_beat.resp = stage_resp;
     if (direct_fire) begin
       queue_push_beat = mnd_rdata_t'{
           port: head_target[arrive_entry].port,

@@ -190,6 +190,9 @@ module mnd_slice
   logic                                               mem_r_valid;
   mnd_mem_r_t                                         mem_r;
   mnd_err_evt_t                                       mshr_err;
+  mnd_err_evt_t                                       mshr_buffer_err;
+  logic                                               xfer_corrected;
+  logic                                               xfer_uncorrectable;
   mnd_err_evt_t                                       write_err;
   mnd_err_evt_t                                       written_data_err;
   mnd_err_evt_t                                       poison_err;
@@ -202,35 +205,38 @@ module mnd_slice
       .NUM_MSHRS(NUM_MSHRS),
       .NUM_PORTS(NUM_PORTS)
   ) u_mshr (
-      .clk             (clk),
-      .rst_n           (rst_mshr_n),
-      .mshr            (mshr),
-      .darray          (darray),
-      .inject          (fixup_mshr),
-      .rdata           (miss_rdata),
-      .line_poisoned   (line_poisoned),
-      .fill_req_valid  (fill_req_valid),
-      .fill_req_entry  (fill_req_entry),
-      .fill_req_line   (fill_req_line),
-      .victim_req_valid(victim_req_valid),
-      .victim_req_entry(victim_req_entry),
-      .victim_req_line (victim_req_line),
-      .victim_req_set  (victim_req_set),
-      .victim_req_way  (victim_req_way),
-      .victim_req_part (victim_req_part),
-      .xfer_valid      (xfer_valid),
-      .xfer_ready      (xfer_ready),
-      .xfer_entry      (xfer_entry),
-      .xfer_line       (xfer_line),
-      .xfer_set        (xfer_set),
-      .xfer_way        (xfer_way),
-      .xfer_part       (xfer_part),
-      .xfer_lost       (xfer_lost),
-      .xfer_data       (xfer_data),
-      .write_busy      (write_busy),
-      .mem_r_valid     (mem_r_valid),
-      .mem_r           (mem_r),
-      .err             (mshr_err)
+      .clk               (clk),
+      .rst_n             (rst_mshr_n),
+      .mshr              (mshr),
+      .darray            (darray),
+      .inject            (fixup_mshr),
+      .rdata             (miss_rdata),
+      .line_poisoned     (line_poisoned),
+      .fill_req_valid    (fill_req_valid),
+      .fill_req_entry    (fill_req_entry),
+      .fill_req_line     (fill_req_line),
+      .victim_req_valid  (victim_req_valid),
+      .victim_req_entry  (victim_req_entry),
+      .victim_req_line   (victim_req_line),
+      .victim_req_set    (victim_req_set),
+      .victim_req_way    (victim_req_way),
+      .victim_req_part   (victim_req_part),
+      .xfer_valid        (xfer_valid),
+      .xfer_ready        (xfer_ready),
+      .xfer_entry        (xfer_entry),
+      .xfer_line         (xfer_line),
+      .xfer_set          (xfer_set),
+      .xfer_way          (xfer_way),
+      .xfer_part         (xfer_part),
+      .xfer_lost         (xfer_lost),
+      .xfer_corrected    (xfer_corrected),
+      .xfer_uncorrectable(xfer_uncorrectable),
+      .xfer_data         (xfer_data),
+      .write_busy        (write_busy),
+      .mem_r_valid       (mem_r_valid),
+      .mem_r             (mem_r),
+      .err               (mshr_err),
+      .buffer_err        (mshr_buffer_err)
   );
 
   // A whole-line write serialized in S5 clears its line from the poison
@@ -273,6 +279,8 @@ module mnd_slice
       .xfer_way          (xfer_way),
       .xfer_part         (xfer_part),
       .xfer_lost         (xfer_lost),
+      .xfer_corrected    (xfer_corrected),
+      .xfer_uncorrectable(xfer_uncorrectable),
       .xfer_data         (xfer_data),
       .write_busy        (write_busy),
       .mem_r_valid       (mem_r_valid),
@@ -312,6 +320,7 @@ module mnd_slice
   assign err_in[4] = write_err;
   assign err_in[5] = written_data_err;
   assign err_in[6] = poison_err;
+  assign err_in[7] = mshr_buffer_err;
 
   mnd_err_merge #(
       .SOURCES(ERR_SOURCES)

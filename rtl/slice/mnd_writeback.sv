@@ -44,6 +44,8 @@ module mnd_writeback
     input  logic       [      WAY_W-1:0] xfer_way,
     input  logic       [     PART_W-1:0] xfer_part,
     input  logic                         xfer_lost,
+    input  logic                         xfer_corrected,
+    input  logic                         xfer_uncorrectable,
     input  mnd_wdata_t                   xfer_data,
 
     // Write reservation per slot, held until its write response
@@ -266,8 +268,8 @@ module mnd_writeback
           write_sent_q[slot]          <= 1'b0;
           write_lost_q[slot]          <= xfer_lost;
           write_dep_q[slot]           <= xfer_same_line & ~response_clear;
-          write_corrected_q[slot]     <= 1'b0;
-          write_uncorrectable_q[slot] <= 1'b0;
+          write_corrected_q[slot]     <= xfer_corrected;
+          write_uncorrectable_q[slot] <= xfer_uncorrectable;
           write_cleared_q[slot]       <= 1'b0;
         end else begin
           if (victim_dep_event[slot]) begin
@@ -500,7 +502,8 @@ module mnd_writeback
   // Poison table
   // ==========================================================================
   // A line is poisoned as its row leaves the victim buffer for memory, when
-  // the array read or the buffer read found an uncorrectable word. A fill
+  // the array read, the MSHR line buffer read or the victim buffer read found
+  // an uncorrectable word. A fill
   // read of the line waits for that write's response, so it is issued only
   // after the entry exists and is checked against the table one cycle after
   // its address is loaded.

@@ -78,6 +78,8 @@ module tb_writeback_ecc;
       .xfer_way          ('0),
       .xfer_part         ('0),
       .xfer_lost         (1'b0),
+      .xfer_corrected    (1'b0),
+      .xfer_uncorrectable(1'b0),
       .xfer_data         ('0),
       .write_busy        (write_busy),
       .mem_r_valid       (mem_r_valid),
