@@ -55,7 +55,18 @@ module mnd_chk_mshr
     input logic [     MSHR_W-1:0] aw_id,
     input logic                   b_valid,
     input logic                   b_ready,
-    input logic [     MSHR_W-1:0] b_id
+    input logic [     MSHR_W-1:0] b_id,
+
+    // Line buffer read-outs and their errors
+    input logic                      buffer_modify_check,
+    input logic                      buffer_deliver_check,
+    input logic                      buffer_line_out,
+    input logic                      deliver_uncorrectable,
+    input mnd_resp_e                 deliver_resp,
+    input logic      [NUM_MSHRS-1:0] fill_spoiled,
+    input logic                      xfer_uncorrectable,
+    input logic      [NUM_MSHRS-1:0] written_uncorrectable,
+    input logic                      buffer_err_valid
 );
 
   // An unknown reset counts as asserted, because the reset stages start
@@ -242,6 +253,36 @@ module mnd_chk_mshr
   a_write_announced :
   assert property (@(posedge clk) disable iff (reset) aw_fire |-> write_open_q[INDEX_W'(aw_id)])
   else $error("write from MSHR %0d with no write outstanding", aw_id);
+
+  // The line buffer has one read port, so one error record covers a cycle
+  a_buffer_one_read_out :
+  assert property (@(posedge clk) disable iff (reset) $onehot0(
+      {buffer_modify_check, buffer_deliver_check, buffer_line_out}
+  ))
+  else $error("two line buffer read-outs in one cycle");
+
+  a_buffer_error_read :
+  assert property (@(posedge clk) disable iff (reset) buffer_err_valid |-> $past(
+      buffer_modify_check | buffer_deliver_check | buffer_line_out
+  ))
+  else $error("line buffer error reported without a read-out");
+
+  a_uncorrectable_not_okay :
+  assert property (@(posedge clk) disable iff (reset)
+      buffer_deliver_check && deliver_uncorrectable |-> deliver_resp != RESP_OKAY)
+  else $error("uncorrectable line buffer word delivered with OKAY");
+
+  a_spoiled_fill_not_written :
+  assert property (@(posedge clk) disable iff (reset)
+      miss_valid && miss_fill |-> !fill_spoiled[INDEX_W'(miss_mshr)])
+  else $error("MSHR %0d wrote an uncorrectable fill to the array", miss_mshr);
+
+  a_uncorrectable_row_poisons :
+  assert property (@(posedge clk) disable iff (reset)
+      xfer_fire && xfer_uncorrectable |=> written_uncorrectable[$past(
+      xfer_entry
+  )])
+  else $error("uncorrectable row of MSHR %0d left without its error", $past(xfer_entry));
 
   a_entry_freed :
   assert property (@(posedge clk) disable iff (reset) !stuck_entry)
