@@ -519,7 +519,11 @@ outstanding). It holds the line, set and way, whether it allocates or
 bypasses, the victim's line and dirty bit, a list of up to four merged reads
 in order (port, reorder slot, beats and an after-write flag), the count of
 reads of other partitions merged after a stash of the owner, and a line
-buffer of 512 data bits and 64 byte enables in a 32 x 576 mnd_ram_1r1w.
+buffer. The line buffer keeps merged write bytes as a row of 512 data bits and
+64 byte enables, stored as nine (72,64) SECDED codewords in a 32 x 648
+mnd_ram_1r1w, and the two fill beats in two 32 x 288 banks of four codewords.
+Codeword k of a row covers bits [64k +: 64] of the row and sits at bits
+[72k +: 72], with its check bits in the top eight.
 
 Merges follow the order reads, writes, reads. A write after a read that
 followed a merged write cannot merge, a bypass-read entry takes reads only,
@@ -542,6 +546,21 @@ response, FIXUP_FILL_ERROR invalidates the way, and merged bytes are written
 to memory with their byte enables once the entry's victim-buffer slot is free.
 The wake pulse fires whenever an entry retires or frees.
 
+Fill beats are encoded as they arrive. A merged write reads its row in S5,
+merges its bytes into the corrected row one cycle later and writes the
+encoded row in the cycle after, so decode and encode never share a cycle. A
+row read while its merge or its write is in flight is forwarded from these
+stages. A double-error word that the write does not cover keeps its data and
+is written with two check bits inverted, so it stays uncorrectable. The
+shared read port corrects the row in the cycle after the read, ahead of the
+registers of the delivery, the fill write and the send to memory. Only one
+row is read per cycle, so the read-outs share one error source of the slice.
+A fill write that finds an uncorrectable word is dropped and
+marks the fill failed, so the entry takes the fill-error path. The send to
+memory passes the row's error flags to the write-back unit, which poisons the
+line when the row leaves. The direct delivery of memory beats does not pass
+through the buffer, so the unloaded miss latency is unchanged.
+
 5.8 Write-back
 --------------
 
@@ -562,8 +581,9 @@ poisoned fill are answered SLVERR, so the MSHR file handles it as a failed
 fill. A whole-line write seen in S5 clears the line's entry, and also marks a
 waiting write-back of that line so that it makes no entry.
 
-Error events of a slice come from seven sources (tag check, two data-array
-pairs, fill responses, write responses, written data and poison entries).
+Error events of a slice come from eight sources (tag check, two data-array
+pairs, fill responses, write responses, written data, poison entries and the
+MSHR line buffer).
 mnd_err_merge registers the first record for the error log together with the
 number of corrected and uncorrectable events of each partition, the kinds
 seen and a several-flag, so the register file counts every event.
@@ -678,10 +698,16 @@ users forward around it. The arrays and their macros are listed below.
      - 4 fakeram7_256x256 per bank (512 rows)
    * - MSHR line buffer
      - slice
-     - 32 x 576
+     - 32 x 648
      - 1R1W
-     - 9 fakeregfile_64x64
-     - 9 fakeregfile_64x64
+     - 15 fakeregfile_32x46
+     - 15 fakeregfile_32x46
+   * - MSHR fill bank (2)
+     - slice
+     - 32 x 288
+     - 1R1W
+     - 7 fakeregfile_32x46 per bank
+     - 7 fakeregfile_32x46 per bank
    * - Victim buffer
      - slice
      - 32 x 648
@@ -695,8 +721,8 @@ users forward around it. The arrays and their macros are listed below.
      - 5 fakeregfile_128x64
      - 5 fakeregfile_128x64
 
-A slice uses 144 macros at full size and 54 in the layout build. With the
-reorder buffers, the full build has 1,172 macros and the layout build 128.
+A slice uses 164 macros at full size and 74 in the layout build. With the
+reorder buffers, the full build has 1,332 macros and the layout build 168.
 Queues, the in-flight table, the poison table and the QoS maps are flops.
 
 9 Budgets

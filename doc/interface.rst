@@ -940,7 +940,8 @@ ERR_UNCORR      Uncorrectable errors (kinds DATA_UNCORR_CLEAN,
 
 Error counts go to the partition recorded with the error. For a data error
 this is the owner of the line concerned, also when it is found on a victim or
-in the victim buffer. A tag or state error is recorded for the partition of the
+in the victim buffer. For an error in an MSHR line buffer it is the partition
+of the request that allocated the MSHR. A tag or state error is recorded for the partition of the
 operation that found it, since the owner field is part of the damaged entry.
 Every error event is counted, including several events of one slice in one
 cycle, so ERR_CORR and ERR_UNCORR equal the number of events of their kinds
@@ -1099,6 +1100,33 @@ errors are counted (section 8.1).
    * - Double-bit error in a victim-buffer word
      - Handled as uncorrectable dirty data leaving the array: the row is
        written as read and the line is poisoned.
+     - ERR_UNCORR
+   * - Single-bit error in an MSHR line-buffer word (fill data or merged
+       write bytes)
+     - Corrected on every read-out that uses the word, which reports
+       DATA_CORR: the delivery of a beat to a waiting read, the fill write
+       into the data array, and the read of the row for a merging partial
+       store, which rewrites the row with fresh check bits. A row sent to
+       memory reports the error when it leaves the victim buffer.
+     - None
+   * - Double-bit error in an MSHR fill word (clean data)
+     - A read that takes the beat gets SLVERR on that transfer.
+       DATA_UNCORR_CLEAN is reported. If the fill write into the data array
+       finds the word, the line is not allocated and the MSHR completes as
+       if memory had answered SLVERR: the way is invalidated, merged write
+       bytes are written to memory with their byte enables, and later reads
+       miss and fetch the line again. No FILL_RESP is logged. A fill word
+       whose bytes are all overwritten by merged writes is not used and not
+       reported.
+     - None
+   * - Double-bit error in an MSHR merged-write word (dirty data)
+     - A read merged after a write gets SLVERR on the transfers of that beat,
+       or of both beats if the word holds the byte enables, and
+       DATA_UNCORR_DIRTY is reported. A later partial store keeps the word
+       uncorrectable and its bytes in that word are lost, unless it covers
+       the whole word. The line is not allocated. The row is written to
+       memory as read and poisoned, as uncorrectable dirty data leaving the
+       array is. A no-allocate write's row is handled the same way.
      - ERR_UNCORR
    * - Memory SLVERR or DECERR on a fill read
      - Waiting reads get that response on the transfers that use the failed
