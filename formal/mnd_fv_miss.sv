@@ -479,7 +479,8 @@ module mnd_fv_miss
         .xfer_valid      (xfer_valid),
         .xfer_ready      (xfer_ready),
         .xfer_entry      (xfer_entry),
-        .write_busy      (write_busy)
+        .write_busy      (write_busy),
+        .fill_spoiled    (u_mshr.fill_spoiled_q)
     );
   end
 

@@ -45,7 +45,9 @@ module mnd_fv_mshr_props
     input logic                 xfer_valid,
     input logic                 xfer_ready,
     input logic [  INDEX_W-1:0] xfer_entry,
-    input logic [NUM_MSHRS-1:0] write_busy
+    input logic [NUM_MSHRS-1:0] write_busy,
+    // Fills whose line-out found an uncorrectable word
+    input logic [NUM_MSHRS-1:0] fill_spoiled
 );
 
   // ==========================================================================
@@ -130,6 +132,9 @@ module mnd_fv_mshr_props
           if (mem_r_last) begin
             fill_owed_q[entry] <= 1'b0;
           end
+        end
+        if (fill_spoiled[entry]) begin
+          fill_error_q[entry] <= 1'b1;
         end
         if (fill_done && INDEX_W'(fill_done_mshr) == INDEX_W'(entry)) begin
           fill_written_q[entry] <= 1'b1;

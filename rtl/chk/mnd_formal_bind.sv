@@ -44,7 +44,8 @@ bind mnd_mshr_file mnd_chk_formal_mshr #(
     .xfer_valid      (xfer_valid),
     .xfer_ready      (xfer_ready),
     .xfer_entry      (xfer_entry),
-    .write_busy      (write_busy)
+    .write_busy      (write_busy),
+    .fill_spoiled    (fill_spoiled_q)
 );
 
 // ============================================================================
