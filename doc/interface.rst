@@ -973,6 +973,9 @@ Kind   Name                 Event
 10     MERGE_LOST           Memory error on a fill-error write
 =====  ===================  ==================================================
 
+An error found in an MSHR line buffer is logged with the MSHR's line, set and
+way. The way is not defined for an MSHR that does not allocate.
+
 8.3 Poison table
 ----------------
 
@@ -1107,11 +1110,17 @@ errors are counted (section 8.1).
        DATA_CORR: the delivery of a beat to a waiting read, the fill write
        into the data array, and the read of the row for a merging partial
        store, which rewrites the row with fresh check bits. A row sent to
-       memory reports the error when it leaves the victim buffer.
+       memory reports the error when it leaves the victim buffer. A read-out
+       reports one event however many words it corrects, and only the
+       uncorrectable one if it also finds an uncorrectable word.
      - None
    * - Double-bit error in an MSHR fill word (clean data)
-     - A read that takes the beat gets SLVERR on that transfer.
-       DATA_UNCORR_CLEAN is reported. If the fill write into the data array
+     - A read that takes the beat from the buffer gets SLVERR on that
+       transfer and is not refetched, unlike a read of a clean line in the
+       data array. DATA_UNCORR_CLEAN is reported. A read takes the beat from
+       the buffer when the beat is already there as the read merges, or when
+       it is not the first read waiting for the beat. The first one normally
+       takes it directly from memory. If the fill write into the data array
        finds the word, the line is not allocated and the MSHR completes as
        if memory had answered SLVERR: the way is invalidated, merged write
        bytes are written to memory with their byte enables, and later reads
@@ -1124,9 +1133,12 @@ errors are counted (section 8.1).
        or of both beats if the word holds the byte enables, and
        DATA_UNCORR_DIRTY is reported. A later partial store keeps the word
        uncorrectable and its bytes in that word are lost, unless it covers
-       the whole word. The line is not allocated. The row is written to
-       memory as read and poisoned, as uncorrectable dirty data leaving the
-       array is. A no-allocate write's row is handled the same way.
+       the whole word (all 64 bytes for the byte-enable word). When the fill
+       is written, the line is not allocated. The row, data and byte enables
+       alike, is written to memory as read and poisoned, as uncorrectable
+       dirty data leaving the array is. A no-allocate write's row is handled
+       the same way. The row of an allocating MSHR is used only once a write
+       has merged into it, so an error in it before then has no effect.
      - ERR_UNCORR
    * - Memory SLVERR or DECERR on a fill read
      - Waiting reads get that response on the transfers that use the failed
