@@ -56,6 +56,18 @@ function automatic string victim_ram(int slice);
   return {slice_scope(slice), ".u_writeback.u_victim_buffer"};
 endfunction
 
+// MSHR rows are indexed by the MSHR, which is also the memory ID of its fill.
+// The merged-write row holds nine codewords, codeword 0 for the byte enables
+// and codeword 1 + j for line bytes [8j +: 8]. A fill bank row holds the four
+// codewords of one beat.
+function automatic string mshr_line_ram(int slice);
+  return {slice_scope(slice), ".u_mshr.u_buffer.u_line_buffer"};
+endfunction
+
+function automatic string mshr_fill_ram(int slice, int beat);
+  return $sformatf("%s.u_mshr.u_buffer.g_bank[%0d].u_fill_bank", slice_scope(slice), beat);
+endfunction
+
 function automatic int unsigned data_row(int set, int way);
   return (set >> 1) * NUM_WAYS + way;
 endfunction
@@ -153,6 +165,15 @@ function automatic ram_row_t peek_state_row(int slice, int set);
   return mnd_inject_pkg::ram_peek(state_ram(slice), set);
 endfunction
 
+// A buffer with one row per MSHR
+function automatic void check_buffer_ram(string ram);
+  if (!mnd_inject_pkg::ram_exists(ram)) tb_error({"injection: no buffer rows at ", ram});
+  else if (mnd_inject_pkg::ram_depth(ram) < NUM_MSHRS) begin
+    tb_error($sformatf("injection: %s has %0d rows, %0d expected", ram,
+                       mnd_inject_pkg::ram_depth(ram), NUM_MSHRS));
+  end
+endfunction
+
 // Every array the helpers name must be reachable, or no injection can run
 function automatic void check_inject_paths();
   for (int slice = 0; slice < NUM_SLICES; slice++) begin
@@ -170,12 +191,40 @@ function automatic void check_inject_paths();
                                                               tag_ram(slice)});
     if (!mnd_inject_pkg::ram_exists(state_ram(slice))) tb_error({"injection: no state rows at ",
                                                                 state_ram(slice)});
+    check_buffer_ram(victim_ram(slice));
+    check_buffer_ram(mshr_line_ram(slice));
+    for (int beat = 0; beat < BEATS; beat++) check_buffer_ram(mshr_fill_ram(slice, beat));
   end
 endfunction
 
 // ============================================================================
 // Injection paths
 // ============================================================================
+
+// A flip in a written MSHR row changes exactly its bits, across the tiles of
+// the row, and a second flip restores the row. The warm-up write has left at
+// least one row of the slice written.
+function automatic void check_mshr_row_flip(int slice);
+  string    ram = mshr_line_ram(slice);
+  ram_row_t mask;
+  ram_row_t original;
+  int       row = -1;
+  for (int entry = 0; entry < NUM_MSHRS && row < 0; entry++) begin
+    if (!$isunknown(mnd_inject_pkg::ram_peek(ram, entry))) row = entry;
+  end
+  require(row >= 0, $sformatf("inject_paths: no written MSHR row in slice %0d", slice));
+  if (row < 0) return;
+  mask = codeword_mask(0, 0) | codeword_mask(4, DOUBLE_FIRST, DOUBLE_SECOND) |
+         codeword_mask(WDATA_WORDS - 1, ECC_WORD_W - 1);
+  original = mnd_inject_pkg::ram_peek(ram, row);
+  flip_ram(ram, row, mask);
+  require((mnd_inject_pkg::ram_peek(ram, row) ^ original) === mask,
+          $sformatf("inject_paths: MSHR row %0d changed by %0162h", row,
+                    mnd_inject_pkg::ram_peek(ram, row) ^ original));
+  flip_ram(ram, row, mask);
+  require(mnd_inject_pkg::ram_peek(ram, row) === original,
+          $sformatf("inject_paths: MSHR row %0d not restored", row));
+endfunction
 
 // Every data bank, tag and state array is reachable, and a flip changes
 // exactly the chosen bits of the chosen row and nothing else in the array
@@ -226,6 +275,7 @@ task automatic test_ecc_inject_paths();
     flip_tag(place.slice, place.set, place.way, 0, 1);
     flip_state(place.slice, place.set, place.way, 0);
   end
+  check_mshr_row_flip(place.slice);
   send(1, make_line_read(addr_of(line), 2, 0));
   wait_all_idle();
 endtask
