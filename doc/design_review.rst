@@ -239,3 +239,21 @@ and the test or run that covers it.
        bulk classes, and the MSHR file picks its next fix-up in round robin.
      - core_sched (fix-up between the classes), top_stash_rate,
        top_stash_target (MSHR free bound)
+   * - 26
+     - A bit flips in an MSHR line buffer row while its line waits there.
+       The fill data or merged store bytes reach a reader with OKAY, or the
+       line is written into the array with fresh check bits, so the error
+       is never seen.
+     - Silent data corruption
+     - The merged-write row and the fill beats carry SECDED per 64-bit word.
+       A reader of an uncorrectable word gets SLVERR, a fill that finds one
+       takes the fill-error path, and a row sent to memory poisons its line.
+     - mshr_buffer_ecc, top_ecc_inject_paths (rows reachable)
+   * - 27
+     - A partial store merges into a row word that holds a double error.
+       Encoding the merged word afresh gives it valid check bits, and the
+       damaged bytes pass as good data.
+     - Silent data corruption
+     - The word keeps its data as read and is written with two check bits
+       inverted, unless the store covers the whole word.
+     - mshr_buffer_ecc
