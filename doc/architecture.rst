@@ -548,7 +548,9 @@ The wake pulse fires whenever an entry retires or frees.
 
 Fill beats are encoded as they arrive. A merged write reads its row in S5,
 merges its bytes into the corrected row one cycle later and writes the
-encoded row in the cycle after, so decode and encode never share a cycle. A
+encoded row in the cycle after, so decode and encode never share a cycle.
+The first write into an MSHR that holds no written bytes starts from an empty
+row instead, as an allocation does, and ignores what it read. A
 row read while its merge or its write is in flight is forwarded from these
 stages. A double-error word that the write does not cover keeps its data and
 is written with two check bits inverted, so it stays uncorrectable. The

@@ -14,6 +14,7 @@ module mnd_mshr_buffer
     // Write data from S5
     input logic                     write_valid,
     input logic                     write_fresh,
+    input logic                     write_empty,
     input logic       [INDEX_W-1:0] write_entry,
     input mnd_wdata_t               write_data,
 
@@ -163,13 +164,16 @@ module mnd_mshr_buffer
 
   always_ff @(posedge clk) begin
     if (write_valid) begin
-      modify_fresh_q <= write_fresh;
+      modify_fresh_q <= write_fresh | write_empty;
       modify_entry_q <= write_entry;
       modify_data_q  <= write_data;
     end
   end
 
   // A fresh row starts from zero so that unwritten bytes never carry unknowns.
+  // So does the first write into a row with no written bytes. Its read still
+  // takes the port, which keeps the entry's write flag off the read
+  // arbitration, and an error in the empty row is dropped.
   assign modify_base = modify_fresh_q ? '0 : buffer_row;
   assign modify_keep = modify_fresh_q ? '0 : buffer_double & ~covered_words(modify_data_q.be);
 

@@ -257,6 +257,7 @@ module mnd_mshr_file
       .rst_n               (rst_n),
       .write_valid         (buffer_write),
       .write_fresh         (command_alloc),
+      .write_empty         (command_merge & ~has_write_q[command_entry]),
       .write_entry         (command_alloc ? alloc_entry : command_entry),
       .write_data          (command_write ? command.wdata : '0),
       .fill_valid          (mem_r_valid),

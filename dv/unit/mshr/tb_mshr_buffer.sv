@@ -27,6 +27,7 @@ module tb_mshr_buffer;
   // ==========================================================================
   logic                          write_valid;
   logic                          write_fresh;
+  logic                          write_empty;
   logic        [    INDEX_W-1:0] write_entry;
   mnd_wdata_t                    write_data;
   logic                          fill_valid;
@@ -54,6 +55,7 @@ module tb_mshr_buffer;
       .rst_n               (rst_n),
       .write_valid         (write_valid),
       .write_fresh         (write_fresh),
+      .write_empty         (write_empty),
       .write_entry         (write_entry),
       .write_data          (write_data),
       .fill_valid          (fill_valid),
@@ -278,6 +280,7 @@ module tb_mshr_buffer;
   task automatic idle_inputs();
     write_valid = 1'b0;
     write_fresh = 1'b0;
+    write_empty = 1'b0;
     write_entry = '0;
     write_data  = '0;
     fill_valid  = 1'b0;
@@ -303,6 +306,7 @@ module tb_mshr_buffer;
     // Same entries often, so that reads meet merges in flight
     write_valid = $urandom_range(2) == 0;
     write_fresh = $urandom_range(5) == 0;
+    write_empty = !write_fresh && $urandom_range(5) == 0;
     write_entry = INDEX_W'($urandom_range(NUM_MSHRS - 1));
     write_data  = random_row($urandom_range(9) == 0);
     read_valid  = $urandom_range(1);
@@ -319,7 +323,7 @@ module tb_mshr_buffer;
       reads++;
       if (cycle - row_written[read_entry] < SETTLE) forwarded++;
     end
-    if (write_valid && !write_fresh) begin
+    if (write_valid && !write_fresh && !write_empty) begin
       pending_modify.valid = 1'b1;
       pending_modify.entry = write_entry;
       for (int word = 0; word < WDATA_WORDS; word++) begin
@@ -329,7 +333,8 @@ module tb_mshr_buffer;
       merge_reads++;
     end
 
-    if (write_valid) apply_write(write_entry, write_fresh, write_data);
+    // A write into an empty row starts from zero, whatever the row holds
+    if (write_valid) apply_write(write_entry, write_fresh || write_empty, write_data);
     if (fill_valid) begin
       fill_model[fill_entry][fill_beat] = fill_data;
       for (int word = 0; word < WORDS_PER_BEAT; word++) fill_flips[fill_entry][fill_beat][word] = 0;
