@@ -1134,10 +1134,10 @@ errors are counted (section 8.1).
        DATA_UNCORR_DIRTY is reported. A later partial store keeps the word
        uncorrectable and its bytes in that word are lost, unless it covers
        the whole word (all 64 bytes for the byte-enable word). Either way the
-       store reports DATA_UNCORR_DIRTY. When the fill
-       is written, the line is not allocated. The row, data and byte enables
-       alike, is written to memory as read and poisoned, as uncorrectable
-       dirty data leaving the array is. A no-allocate write's row is handled
+       store reports DATA_UNCORR_DIRTY. When the fill is written, the line is
+       not allocated. The row, data and byte enables alike, is written to
+       memory as read and poisoned, as uncorrectable dirty data leaving the
+       array is. A no-allocate write's row is handled
        the same way. The row of an allocating MSHR is used only once a write
        has merged into it, and the first write starts from an empty row, so
        an error in the row before then has no effect.
