@@ -512,9 +512,19 @@ or one resource, or states that the order is free.
        it. An operation that meets a selected line with a fill or a hit in
        progress waits for it. Section 7.3 gives the completion guarantee.
    * - Uncorrectable error on a clean line against younger requests
-     - The read that finds the error is turned into a refetch in its own
-       place in the order. Younger requests to the line wait behind it and
-       then merge into the refetch, so nothing is reordered.
+     - The read or partial store that finds the error is turned into a
+       refetch in its own place in the order. Younger requests to the line
+       wait behind it and then merge into the refetch, so nothing is
+       reordered.
+   * - Refetched store against the requests around it
+     - The store's B is sent when the store is serialized, before the error
+       is found. Its bytes are the first merged write of the refetch's MSHR,
+       so a full-line write serialized after the store, which waits for the
+       fix-up, merges over them. Reads merged behind the store get the
+       memory's data with the store's bytes and the later merged writes. A
+       write that arrives after such a read waits until the MSHR retires. If
+       the refetch fill fails, the store is handled as a merged write of a
+       failed fill.
    * - Write-back against refetch
      - A miss to a line whose write-back is not yet acknowledged issues its
        fill read only after the write-back's B, and returns the written-back
@@ -589,6 +599,11 @@ A testbench matches the records to AXI transactions by (port, AXI ID, line)
 in order, applies each write's bytes at its record and takes each read's
 expected data at its record.
 
+A refetch fix-up (op OP_FIXUP, outcome SER_OTHER) follows the record of the
+hit it refetches and carries that hit's line, port, AXI ID and tag, with
+write set for a store. It matches no transaction, and the hit's own record
+stays its place in the order.
+
 A maintenance visit (op OP_MAINT, outcome SER_OTHER) has the fields below. The
 set of a maintenance record is always line[log2(NUM_SETS)-1:0]. Fields not
 listed are zero. Section 7.2 defines which lines a visit handles.
@@ -640,9 +655,11 @@ With an active way mask of zero, all misses of the partition are bypasses.
 ------------------------
 
 A commit that changes an active setting, a change of CTRL.PART_EN and a region
-remap each start a new admission generation. STATUS.GEN toggles once the change
-is made and no transaction of the previous generation is outstanding, so two
-quick changes never mix generations. STATUS.DRAIN_BUSY is high while any port
+remap each start a new admission generation. STATUS.GEN toggles when the change
+is made, provided no transaction admitted two generations back is still
+outstanding. Otherwise the toggle waits until those transactions have
+completed, so at most two generations are outstanding and two quick changes
+never mix them. STATUS.DRAIN_BUSY is high while any port
 has outstanding transactions admitted under a generation other than the
 current one. Work that must follow a change (the reclaim walk of section 6.4,
 the clean step of a remap) starts only after GEN has toggled and DRAIN_BUSY is
@@ -653,12 +670,12 @@ completed.
 ---------------------------
 
 A miss allocates only in ways of its partition's stamped way mask. With
-CTRL.PART_EN set, a way is a candidate only if it is also invalid or holds a
-line owned by the requesting partition. Any partition hits in any way. Each
+PART_EN set in its stamp, a way is a candidate only if it is also invalid or
+holds a line owned by the requesting partition. Any partition hits in any way. Each
 line records its owner partition at allocation, also while PART_EN is clear.
 
-While PART_EN is set, no request of one partition evicts a line owned by
-another partition. This holds through mask changes. When a commit removes ways
+No request stamped with PART_EN set evicts a line owned by another
+partition. This holds through mask changes. When a commit removes ways
 from a partition's active mask, or PART_EN changes from 0 to 1, the block runs
 a reclaim walk once GEN has toggled and DRAIN_BUSY is low. The walk visits
 every set of every slice like a maintenance operation (section 7) and
@@ -993,7 +1010,8 @@ SLVERR. Otherwise the read is served as a miss whose fill answers SLVERR, so
 the line is never allocated from memory while it is poisoned. The fill read of a
 line always waits for the write-back of that line and is checked against the
 table when it is issued, so a read serialized after the eviction but before
-the entry also returns SLVERR.
+the entry also returns SLVERR. A fill answered SLVERR by the table is not a
+memory error and reports no FILL_RESP.
 
 A write that covers the whole line clears the entry in its serialization
 cycle, whether it hits, allocates, merges or bypasses, and reads serialized
@@ -1002,7 +1020,7 @@ write-back of its line is still waiting, no entry is made for that write-back.
 Partial writes are performed and leave the entry. A partial write of a line
 that is not cached is served as a miss whose fill answers SLVERR, so its bytes
 are written to memory with their byte enables as for a failed fill (section
-9). Each fill answered SLVERR this way is also reported as FILL_RESP.
+9).
 
 When the table is full, the line is written back without an entry,
 ERR_POISON_FULL is logged and IRQ_STATUS.POISON_FULL is set. The next
@@ -1069,7 +1087,18 @@ errors are counted (section 8.1).
      - None
    * - Double-bit error in a data word of a clean line, partial store hit
      - The line is invalidated and the store becomes an allocating miss that
-       merges with a refetch.
+       merges with a refetch. The store keeps its place in the order (its
+       record has outcome SER_HIT and it counts as HIT), and its B is OKAY. A
+       refetch fix-up, as for a read hit, gives the way to an MSHR with the
+       fill pending and the store's bytes merged, so the way is filled with the
+       memory's data under those bytes and is dirty. Later reads return that
+       data with OKAY, and nothing is poisoned. A partial store to a clean line
+       reads every beat that it does not write whole, including a beat it does
+       not touch, and an uncorrectable word in any of them turns the store into
+       this refetch, also when the store covers the word. A single-bit error
+       found in a beat that the store does not touch is not reported and is
+       left to the next read, which corrects it and asks for a scrub.
+       DATA_UNCORR_CLEAN is reported once, by the store that finds the word.
      - None
    * - Double-bit error in a data word of a dirty line, read hit
      - The read returns SLVERR for that line request. The line stays valid
@@ -1213,12 +1242,13 @@ victim buffers, reorder buffers
 
 After reset each slice sweeps its tag and state arrays, writing one set
 invalid per cycle. The sweep takes NUM_SETS cycles (512 at full size, 64 in
-the layout build), and all slices sweep in parallel. STATUS.INIT_DONE rises no
-later than NUM_SETS + 6 cycles after rst_n rises. ARREADY and AWREADY stay low
-until then, so an AR or AW presented in the first cycle after reset is
-accepted only after INIT_DONE and then completes normally. Such an AR or AW is
-accepted NUM_SETS + 3 cycles after rst_n rises (515 cycles at full size, 67
-in the layout build).
+the layout build), and all slices sweep in parallel. Cycles after reset are
+counted from the first rising edge of clk at which rst_n is sampled high,
+which is cycle 0. STATUS.INIT_DONE rises no later than cycle NUM_SETS + 6.
+ARREADY and AWREADY stay low until then, so an AR or AW presented in the first
+cycle after reset is accepted only after INIT_DONE and then completes
+normally. Such an AR or AW is accepted at the edge of cycle NUM_SETS + 3 (515
+at full size, 67 in the layout build).
 
 11 Register map
 ===============

@@ -25,6 +25,10 @@ class mnd_maint_model;
   // lines in the cache; a line outside the cache has the image's value
   line_data_t            committed      [ line_addr_t];
 
+  // Lines in the cache a write request reached since their allocation or
+  // write-back, which the block holds dirty even when no byte changed
+  bit                    written        [ line_addr_t];
+
   // Lines invalidated at a visit and not allocated since, with the cycle
   longint                dropped_at     [ line_addr_t];
 
@@ -74,9 +78,15 @@ class mnd_maint_model;
   int unsigned           dirty_lost;
   int unsigned           unknown_records;
 
+  // Set of a walk that was visited more often than its lines allow, which
+  // ends the test, since a walk that restarts keeps producing records
+  bit                    runaway;
+  int unsigned           unknown_visits [int unsigned];
+
   function new(mnd_ref_model owner);
     model = owner;
     walk  = WALK_NONE;
+    runaway = 1'b0;
     clear_stats();
   endfunction
 
@@ -180,6 +190,9 @@ class mnd_maint_model;
                dropped_at[rec.line]
                ));
     end
+    if (rec.write && (rec.outcome == SER_HIT || rec.outcome == SER_MISS_MERGE)) begin
+      written[rec.line] = 1'b1;
+    end
     if (rec.outcome != SER_MISS_ALLOC) return;
 
     // The victim leaves the cache, written back if dirty
@@ -188,8 +201,11 @@ class mnd_maint_model;
       if (where.exists(victim) && where[victim] == key) begin
         where.delete(victim);
         committed.delete(victim);
+        written.delete(victim);
       end
     end
+    if (rec.write) written[rec.line] = 1'b1;
+    else written.delete(rec.line);
     resident[key].line  = rec.line;
     resident[key].owner = int'(rec.part);
     if (!where.exists(rec.line)) committed[rec.line] = model.read_line(rec.line);
@@ -242,14 +258,39 @@ class mnd_maint_model;
 
     if (walk == WALK_NONE) begin
       // A walk the test did not announce, such as a reclaim after another
-      // test's mask change; the set's ways are no longer known
+      // test's mask change; the set's ways are no longer known.  Since the
+      // last APB write at most a reclaim walk, a second one, a remap's two
+      // walks and a maintenance operation can run.
       unknown_records++;
+      unknown_visits[set_key] = unknown_visits.exists(set_key) ? unknown_visits[set_key] + 1 : 1;
+      if (unknown_visits[set_key] > 5 * model.lines.num_ways) begin
+        tb_error($sformatf(
+                 "model: walks nobody announced visited slice %0d set %0d %0d times since the last APB write, at cycle %0d",
+                 slice,
+                 set,
+                 unknown_visits[set_key],
+                 cycle
+                 ));
+        runaway = 1'b1;
+      end
       for (int way = 0; way < MAX_WAYS; way++) forget(way_key(slice, set, way));
       return;
     end
     records++;
     first = !visited.exists(set_key);
     visited[set_key] = first ? 1 : visited[set_key] + 1;
+    if (visited[set_key] > visit_limit()) begin
+      tb_error($sformatf(
+               "model: %s visited slice %0d set %0d %0d times at cycle %0d, at most %0d allowed",
+               describe(),
+               slice,
+               set,
+               visited[set_key],
+               cycle,
+               visit_limit()
+               ));
+      runaway = 1'b1;
+    end
     visit_cycle[set_key] = cycle;
     check_record(slice, set, rec, cycle);
     if (walk == WALK_MAINT && kind == MAINT_BY_SET_WAY && (slice != sel_slice || set != sel_set))
@@ -281,6 +322,13 @@ class mnd_maint_model;
           drop(key, cycle);
         end else if (is_dirty(line) && !(rec.write && rec.line == line)) begin
           awaiting_write[key] = line;
+        end else if (written.exists(line) && where.exists(line) &&
+                     !(rec.write && rec.line == line)) begin
+          // Written without a byte changing: the block may write it back at a
+          // later visit, which memory does not tell apart, or drop it now
+          if (versions.exists(line) && !visit_version.exists(line)) begin
+            visit_version[line] = versions[line].size() - 1;
+          end
         end else begin
           if (versions.exists(line) && !visit_version.exists(line)) begin
             visit_version[line] = versions[line].size() - 1;
@@ -291,6 +339,15 @@ class mnd_maint_model;
     end
 
     if (rec.write) write_back(slice, set, rec, cycle);
+  endfunction
+
+  // Each visit writes back at most one dirty line, and the next visit of the
+  // set looks only at the ways above it, so a walk visits a set at most once
+  // per way.  A remap cleans two ranges, and a reclaim walk can be followed
+  // by a second one for a change made while it ran.
+  function int unsigned visit_limit();
+    int unsigned walks = walk == WALK_MAINT ? 1 : 2;
+    return walks * model.lines.num_ways;
   endfunction
 
   // A dirty line leaves through its own record.  A way whose content the
@@ -335,6 +392,7 @@ class mnd_maint_model;
     lines_written++;
     if (versions.exists(line)) visit_version[line] = versions[line].size() - 1;
     committed[line] = model.read_line(line);
+    written.delete(line);
     if (op != MAINT_CLEAN) drop(key, cycle);
   endfunction
 
@@ -371,6 +429,7 @@ class mnd_maint_model;
     if (where.exists(resident[key].line) && where[resident[key].line] == key) begin
       where.delete(resident[key].line);
       committed.delete(resident[key].line);
+      written.delete(resident[key].line);
     end
     resident.delete(key);
   endfunction
@@ -445,12 +504,25 @@ class mnd_maint_model;
   function bit needs_visit(int slice, int set);
     int unsigned sets = model.num_sets;
     if (walk == WALK_MAINT && kind == MAINT_BY_SET_WAY) return slice == sel_slice && set == sel_set;
-    if (walk == WALK_MAINT && kind == MAINT_BY_RANGE) begin
-      if (limit < base) return 1'b0;
-      if (limit - base >= line_addr_t'(sets)) return 1'b1;
-      return (set + sets - int'(base % sets)) % sets <= int'(limit - base);
+    if (walk == WALK_MAINT && kind == MAINT_BY_RANGE) return range_visits(base, limit, set);
+
+    // A remap cleans the pages of each enabled entry as a range
+    if (walk == WALK_REMAP) begin
+      for (int r = 0; r < 2; r++) begin
+        line_addr_t first = line_addr_t'(page_lo[r]) << (12 - LINE_OFFSET_W);
+        line_addr_t last = ((line_addr_t'(page_hi[r]) + 1) << (12 - LINE_OFFSET_W)) - 1;
+        if (page_on[r] && range_visits(first, last, set)) return 1'b1;
+      end
+      return 1'b0;
     end
     return 1'b1;
+  endfunction
+
+  function bit range_visits(line_addr_t first, line_addr_t last, int set);
+    int unsigned sets = model.num_sets;
+    if (last < first) return 1'b0;
+    if (last - first >= line_addr_t'(sets)) return 1'b1;
+    return (set + sets - int'(first % sets)) % sets <= int'(last - first);
   endfunction
 
   // No line the records placed sits in a way outside its owner's mask
@@ -501,9 +573,11 @@ class mnd_maint_model;
     resident.delete();
     where.delete();
     committed.delete();
+    written.delete();
     dropped_at.delete();
     versions.delete();
     visit_version.delete();
+    unknown_visits.delete();
     walk = WALK_NONE;
   endfunction
 endclass

@@ -189,6 +189,7 @@ module mnd_slice
   logic         [     NUM_MSHRS-1:0]                  write_busy;
   logic                                               mem_r_valid;
   mnd_mem_r_t                                         mem_r;
+  logic                                               mem_r_poisoned;
   mnd_err_evt_t                                       mshr_err;
   mnd_err_evt_t                                       mshr_buffer_err;
   logic                                               xfer_corrected;
@@ -235,6 +236,7 @@ module mnd_slice
       .write_busy        (write_busy),
       .mem_r_valid       (mem_r_valid),
       .mem_r             (mem_r),
+      .mem_r_poisoned    (mem_r_poisoned),
       .err               (mshr_err),
       .buffer_err        (mshr_buffer_err)
   );
@@ -285,6 +287,7 @@ module mnd_slice
       .write_busy        (write_busy),
       .mem_r_valid       (mem_r_valid),
       .mem_r             (mem_r),
+      .mem_r_poisoned    (mem_r_poisoned),
       .write_err         (write_err),
       .data_err          (written_data_err),
       .poison_err        (poison_err)
