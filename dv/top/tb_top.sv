@@ -754,6 +754,7 @@ module tb_top
   `include "tests/mnd_test_stash.svh"
   `include "tests/mnd_test_ecc_inject.svh"
   `include "tests/mnd_test_ecc.svh"
+  `include "tests/mnd_test_ecc_race.svh"
 
   initial begin
     string test_name;

@@ -842,6 +842,6 @@ task automatic run_ecc_case(string name, output bit known);
     "ecc_poison_full":   test_ecc_poison_full();
     "ecc_wb_error":      test_ecc_wb_error();
     "ecc_victim_buffer": test_ecc_victim_buffer();
-    default:             known = 1'b0;
+    default:             run_ecc_race_case(name, known);
   endcase
 endtask

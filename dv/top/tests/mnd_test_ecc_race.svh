@@ -1,0 +1,313 @@
+// ============================================================================
+// mnd_test_ecc_race.svh : refetch races and scrub counts
+// ============================================================================
+
+// ============================================================================
+// Slice arrivals
+// ============================================================================
+
+// Requests of one watched line as they reach a slice. Arrival distance equals
+// S4 distance while the queues are empty, so a test can tell which race its
+// stimulus produced.
+typedef struct {
+  longint cycle;
+  int     port;
+  bit     write;
+} arrival_t;
+
+line_addr_t watched_line;
+bit         watching = 1'b0;
+arrival_t   arrivals[$];
+
+always @(posedge clk) begin
+  if (rst_n && watching) begin
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      if (request_valid[s] === 1'b1 && request[s].line == watched_line) begin
+        arrival_t seen;
+        seen.cycle = cycle;
+        seen.port  = int'(request[s].port);
+        seen.write = request[s].write;
+        arrivals.push_back(seen);
+      end
+    end
+  end
+end
+
+function automatic void watch(line_addr_t line);
+  watched_line = line;
+  arrivals.delete();
+  watching = 1'b1;
+endfunction
+
+// First arrival of a port and kind, or -1
+function automatic longint arrival_of(int port, bit write);
+  foreach (arrivals[i]) begin
+    if (arrivals[i].port == port && arrivals[i].write == write) return arrivals[i].cycle;
+  end
+  return -1;
+endfunction
+
+// Cycles from send() to the slice for a lone request of each port and kind
+int send_latency[MAX_PORTS][2];
+
+task automatic measure_send_latency(int port, bit write);
+  line_addr_t line = fresh_line();
+  mnd_axi_txn txn = write ? make_line_write(addr_of(line), 1, ANY_WAY_PART) :
+      make_line_read(addr_of(line), 2, ANY_WAY_PART);
+  longint start;
+  wait_all_idle();
+  watch(line);
+  @(posedge clk);
+  start = cycle;
+  send(port, txn);
+  wait_txn(txn);
+  watching = 1'b0;
+  send_latency[port][write] = int'(arrival_of(port, write) - start);
+  require(arrival_of(port, write) >= 0, $sformatf(
+          "send latency: %s of port %0d never reached a slice", write ? "write" : "read", port));
+endtask
+
+// Requests sent so that they reach the slice at the given offsets
+typedef struct {
+  int         port;
+  mnd_axi_txn txn;
+  int         offset;
+} timed_send_t;
+
+task automatic send_timed(timed_send_t sends[$]);
+  int     lead = 0;
+  longint due[$];
+  bit     sent[$];
+  int     left = sends.size();
+  foreach (sends[i]) begin
+    int latency = send_latency[sends[i].port][sends[i].txn.write];
+    if (latency - sends[i].offset > lead) lead = latency - sends[i].offset;
+  end
+  @(posedge clk);
+  foreach (sends[i]) begin
+    due.push_back(cycle + lead + sends[i].offset - send_latency[sends[i].port][sends[i].txn.write]);
+    sent.push_back(1'b0);
+  end
+  while (left > 0) begin
+    foreach (sends[i]) begin
+      if (!sent[i] && cycle >= due[i]) begin
+        send(sends[i].port, sends[i].txn);
+        sent[i] = 1'b1;
+        left--;
+      end
+    end
+    if (left > 0) @(posedge clk);
+  end
+endtask
+
+// ============================================================================
+// Clean-line refetch against a racing full-line write
+// ============================================================================
+
+// A read hit finds an uncorrectable word of a clean line, and a full-line
+// write of another port reaches the slice 1 to 4 cycles later, before the
+// error is known. The read is refetched in its own place and answers the
+// memory's old data, the write is kept, and a later read returns it. A second
+// read merges behind the write or between the two. The arrivals are measured,
+// and every distance of every variant must have been produced.
+task automatic test_ecc_refetch_race();
+  localparam int VARIANTS = 3;
+  localparam int DISTANCES = 4;
+  bit reached[VARIANTS][DISTANCES+1];
+  ecc_setup();
+  foreach (reached[v, d]) reached[v][d] = 1'b0;
+  for (int port = 1; port <= 3; port++) begin
+    measure_send_latency(port, 1'b0);
+    measure_send_latency(port, 1'b1);
+  end
+  clear_err_state();
+
+  for (int round = 0; round < VARIANTS * DISTANCES; round++) begin
+    line_addr_t  lines[$];
+    line_addr_t  line;
+    int          variant = round % VARIANTS;
+    int          distance = 1 + round / VARIANTS;
+    string       where = $sformatf("refetch_race round %0d (variant %0d, distance %0d)", round,
+                                   variant, distance);
+    mnd_axi_txn  first;
+    mnd_axi_txn  second;
+    mnd_axi_txn  write;
+    timed_send_t sends[$];
+    int unsigned memory_reads;
+    longint      first_at;
+    longint      second_at;
+    longint      write_at;
+    int          reached_distance;
+
+    fresh_set_lines(round % NUM_SLICES, 8 + 4 * round, 1, lines);
+    line = lines[0];
+    place_in_way0(line, 1'b0, where);
+    inject_double(line, 0, round % BEATS, (round / 2) % WORDS_PER_BEAT);
+    memory_reads = memory_reads_of(line);
+
+    first  = make_line_read(addr_of(line), 6, ANY_WAY_PART);
+    second = make_line_read(addr_of(line), 8, ANY_WAY_PART);
+    write  = make_line_write(addr_of(line), 7, ANY_WAY_PART);
+    sends.push_back('{port: 1, txn: first, offset: 0});
+    case (variant)
+      0: sends.push_back('{port: 2, txn: write, offset: distance});
+      1: begin
+        sends.push_back('{port: 2, txn: write, offset: distance});
+        sends.push_back('{port: 3, txn: second, offset: distance + 1});
+      end
+      default: begin
+        sends.push_back('{port: 3, txn: second, offset: 1});
+        sends.push_back('{port: 2, txn: write, offset: distance + 1});
+      end
+    endcase
+    watch(line);
+    send_timed(sends);
+    wait_all_idle();
+    watching = 1'b0;
+    settle(60);
+
+    first_at  = arrival_of(1, 1'b0);
+    second_at = arrival_of(3, 1'b0);
+    write_at  = arrival_of(2, 1'b1);
+    reached_distance = variant == 2 ? int'(write_at - second_at) : int'(write_at - first_at);
+    if (variant == 2 && second_at - first_at != 1) reached_distance = -1;
+    if (reached_distance >= 1 && reached_distance <= DISTANCES) begin
+      reached[variant][reached_distance] = 1'b1;
+    end
+    $display("%s: read at %0d, second read at %0d, write at %0d", where, first_at, second_at,
+             write_at);
+
+    foreach (first.rresp[n]) begin
+      require(first.rresp[n] == RESP_OKAY, $sformatf("%s: refetched read beat %0d RRESP %0d",
+                                                     where, n, first.rresp[n]));
+    end
+    if (variant != 0) begin
+      foreach (second.rresp[n]) begin
+        require(second.rresp[n] == RESP_OKAY, $sformatf("%s: merged read beat %0d RRESP %0d",
+                                                        where, n, second.rresp[n]));
+      end
+    end
+    require(write.bresp == RESP_OKAY, $sformatf("%s: write BRESP %0d", where, write.bresp));
+    if (write_at > first_at && first_at >= 0) begin
+      require(memory_reads_of(line) == memory_reads + 1, $sformatf(
+              "%s: %0d memory reads of the line, one refetch expected", where,
+              memory_reads_of(line) - memory_reads));
+    end
+
+    // The write must have survived the refetch
+    read_line_now(3, line, ANY_WAY_PART, RESP_OKAY, {where, " reread"});
+    require(model.poison_tables[model.slice_of(line)].size() == 0, $sformatf(
+            "%s: model poisoned a clean line", where));
+  end
+
+  check_err_state("refetch_race");
+  require(model.expect_irq_uncorr == 1'b0, "refetch_race: a clean-line error raised ERR_UNCORR");
+  for (int v = 0; v < VARIANTS; v++) begin
+    for (int d = 1; d <= DISTANCES; d++) begin
+      require(reached[v][d], $sformatf(
+              "refetch_race: variant %0d never brought the write %0d cycles behind", v, d));
+    end
+  end
+endtask
+
+// ============================================================================
+// Scrub counts
+// ============================================================================
+
+function automatic int unsigned corrections_of(line_addr_t line);
+  int unsigned count = 0;
+  foreach (model.err_events[i]) begin
+    if (model.err_events[i].kind == ERR_DATA_CORR && model.err_events[i].line == line) count++;
+  end
+  return count;
+endfunction
+
+function automatic int unsigned scrubs_of(line_addr_t line);
+  return model.scrub_records.exists(line) ? model.scrub_records[line] : 0;
+endfunction
+
+// Four lines of each slice carry a single-bit error and are read once, all
+// at the same time. At most four scrubs then wait in a slice, so none is
+// dropped: each read is counted once in ERR_CORR and makes exactly one scrub,
+// which rewrites the row. Six lines of one slice read at once may lose up to
+// two scrubs. A lost scrub leaves the error for the next read, which reports
+// and scrubs it again, and no scrub is ever made without a correction.
+task automatic test_ecc_scrub_count();
+  ecc_setup();
+  for (int round = 0; round < 2; round++) begin
+    line_addr_t faulty[$];
+    ram_row_t   original[line_addr_t];
+    int         count = round == 0 ? 4 : 6;
+    int         slices = round == 0 ? NUM_SLICES : 1;
+    string      where = $sformatf("scrub_count round %0d", round);
+    for (int s = 0; s < slices; s++) begin
+      for (int i = 0; i < count; i++) begin
+        line_addr_t lines[$];
+        fresh_set_lines(s, (11 * i + 5 * round + 1) % NUM_SETS, 1, lines);
+        faulty.push_back(lines[0]);
+      end
+    end
+    warm_lines(faulty, round == 0);
+    clear_err_state();
+    foreach (faulty[i]) begin
+      int way = model.cached_way(faulty[i]);
+      original[faulty[i]] = peek_data_row(faulty[i], way, i % BEATS);
+      inject_single(faulty[i], way, i % BEATS, i % WORDS_PER_BEAT, (7 * i + 3) % CODEWORD_W);
+    end
+    @(posedge clk);
+    foreach (faulty[i]) send(i % NUM_PORTS, make_line_read(addr_of(faulty[i]), 20 + i, ANY_WAY_PART));
+    settle();
+
+    foreach (faulty[i]) begin
+      line_addr_t line = faulty[i];
+      require(corrections_of(line) == 1, $sformatf("%s: line %09h corrected %0d times", where,
+                                                   line, corrections_of(line)));
+      require(scrubs_of(line) <= corrections_of(line), $sformatf(
+              "%s: line %09h has %0d scrubs for %0d corrections", where, line, scrubs_of(line),
+              corrections_of(line)));
+      if (round == 0) begin
+        require(scrubs_of(line) == 1, $sformatf("%s: line %09h has %0d scrubs, one expected",
+                                                where, line, scrubs_of(line)));
+      end
+    end
+    if (round == 1) begin
+      int unsigned scrubbed = 0;
+      foreach (faulty[i]) scrubbed += scrubs_of(faulty[i]);
+      require(scrubbed >= 4, $sformatf("%s: %0d scrubs for %0d corrections, four wait", where,
+                                       scrubbed, faulty.size()));
+    end
+    check_err_state(where);
+
+    // Lines whose scrub was lost are corrected and scrubbed by the next read
+    foreach (faulty[i]) begin
+      if (scrubs_of(faulty[i]) == 0) begin
+        read_line_now(i % NUM_PORTS, faulty[i], ANY_WAY_PART, RESP_OKAY, {where, " reread"});
+        require(corrections_of(faulty[i]) == 2 && scrubs_of(faulty[i]) == 1, $sformatf(
+                "%s: line %09h reread with %0d corrections and %0d scrubs", where, faulty[i],
+                corrections_of(faulty[i]), scrubs_of(faulty[i])));
+      end
+    end
+    settle(60);
+    foreach (faulty[i]) begin
+      line_addr_t line = faulty[i];
+      require(!model.data_faults.exists(line), $sformatf("%s: line %09h still holds its fault",
+                                                         where, line));
+      require(peek_data_row(line, model.cached_way(line), i % BEATS) === original[line], $sformatf(
+              "%s: row of line %09h not rewritten by its scrub", where, line));
+    end
+    check_err_state({where, " after rereads"});
+  end
+endtask
+
+// ============================================================================
+// Dispatch
+// ============================================================================
+
+task automatic run_ecc_race_case(string name, output bit known);
+  known = 1'b1;
+  case (name)
+    "ecc_refetch_race": test_ecc_refetch_race();
+    "ecc_scrub_count":  test_ecc_scrub_count();
+    default:            known = 1'b0;
+  endcase
+endtask
