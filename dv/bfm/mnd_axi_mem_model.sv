@@ -298,6 +298,10 @@ module mnd_axi_mem_model
         for (int i = 0; i < read_jobs.size(); i++) begin
           if (read_jobs[i].serial == r_serial) begin
             read_jobs[i].beat++;
+            if (read_jobs[i].beat == 1 && state.beat_hold.exists(line_of(read_jobs[i].addr))) begin
+              read_jobs[i].ready_cycle = cycle + state.beat_hold[line_of(read_jobs[i].addr)];
+              state.beat_hold.delete(line_of(read_jobs[i].addr));
+            end
             if (read_jobs[i].beat > read_jobs[i].len) begin
               read_ids_open[read_jobs[i].id]--;
               read_jobs.delete(i);

@@ -340,6 +340,8 @@ package mnd_tb_pkg;
     mnd_resp_e   read_error        [line_addr_t];
     mnd_resp_e   write_error       [line_addr_t];
     int unsigned commit_delay      [line_addr_t];
+    // Cycles the rest of the next read of a line waits after its first beat
+    int unsigned beat_hold         [line_addr_t];
 
     // Observations
     int unsigned reads                            = 0;

@@ -44,6 +44,7 @@ data_fault_t  data_faults       [ line_addr_t];
 tag_fault_t   tag_faults        [int unsigned] [$];
 line_addr_t   poison_tables     [  MAX_SLICES] [$];
 bit           data_unknown      [ line_addr_t];
+logic [BEATS-1:0] buffer_error_beats[line_addr_t];
 bit           scrub_due         [ line_addr_t];
 int unsigned  scrub_records     [ line_addr_t];
 err_event_t   err_events        [           $];
@@ -63,6 +64,7 @@ function void ecc_reset();
   tag_faults.delete();
   foreach (poison_tables[s]) poison_tables[s].delete();
   data_unknown.delete();
+  buffer_error_beats.delete();
   scrub_due.delete();
   scrub_records.delete();
   err_events.delete();
@@ -242,6 +244,39 @@ function void inject_victim_fault(int slice, int set, int way, line_addr_t line,
   data_unknown[line] = 1'b1;
 endfunction
 
+// An MSHR line buffer holds an uncorrectable word of the line: reads
+// serialized from now on take the damaged beats from the buffer
+function void expect_buffer_error(line_addr_t line, logic [BEATS-1:0] beats);
+  buffer_error_beats[line] = beats;
+endfunction
+
+function void clear_buffer_error(line_addr_t line);
+  buffer_error_beats.delete(line);
+endfunction
+
+// A fill that its buffer spoiled leaves the line uncached
+function void fill_dropped(line_addr_t line);
+  longint key = find_cached(slice_of(line), line);
+  if (key >= 0) cached.delete(int'(key));
+  lines.forget_line(slice_of(line), line);
+endfunction
+
+// The row of a spoiled merge went to memory as read: the line is poisoned,
+// or reported as not recorded when the slice's table is full
+function void buffer_row_poisoned(int slice, int owner, line_addr_t line, int set, int way,
+                                  longint cycle);
+  log_event(ERR_DATA_UNCORR_DIRTY, slice, owner, line, set, way, cycle);
+  data_unknown[line] = 1'b1;
+  if (is_poisoned(slice, line)) return;
+  if (poison_tables[slice].size() < POISON_ENTRIES) begin
+    poison_tables[slice].push_back(line);
+    log_event(ERR_POISON_ENTER, slice, owner, line, set, way, cycle);
+    if (poison_tables[slice].size() == POISON_ENTRIES) expect_irq_poison_full = 1'b1;
+  end else begin
+    log_event(ERR_POISON_FULL, slice, owner, line, set, way, cycle);
+  end
+endfunction
+
 // ============================================================================
 // Serialization
 // ============================================================================
@@ -358,6 +393,7 @@ function void ecc_request(int slice, mnd_ser_t rec, mnd_model_visit visit, longi
                ));
     end
     visit.data_unknown = data_unknown.exists(rec.line);
+    if (buffer_error_beats.exists(rec.line)) visit.error_beats = buffer_error_beats[rec.line];
   end else if (rec.full) begin
     for (int i = 0; i < poison_tables[slice].size(); i++) begin
       if (poison_tables[slice][i] == rec.line) begin

@@ -26,6 +26,7 @@ package mnd_ref_model_pkg;
     mnd_resp_e        expect_resp;
     longint           ser_cycle;
     mnd_resp_e        ecc_resp;
+    logic [BEATS-1:0] error_beats;
     bit               data_unknown;
     bit               write_lost;
 
@@ -42,6 +43,7 @@ package mnd_ref_model_pkg;
       expect_resp = RESP_OKAY;
       ser_cycle   = -1;
       ecc_resp    = RESP_OKAY;
+      error_beats = '0;
       data_unknown = 1'b0;
       write_lost  = 1'b0;
     endfunction
@@ -524,6 +526,7 @@ package mnd_ref_model_pkg;
       beat_strb_t     lanes;
       beat_data_t     expected;
       beat_data_t     mask;
+      mnd_resp_e      expected_resp;
 
       if (read_open[port][id].size() == 0) begin
         tb_error(
@@ -549,6 +552,7 @@ package mnd_ref_model_pkg;
       address = txn.beat_addr(n);
       lanes   = transfer_lanes(address, txn.size);
       if (n == 0) txn.first_cycle = cycle;
+      expected_resp = visit.error_beats[address[LINE_OFFSET_W-1]] ? RESP_SLVERR : visit.expect_resp;
 
       if (!visit.serialized) begin
         tb_error($sformatf(
@@ -559,18 +563,18 @@ package mnd_ref_model_pkg;
                  cycle
                  ));
       end else begin
-        if (resp != visit.expect_resp) begin
+        if (resp != expected_resp) begin
           tb_error($sformatf(
                    "model: %s beat %0d RRESP %0d, expected %0d (outcome %s, cycle %0d)",
                    txn.describe(),
                    n,
                    resp,
-                   visit.expect_resp,
+                   expected_resp,
                    visit.outcome.name(),
                    cycle
                    ));
         end
-        if (visit.expect_resp == RESP_OKAY && !visit.data_unknown) begin
+        if (expected_resp == RESP_OKAY && !visit.data_unknown) begin
           expected = visit.snapshot[address[LINE_OFFSET_W-1]*DATA_W+:DATA_W];
           for (int lane = 0; lane < STRB_W; lane++) mask[lane*8+:8] = {8{lanes[lane]}};
           if (((data ^ expected) & mask) != '0) begin

@@ -56,6 +56,18 @@ function automatic string victim_ram(int slice);
   return {slice_scope(slice), ".u_writeback.u_victim_buffer"};
 endfunction
 
+// MSHR rows are indexed by the MSHR, which is also the memory ID of its fill.
+// The merged-write row holds nine codewords, codeword 0 for the byte enables
+// and codeword 1 + j for line bytes [8j +: 8]. A fill bank row holds the four
+// codewords of one beat.
+function automatic string mshr_line_ram(int slice);
+  return {slice_scope(slice), ".u_mshr.u_buffer.u_line_buffer"};
+endfunction
+
+function automatic string mshr_fill_ram(int slice, int beat);
+  return $sformatf("%s.u_mshr.u_buffer.g_bank[%0d].u_fill_bank", slice_scope(slice), beat);
+endfunction
+
 function automatic int unsigned data_row(int set, int way);
   return (set >> 1) * NUM_WAYS + way;
 endfunction

@@ -422,14 +422,17 @@ task automatic prepare_sources(int round, ref slice_sources_t sources[NUM_SLICES
     line_place_t place = place_of(sources[s].line[SOURCE_TAG]);
     line_addr_t fill = sources[s].line[SOURCE_FILL];
     line_addr_t writeback = sources[s].line[SOURCE_WRITEBACK];
+    mnd_mem_state memory;
     inject_single(sources[s].line[SOURCE_PAIR0], model.cached_way(sources[s].line[SOURCE_PAIR0]),
                   0, 1, 30);
     inject_single(sources[s].line[SOURCE_PAIR1], model.cached_way(sources[s].line[SOURCE_PAIR1]),
                   1, 2, 31);
     flip_tag(place.slice, place.set, place.way, 4);
     model.inject_tag_fault(place.slice, place.set, place.way, 1'b0);
-    get_memory(model.memory_port_of(fill)).read_error[fill] = RESP_SLVERR;
-    get_memory(model.memory_port_of(writeback)).write_error[writeback] = RESP_SLVERR;
+    memory = get_memory(model.memory_port_of(fill));
+    memory.read_error[fill] = RESP_SLVERR;
+    memory = get_memory(model.memory_port_of(writeback));
+    memory.write_error[writeback] = RESP_SLVERR;
     require(model.cached_way(sources[s].line[SOURCE_WRITEBACK]) == 0 &&
             model.cached_way(sources[s].line[SOURCE_POISON]) == 0,
             "all_sources: a one-way line is not in way 0");
@@ -597,6 +600,6 @@ task automatic run_ecc_race_case(string name, output bit known);
     "ecc_refetch_race": test_ecc_refetch_race();
     "ecc_scrub_count":  test_ecc_scrub_count();
     "ecc_all_sources":  test_ecc_all_sources();
-    default:            known = 1'b0;
+    default:            run_ecc_mshr_case(name, known);
   endcase
 endtask

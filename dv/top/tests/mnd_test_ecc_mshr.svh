@@ -1,0 +1,247 @@
+// ============================================================================
+// mnd_test_ecc_mshr.svh : upsets in the MSHR line buffers
+// ============================================================================
+
+// The second R beat of a watched fill is held back by the memory, so the
+// first beat waits in its fill bank and merged write bytes wait in the
+// merged-write row while the test flips their bits. Rows are indexed by the
+// MSHR, which is the low part of the fill's memory ID.
+
+localparam int unsigned FILL_HOLD = 150;
+localparam int unsigned ENABLE_CODEWORD = 0;
+
+// ============================================================================
+// Fill of one watched line at the memory ports
+// ============================================================================
+
+line_addr_t fill_line;
+bit         fill_watching = 1'b0;
+int         fill_id = -1;
+longint     fill_beats[$];
+
+always @(posedge clk) begin
+  if (rst_n && fill_watching) begin
+    for (int m = 0; m < NUM_MEM_PORTS; m++) begin
+      if (m_arvalid[m] && m_arready[m] === 1'b1 && line_of(m_araddr[m]) == fill_line) begin
+        fill_id = int'(m_arid[m]);
+      end
+      if (m_rvalid[m] === 1'b1 && m_rready[m] && fill_id >= 0 && int'(m_rid[m]) == fill_id) begin
+        fill_beats.push_back(cycle);
+      end
+    end
+  end
+end
+
+// A miss of the line from the given port and partition, whose second beat
+// the memory holds back. Returns once the first beat sits in its fill bank,
+// with the MSHR of the fill.
+task automatic start_held_fill(line_addr_t line, int port, int partition, output mnd_axi_txn read,
+                               output int mshr);
+  longint start = cycle;
+  mnd_mem_state memory = get_memory(model.memory_port_of(line));
+  memory.beat_hold[line] = FILL_HOLD;
+  fill_line = line;
+  fill_id = -1;
+  fill_beats.delete();
+  fill_watching = 1'b1;
+  read = make_line_read(addr_of(line), 4, partition);
+  send(port, read);
+  while (fill_beats.size() == 0 && cycle - start < 1000) @(posedge clk);
+  require(fill_beats.size() != 0, $sformatf("mshr: no fill beat of line %09h", line));
+  // The beat is written into its bank two cycles after the R handshake
+  repeat (4) @(posedge clk);
+  mshr = fill_id % NUM_MSHRS;
+endtask
+
+task automatic finish_fill();
+  wait_all_idle();
+  fill_watching = 1'b0;
+  settle(60);
+endtask
+
+function automatic ram_row_t word_mask(int codeword, bit uncorrectable, int bit_index);
+  return uncorrectable ? codeword_mask(codeword, DOUBLE_FIRST, DOUBLE_SECOND) :
+      codeword_mask(codeword, bit_index);
+endfunction
+
+// Events of the MSHR buffer, logged with the partition that allocated the
+// MSHR and the way it allocates
+function automatic void expect_buffer_events(line_addr_t line, int owner, int way, mnd_err_e kind,
+                                             int count);
+  for (int i = 0; i < count; i++) begin
+    model.log_event(kind, model.slice_of(line), owner, line, model.set_of(line), way, cycle);
+  end
+endfunction
+
+// ============================================================================
+// Fill data
+// ============================================================================
+
+// A flip in the waiting first beat of a fill. A read merged after the beat
+// arrived takes the beat from the buffer, so it sees the flip. The fill write
+// into the data array reads both beats and sees it too. A single-bit error is
+// corrected at each of these read-outs. A double-bit error answers SLVERR on
+// the merged read's transfers of that beat, and the fill write drops the fill,
+// so the line stays uncached and the next read fetches it again. The
+// allocating read gets its beats from memory and is always OKAY.
+task automatic test_ecc_mshr_fill();
+  ecc_setup();
+  for (int round = 0; round < 8; round++) begin
+    line_addr_t  line = fresh_line();
+    bit          uncorrectable = round % 2;
+    int          merged_beats = (round / 2) % 4;
+    int          codeword = round % WORDS_PER_BEAT;
+    int          owner = round % 3 == 0 ? ANY_WAY_PART : 2;
+    string       where = $sformatf("mshr_fill round %0d (%s, merged read of beats %0b)", round,
+                                   uncorrectable ? "double" : "single", merged_beats);
+    mnd_axi_txn  first;
+    mnd_axi_txn  merged;
+    int          mshr;
+    int          way;
+    int          readouts = 0;
+    int unsigned memory_reads;
+    ram_row_t    original;
+
+    start_held_fill(line, 0, owner, first, mshr);
+    way = model.way_of(model.slice_of(line), line);
+    original = mnd_inject_pkg::ram_peek(mshr_fill_ram(model.slice_of(line), 0), mshr);
+    flip_ram(mshr_fill_ram(model.slice_of(line), 0), mshr, word_mask(codeword, uncorrectable,
+                                                                     9 + round));
+    require(mnd_inject_pkg::ram_peek(mshr_fill_ram(model.slice_of(line), 0), mshr) !== original,
+            $sformatf("%s: fill bank row %0d did not change", where, mshr));
+
+    // A merged read of beat 0, of beat 1 or of both
+    if (merged_beats != 0) begin
+      if (uncorrectable) model.expect_buffer_error(line, merged_beats[0] ? 2'b01 : 2'b00);
+      merged = merged_beats == 3 ? make_line_read(addr_of(line), 5, 1) :
+          make_txn(1'b0, addr_of(line) + addr_t'(merged_beats == 2 ? BEAT_BYTES : 0), 0, 5,
+                   BURST_INCR, 5, 1);
+      send(1, merged);
+      if (merged_beats[0]) readouts++;
+    end
+    repeat (20) @(posedge clk);
+    model.clear_buffer_error(line);
+    expect_buffer_events(line, owner, way, uncorrectable ? ERR_DATA_UNCORR_CLEAN : ERR_DATA_CORR,
+                         readouts + 1);
+    if (uncorrectable) model.fill_dropped(line);
+    finish_fill();
+
+    foreach (first.rresp[n]) begin
+      require(first.rresp[n] == RESP_OKAY, $sformatf("%s: allocating read beat %0d RRESP %0d",
+                                                     where, n, first.rresp[n]));
+    end
+    require(model.expect_irq_uncorr == 1'b0, $sformatf("%s: ERR_UNCORR expected", where));
+
+    // A dropped fill leaves the line uncached, a corrected one cached
+    memory_reads = memory_reads_of(line);
+    read_line_now(2, line, ANY_WAY_PART, RESP_OKAY, {where, " reread"});
+    require(memory_reads_of(line) == memory_reads + (uncorrectable ? 1 : 0), $sformatf(
+            "%s: %0d memory reads for the reread", where, memory_reads_of(line) - memory_reads));
+    check_err_state({where, " reread"});
+    clear_err_state();
+  end
+endtask
+
+// ============================================================================
+// Merged write bytes
+// ============================================================================
+
+// A partial store merges into a fill that waits for its second beat, and the
+// merged-write row then takes a flip in the store's word or in the byte
+// enables. A single-bit error is corrected at every read-out that uses the
+// word: each delivery of a beat to a read merged after the store, and the
+// fill write. A double-bit error answers SLVERR on those transfers; at the
+// fill write the line is not allocated, and the row goes to memory as read
+// and poisons the line until a full-line write. A second partial store into
+// the damaged word keeps it damaged and reports at its merge. A flip in the
+// row before any write merged has no effect, in the store's word or another.
+task automatic test_ecc_mshr_merge();
+  ecc_setup();
+  for (int round = 0; round < 7; round++) begin
+    line_addr_t  line = fresh_line();
+    int          slice = model.slice_of(line);
+    bit          uncorrectable = round inside {1, 2, 4, 5, 6};
+    bit          enables = round inside {3, 4};
+    bit          early = round >= 5;
+    int          beat = round % BEATS;
+    int          word = (round + 1) % WORDS_PER_BEAT;
+    int          damaged_word = round == 5 ? (word + 1) % WORDS_PER_BEAT : word;
+    int          codeword = enables ? ENABLE_CODEWORD : 1 + beat * WORDS_PER_BEAT + damaged_word;
+    addr_t       address = addr_of(line) + addr_t'(beat * BEAT_BYTES + word * 8);
+    int          owner = ANY_WAY_PART;
+    string       where = $sformatf("mshr_merge round %0d (%s in %s%s)", round,
+                                   uncorrectable ? "double" : "single",
+                                   enables ? "the byte enables" :
+                                   damaged_word == word ? "the store's word" : "another word",
+                                   early ? ", before the store" : "");
+    mnd_axi_txn  first;
+    mnd_axi_txn  merged;
+    mnd_axi_txn  store;
+    int          mshr;
+    int          way;
+    int          readouts;
+    logic [BEATS-1:0] damaged;
+    bit          poisoned;
+
+    start_held_fill(line, 0, owner, first, mshr);
+    way = model.way_of(slice, line);
+    if (early) flip_ram(mshr_line_ram(slice), mshr, word_mask(codeword, 1'b1, 0));
+    store = make_store(address, 3, 6, ANY_WAY_PART);
+    send(2, store);
+    wait_txn(store);
+    // The row is written two cycles after the store's S5
+    repeat (6) @(posedge clk);
+    if (!early) flip_ram(mshr_line_ram(slice), mshr, word_mask(codeword, uncorrectable, 20 + round));
+    damaged = enables ? 2'b11 : (2'b01 << beat);
+    poisoned = uncorrectable && !early;
+
+    if (round == 2) begin
+      // A second store into the damaged word, other bytes
+      store = make_store(address + 4, 2, 7, ANY_WAY_PART);
+      send(3, store);
+      wait_txn(store);
+      repeat (6) @(posedge clk);
+      expect_buffer_events(line, owner, way, ERR_DATA_UNCORR_DIRTY, 1);
+      readouts = 0;
+    end else begin
+      // A read merged after the store takes both beats from the buffer
+      if (poisoned) model.expect_buffer_error(line, damaged);
+      merged = make_line_read(addr_of(line), 5, 1);
+      send(1, merged);
+      repeat (12) @(posedge clk);
+      readouts = early ? 0 : $countones(damaged);
+      expect_buffer_events(line, owner, way, poisoned ? ERR_DATA_UNCORR_DIRTY : ERR_DATA_CORR,
+                           readouts);
+    end
+    finish_fill();
+    model.clear_buffer_error(line);
+    if (poisoned) begin
+      model.fill_dropped(line);
+      model.buffer_row_poisoned(slice, owner, line, model.set_of(line), way, cycle);
+    end else if (!early) begin
+      expect_buffer_events(line, owner, way, ERR_DATA_CORR, 1);
+    end
+
+    read_line_now(3, line, ANY_WAY_PART, poisoned ? RESP_SLVERR : RESP_OKAY, {where, " reread"});
+    if (poisoned) begin
+      check_poison(where);
+      write_line_now(0, line, ANY_WAY_PART);
+      read_line_now(1, line, ANY_WAY_PART, RESP_OKAY, {where, " after a full-line write"});
+    end
+    check_err_state({where, " at the end"});
+    clear_err_state();
+  end
+endtask
+
+// ============================================================================
+// Dispatch
+// ============================================================================
+
+task automatic run_ecc_mshr_case(string name, output bit known);
+  known = 1'b1;
+  case (name)
+    "ecc_mshr_fill":  test_ecc_mshr_fill();
+    "ecc_mshr_merge": test_ecc_mshr_merge();
+    default:          known = 1'b0;
+  endcase
+endtask
