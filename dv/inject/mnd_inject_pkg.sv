@@ -14,16 +14,47 @@ package mnd_inject_pkg;
   // One macro tile, created by the tap bound into its model
   // ==========================================================================
 
-  virtual class mnd_macro_handle;
+  // Kinds of tap, one exported access function each
+  localparam int TAP_1RW = 0;
+  localparam int TAP_1R1W = 1;
+
+  // The tap's own function does the access. It is called through DPI in the
+  // tap's scope, because Verilator does not link a hierarchical call from a
+  // class into a bound instance.
+  import "DPI-C" context function int mnd_inject_access(
+    input string scope,
+    input int kind,
+    input int unsigned row,
+    input macro_row_t mask,
+    input int peek,
+    output macro_row_t value
+  );
+
+  class mnd_macro_handle;
     string       path;
+    string       scope;
+    int          kind;
     string       ram;
     int unsigned row_tile;
     int unsigned column_tile;
     int unsigned depth;
     int unsigned width;
 
-    pure virtual function void flip(int unsigned row, macro_row_t mask);
-    pure virtual function macro_row_t peek(int unsigned row);
+    function void flip(int unsigned row, macro_row_t mask);
+      macro_row_t unused;
+      if (mnd_inject_access(scope, kind, row, mask, 0, unused) == 0) begin
+        $error("injection: no tap scope %s", scope);
+      end
+    endfunction
+
+    function macro_row_t peek(int unsigned row);
+      macro_row_t value;
+      if (mnd_inject_access(scope, kind, row, '0, 1, value) == 0) begin
+        $error("injection: no tap scope %s", scope);
+        return 'x;
+      end
+      return value;
+    endfunction
   endclass
 
   // ==========================================================================

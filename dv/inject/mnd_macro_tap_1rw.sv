@@ -11,25 +11,33 @@ module mnd_macro_tap_1rw
 
   localparam int unsigned ROW_W = $clog2(DEPTH);
 
-  class tap_handle extends mnd_macro_handle;
-    function void flip(int unsigned row, macro_row_t mask);
-      mnd_model_sram_1rw.flip_bits(ROW_W'(row), mask[WIDTH-1:0]);
-    endfunction
+  // Access from the registry
+  export "DPI-C" function mnd_macro_access_1rw;
 
-    function macro_row_t peek(int unsigned row);
-      return macro_row_t'(mnd_model_sram_1rw.peek_row(ROW_W'(row)));
-    endfunction
-  endclass
+  function automatic void mnd_macro_access_1rw(input int unsigned row, input macro_row_t mask,
+                                                 input int peek, output macro_row_t value);
+    value = '0;
+    if (peek != 0) value = macro_row_t'(mnd_model_sram_1rw.peek_row(ROW_W'(row)));
+    else mnd_model_sram_1rw.flip_bits(ROW_W'(row), mask[WIDTH-1:0]);
+  endfunction
 
+  // Registration
   // The tap sits in the core, which sits in the macro wrapper
+  localparam string SCOPE_SUFFIX = ".tap_scope";
   localparam string TAP_SUFFIX = ".u_core.u_tap";
 
+  function automatic string tap_scope();
+    return $sformatf("%m");
+  endfunction
+
   initial begin
-    automatic tap_handle handle = new();
-    automatic string path = $sformatf("%m");
+    automatic mnd_macro_handle handle = new();
+    automatic string scope = tap_scope();
+    handle.scope = scope.substr(0, scope.len() - 1 - SCOPE_SUFFIX.len());
+    handle.kind  = TAP_1RW;
     handle.depth = DEPTH;
     handle.width = WIDTH;
-    handle.path  = path.substr(0, find_text(path, TAP_SUFFIX) - 1);
+    handle.path  = handle.scope.substr(0, find_text(handle.scope, TAP_SUFFIX) - 1);
     register(handle);
   end
 
