@@ -7,7 +7,7 @@
 // merged-write row while the test flips their bits. Rows are indexed by the
 // MSHR, which is the low part of the fill's memory ID.
 
-localparam int unsigned FILL_HOLD = 150;
+localparam int unsigned FILL_HOLD = 100;
 localparam int unsigned ENABLE_CODEWORD = 0;
 
 // ============================================================================
@@ -153,16 +153,18 @@ endtask
 // fill write. A double-bit error answers SLVERR on those transfers; at the
 // fill write the line is not allocated, and the row goes to memory as read
 // and poisons the line until a full-line write. A second partial store into
-// the damaged word keeps it damaged and reports at its merge. A flip in the
-// row before any write merged has no effect, in the store's word or another.
+// the damaged word keeps it damaged and reports at its merge, and one that
+// covers the word reports and rewrites it clean. A flip in the row before any
+// write merged has no effect, in the store's word or another.
 task automatic test_ecc_mshr_merge();
   ecc_setup();
-  for (int round = 0; round < 7; round++) begin
+  for (int round = 0; round < 8; round++) begin
     line_addr_t  line = fresh_line();
     int          slice = model.slice_of(line);
-    bit          uncorrectable = round inside {1, 2, 4, 5, 6};
+    bit          uncorrectable = round inside {1, 2, 4, 5, 6, 7};
     bit          enables = round inside {3, 4};
-    bit          early = round >= 5;
+    bit          early = round inside {5, 6};
+    bit          covering = round == 7;
     int          beat = round % BEATS;
     int          word = (round + 1) % WORDS_PER_BEAT;
     int          damaged_word = round == 5 ? (word + 1) % WORDS_PER_BEAT : word;
@@ -173,7 +175,8 @@ task automatic test_ecc_mshr_merge();
                                    uncorrectable ? "double" : "single",
                                    enables ? "the byte enables" :
                                    damaged_word == word ? "the store's word" : "another word",
-                                   early ? ", before the store" : "");
+                                   early ? ", before the store" :
+                                   covering ? ", then a store over it" : "");
     mnd_axi_txn  first;
     mnd_axi_txn  merged;
     mnd_axi_txn  store;
@@ -193,11 +196,12 @@ task automatic test_ecc_mshr_merge();
     repeat (6) @(posedge clk);
     if (!early) flip_ram(mshr_line_ram(slice), mshr, word_mask(codeword, uncorrectable, 20 + round));
     damaged = enables ? 2'b11 : (2'b01 << beat);
-    poisoned = uncorrectable && !early;
+    poisoned = uncorrectable && !early && !covering;
 
-    if (round == 2) begin
-      // A second store into the damaged word, other bytes
-      store = make_store(address + 4, 2, 7, ANY_WAY_PART);
+    if (round == 2 || covering) begin
+      // A second store into the damaged word, part of it or all of it
+      store = covering ? make_store(address, 3, 7, ANY_WAY_PART) :
+          make_store(address + 4, 2, 7, ANY_WAY_PART);
       send(3, store);
       wait_txn(store);
       repeat (6) @(posedge clk);
@@ -218,7 +222,7 @@ task automatic test_ecc_mshr_merge();
     if (poisoned) begin
       model.fill_dropped(line);
       model.buffer_row_poisoned(slice, owner, line, model.set_of(line), way, cycle);
-    end else if (!early) begin
+    end else if (!early && !covering) begin
       expect_buffer_events(line, owner, way, ERR_DATA_CORR, 1);
     end
 
