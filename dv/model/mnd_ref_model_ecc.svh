@@ -351,6 +351,9 @@ function void hit_data_fault(int slice, int key, mnd_ser_t rec, mnd_model_visit 
   int set = set_of(rec.line);
   int way = key % MAX_WAYS;
   int coverage = rec.write ? beat_coverage(visit.wbe, fault.beat) : 1;
+  // A partial store to a clean line reads every beat it does not write whole,
+  // so it finds an uncorrectable word in a beat it does not touch
+  if (coverage == 0 && rec.write && !rec.full && !copy.dirty && fault.uncorrectable) coverage = 1;
   if (coverage == 0) return;
   if (coverage == 2) begin
     data_faults.delete(rec.line);

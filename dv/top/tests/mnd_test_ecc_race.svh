@@ -211,6 +211,80 @@ task automatic test_ecc_refetch_race();
 endtask
 
 // ============================================================================
+// Clean-line refetch of a partial store against the requests around it
+// ============================================================================
+
+// A partial store meets an uncorrectable word of a clean line and becomes a
+// refetch that carries its bytes. Round by round the store touches the
+// damaged beat or only the other one; a full-line write to another line
+// follows three cycles behind from another port, so the store's bytes must
+// come with the refetch and not from a buffer the next write reuses; or a
+// read merges behind the store and a full-line write behind both. Every read
+// returns the memory's data under the bytes serialized before it, with OKAY,
+// and nothing is poisoned.
+task automatic test_ecc_clean_store_race();
+  ecc_setup();
+  for (int round = 0; round < 6; round++) begin
+    line_addr_t  lines[$];
+    line_addr_t  line;
+    line_addr_t  other;
+    int          variant = round % 3;
+    int          beat = round % BEATS;
+    int          store_beat = round % 2 == 0 ? beat : 1 - beat;
+    string       where = $sformatf("clean_store_race round %0d (variant %0d, store in %s beat)",
+                                   round, variant, store_beat == beat ? "the damaged" : "the other");
+    mnd_axi_txn  store;
+    mnd_axi_txn  read;
+    mnd_axi_txn  write;
+    int unsigned memory_reads;
+    fresh_set_lines(round % NUM_SLICES, 6 + 5 * round, 2, lines);
+    line  = lines[0];
+    other = lines[1];
+    place_in_way0(line, 1'b0, where);
+    if (variant == 1) write_line_now(0, other, ANY_WAY_PART);
+    inject_double(line, 0, beat, (round + 1) % WORDS_PER_BEAT);
+    memory_reads = memory_reads_of(line);
+
+    store = make_store(addr_of(line) + addr_t'(store_beat * BEAT_BYTES + 8 * (round % 4) + 2), 1,
+                       6, ANY_WAY_PART);
+    send(1, store);
+    case (variant)
+      1: begin
+        repeat (3) @(posedge clk);
+        send(2, make_line_write(addr_of(other), 7, ANY_WAY_PART));
+      end
+      2: begin
+        read  = make_line_read(addr_of(line), 8, ANY_WAY_PART);
+        write = make_line_write(addr_of(line), 9, ANY_WAY_PART);
+        repeat (2) @(posedge clk);
+        send(2, read);
+        repeat (2) @(posedge clk);
+        send(3, write);
+      end
+      default: ;
+    endcase
+    wait_all_idle();
+    settle(60);
+    require(store.bresp == RESP_OKAY, $sformatf("%s: store BRESP %0d", where, store.bresp));
+    if (variant == 2) begin
+      foreach (read.rresp[n]) begin
+        require(read.rresp[n] == RESP_OKAY, $sformatf("%s: merged read beat %0d RRESP %0d", where,
+                                                      n, read.rresp[n]));
+      end
+    end
+    require(memory_reads_of(line) == memory_reads + 1, $sformatf(
+            "%s: %0d memory reads of the line, one refetch expected", where,
+            memory_reads_of(line) - memory_reads));
+    read_line_now(3, line, ANY_WAY_PART, RESP_OKAY, {where, " reread"});
+    require(model.poison_tables[model.slice_of(line)].size() == 0, $sformatf(
+            "%s: model poisoned a clean line", where));
+  end
+  check_err_state("clean_store_race");
+  require(model.expect_irq_uncorr == 1'b0,
+          "clean_store_race: a clean-line error raised ERR_UNCORR");
+endtask
+
+// ============================================================================
 // Scrub counts
 // ============================================================================
 
@@ -598,6 +672,7 @@ task automatic run_ecc_race_case(string name, output bit known);
   known = 1'b1;
   case (name)
     "ecc_refetch_race": test_ecc_refetch_race();
+    "ecc_clean_store_race": test_ecc_clean_store_race();
     "ecc_scrub_count":  test_ecc_scrub_count();
     "ecc_all_sources":  test_ecc_all_sources();
     default:            run_ecc_mshr_case(name, known);
