@@ -755,6 +755,7 @@ module tb_top
   `include "tests/mnd_test_ecc_inject.svh"
   `include "tests/mnd_test_ecc.svh"
   `include "tests/mnd_test_ecc_race.svh"
+  `include "tests/mnd_test_ecc_counts.svh"
   `include "tests/mnd_test_ecc_mshr.svh"
 
   initial begin
