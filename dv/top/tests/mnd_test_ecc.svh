@@ -796,10 +796,13 @@ endtask
 
 // The memory answers a write-back or a no-allocate write with SLVERR or
 // DECERR. B was OKAY already, so the data is lost: LOST_DATA and a WB_RESP
-// log entry, and a later read returns memory's older data.
+// log entry, and a later read returns memory's older data. In the last two
+// rounds a partial store merges into a fill that fails, and the write of its
+// bytes fails too: the read gets the fill's error, FILL_RESP and MERGE_LOST
+// are logged, and the store's bytes are lost.
 task automatic test_ecc_wb_error();
   ecc_setup();
-  for (int round = 0; round < 4; round++) begin
+  for (int round = 0; round < 6; round++) begin
     line_addr_t   lines[$];
     line_addr_t   line;
     mnd_mem_state memory;
@@ -812,13 +815,30 @@ task automatic test_ecc_wb_error();
       place_in_way0(line, 1'b1, where);
       memory.write_error[line] = resp;
       write_line_now(1, lines[1], ONE_WAY_PART);
-    end else begin
+    end else if (round < 4) begin
       memory.write_error[line] = resp;
       store_now(1, addr_of(line) + addr_t'(8 * round), 3, NO_ALLOC_PART);
+    end else begin
+      mnd_axi_txn read = make_line_read(addr_of(line), 2, ANY_WAY_PART);
+      memory.read_error[line]  = resp;
+      memory.write_error[line] = resp;
+      model.log_event(ERR_FILL_RESP, model.slice_of(line), ANY_WAY_PART, line,
+                      model.set_of(line), -1, cycle);
+      send(1, read);
+      repeat (4) @(posedge clk);
+      send(2, make_store(addr_of(line) + addr_t'(8 * round + 1), 1, 3, ANY_WAY_PART));
+      wait_all_idle();
+      model.log_event(ERR_MERGE_LOST, model.slice_of(line), ANY_WAY_PART, line,
+                      model.set_of(line), -1, cycle);
+      foreach (read.rresp[n]) begin
+        require(read.rresp[n] == resp, $sformatf("%s: read of the failed fill beat %0d RRESP %0d",
+                                                 where, n, read.rresp[n]));
+      end
     end
     check_err_state(where);
     require(model.expect_irq_lost, $sformatf("%s: model expects no lost data", where));
-    memory.write_error.delete(line);
+    memory.clear_errors();
+    if (round >= 4) model.lose_line(line);
     read_line_now(2, line, ANY_WAY_PART, RESP_OKAY, {where, " reread"});
     clear_err_state();
   end
