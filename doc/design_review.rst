@@ -95,7 +95,8 @@ and the test or run that covers it.
      - Data corruption or order broken
      - The in-flight entry keeps the line busy, and a fix-up operation turns
        the read into a refetch in its original place.
-     - top_ecc_clean_read, core_darray
+     - top_ecc_clean_read, top_ecc_refetch_race (write 1 to 4 cycles behind
+       the read at the slice, with a read merging behind), core_darray
    * - 9
      - The victim rule let a partition evict lines of a partition whose mask
        no longer held the way. After partitioning is turned on or a mask
