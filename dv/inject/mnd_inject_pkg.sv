@@ -14,13 +14,26 @@ package mnd_inject_pkg;
   // One macro tile, created by the tap bound into its model
   // ==========================================================================
 
-  // Kinds of tap, one exported access function each
+  virtual class mnd_macro_handle;
+    string       path;
+    string       ram;
+    int unsigned row_tile;
+    int unsigned column_tile;
+    int unsigned depth;
+    int unsigned width;
+
+    pure virtual function void flip(int unsigned row, macro_row_t mask);
+    pure virtual function macro_row_t peek(int unsigned row);
+  endclass
+
+`ifdef VERILATOR
+  // A hierarchical call from a class into a bound instance is not linked in
+  // the Verilator build, so there the handles call the tap's exported
+  // function through DPI in the tap's scope (mnd_inject_dpi.c, built for it
+  // only)
   localparam int TAP_1RW = 0;
   localparam int TAP_1R1W = 1;
 
-  // The tap's own function does the access. It is called through DPI in the
-  // tap's scope, because Verilator does not link a hierarchical call from a
-  // class into a bound instance.
   import "DPI-C" context function int mnd_inject_access(
     input string scope,
     input int kind,
@@ -30,15 +43,14 @@ package mnd_inject_pkg;
     output macro_row_t value
   );
 
-  class mnd_macro_handle;
-    string       path;
-    string       scope;
-    int          kind;
-    string       ram;
-    int unsigned row_tile;
-    int unsigned column_tile;
-    int unsigned depth;
-    int unsigned width;
+  class mnd_dpi_handle extends mnd_macro_handle;
+    string scope;
+    int    kind;
+
+    function new(string tap_scope, int tap_kind);
+      scope = tap_scope;
+      kind  = tap_kind;
+    endfunction
 
     function void flip(int unsigned row, macro_row_t mask);
       macro_row_t unused;
@@ -56,6 +68,7 @@ package mnd_inject_pkg;
       return value;
     endfunction
   endclass
+`endif
 
   // ==========================================================================
   // Registry

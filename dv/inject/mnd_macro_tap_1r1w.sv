@@ -11,7 +11,7 @@ module mnd_macro_tap_1r1w
 
   localparam int unsigned ROW_W = $clog2(DEPTH);
 
-  // Access from the registry
+`ifdef VERILATOR
   export "DPI-C" function mnd_macro_access_1r1w;
 
   function automatic void mnd_macro_access_1r1w(input int unsigned row, input macro_row_t mask,
@@ -20,8 +20,18 @@ module mnd_macro_tap_1r1w
     if (peek != 0) value = macro_row_t'(mnd_model_sram_1r1w.peek_row(ROW_W'(row)));
     else mnd_model_sram_1r1w.flip_bits(ROW_W'(row), mask[WIDTH-1:0]);
   endfunction
+`else
+  class tap_handle extends mnd_macro_handle;
+    function void flip(int unsigned row, macro_row_t mask);
+      mnd_model_sram_1r1w.flip_bits(ROW_W'(row), mask[WIDTH-1:0]);
+    endfunction
 
-  // Registration
+    function macro_row_t peek(int unsigned row);
+      return macro_row_t'(mnd_model_sram_1r1w.peek_row(ROW_W'(row)));
+    endfunction
+  endclass
+`endif
+
   // The tap sits in the core, which sits in the macro wrapper
   localparam string SCOPE_SUFFIX = ".tap_scope";
   localparam string TAP_SUFFIX = ".u_core.u_tap";
@@ -31,13 +41,16 @@ module mnd_macro_tap_1r1w
   endfunction
 
   initial begin
-    automatic mnd_macro_handle handle = new();
     automatic string scope = tap_scope();
-    handle.scope = scope.substr(0, scope.len() - 1 - SCOPE_SUFFIX.len());
-    handle.kind  = TAP_1R1W;
+`ifdef VERILATOR
+    automatic mnd_dpi_handle handle = new(scope.substr(0, scope.len() - 1 - SCOPE_SUFFIX.len()),
+                                          TAP_1R1W);
+`else
+    automatic tap_handle handle = new();
+`endif
     handle.depth = DEPTH;
     handle.width = WIDTH;
-    handle.path  = handle.scope.substr(0, find_text(handle.scope, TAP_SUFFIX) - 1);
+    handle.path  = scope.substr(0, find_text(scope, TAP_SUFFIX) - 1);
     register(handle);
   end
 

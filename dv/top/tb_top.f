@@ -16,4 +16,3 @@ dv/bfm/mnd_apb_master_bfm.sv
 dv/top/tb_cover.sv
 dv/top/tb_top.sv
 dv/top/mnd_regs_dpi.c
-dv/inject/mnd_inject_dpi.c
