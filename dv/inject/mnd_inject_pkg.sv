@@ -26,6 +26,50 @@ package mnd_inject_pkg;
     pure virtual function macro_row_t peek(int unsigned row);
   endclass
 
+`ifdef VERILATOR
+  // A hierarchical call from a class into a bound instance is not linked in
+  // the Verilator build, so there the handles call the tap's exported
+  // function through DPI in the tap's scope (mnd_inject_dpi.c, built for it
+  // only)
+  localparam int TAP_1RW = 0;
+  localparam int TAP_1R1W = 1;
+
+  import "DPI-C" context function int mnd_inject_access(
+    input string scope,
+    input int kind,
+    input int unsigned row,
+    input macro_row_t mask,
+    input int peek,
+    output macro_row_t value
+  );
+
+  class mnd_dpi_handle extends mnd_macro_handle;
+    string scope;
+    int    kind;
+
+    function new(string tap_scope, int tap_kind);
+      scope = tap_scope;
+      kind  = tap_kind;
+    endfunction
+
+    function void flip(int unsigned row, macro_row_t mask);
+      macro_row_t unused;
+      if (mnd_inject_access(scope, kind, row, mask, 0, unused) == 0) begin
+        $error("injection: no tap scope %s", scope);
+      end
+    endfunction
+
+    function macro_row_t peek(int unsigned row);
+      macro_row_t value;
+      if (mnd_inject_access(scope, kind, row, '0, 1, value) == 0) begin
+        $error("injection: no tap scope %s", scope);
+        return 'x;
+      end
+      return value;
+    endfunction
+  endclass
+`endif
+
   // ==========================================================================
   // Registry
   // ==========================================================================
