@@ -217,9 +217,9 @@ first valid R beat. The cycles are allotted as below.
 =====  ===================  ==================================================
 Cycle  Unit                 Work
 =====  ===================  ==================================================
-0      Port adapter         AR handshake, AR captured
-1      Port adapter         QoS lookup, stamp, split of the first line,
-                            reorder slot reserved, line request registered
+0      Port adapter         AR handshake, QoS lookup and stamp, AR captured
+1      Port adapter         Admission, split of the first line, reorder
+                            slot reserved, line request registered
 2      Router input stage   req handshake, region decode and slice hash,
                             registered
 3      Router crossbar      Arbitration with credits, registered into the
@@ -255,10 +255,12 @@ fill beat reaches RVALID at most 5 cycles after the memory's RVALID.
 4.1 Port adapter
 ----------------
 
-An accepted AR or AW is registered, and in the next cycle its partition is
-looked up in the port's 128-entry QoS map (flops) and the transaction is
-stamped with the partition's active settings, PART_EN and the generation.
-Transactions then wait in small per-class transaction queues. One burst
+The partition of an AR or AW is looked up in the port's 128-entry QoS map
+(flops) at the handshake, and the transaction is registered with the
+partition's active settings, PART_EN and the generation as its stamp. The
+lookup is done before the address register, so admission in the next cycle
+starts from flops. Transactions then wait in small per-class transaction
+queues. One burst
 splitter per channel takes one line per cycle, critical first, and computes
 the transfers of each line with shifts and masks for all burst types and
 sizes. Reads reserve a reorder-buffer slot before issue. Writes collect their W

@@ -51,16 +51,15 @@ module mnd_pa_read
   localparam int unsigned TXN_QUEUE_DEPTH = 4;
   localparam int unsigned LINE_QUEUE_DEPTH = 2;
 
-  // AR payload as taken at the handshake, with the generation it was accepted under
+  // AR payload as taken at the handshake, with its stamp and latency class
   typedef struct packed {
-    logic [S_ID_W-1:0]    id;
-    logic [ADDR_W-1:0]    addr;
-    logic [LEN_W-1:0]     len;
-    logic [SIZE_W-1:0]    size;
-    logic [BURST_W-1:0]   burst;
-    logic [QOS_W-1:0]     qos;
-    logic [PART_ID_W-1:0] part_id;
-    logic                 gen;
+    logic [S_ID_W-1:0]  id;
+    logic [ADDR_W-1:0]  addr;
+    logic [LEN_W-1:0]   len;
+    logic [SIZE_W-1:0]  size;
+    logic [BURST_W-1:0] burst;
+    mnd_stamp_t         stamp;
+    logic [CLASS_W-1:0] lat_class;
   } ar_reg_t;
 
   // Admitted transaction; addr and remaining advance line by line
@@ -115,16 +114,31 @@ module mnd_pa_read
     end
   end
 
+  // The partition is looked up at the handshake and registered with the AR
+  // payload, so that admission in the next cycle starts from flops.
+  mnd_stamp_t               ar_stamp;
+  logic       [CLASS_W-1:0] ar_lookup_class;
+
+  mnd_pa_lookup #(
+      .PORT_INDEX(PORT_INDEX)
+  ) u_lookup (
+      .cfg      (cfg),
+      .part_id  (s_arpart),
+      .qos      (s_arqos),
+      .gen      (cfg.gen),
+      .stamp    (ar_stamp),
+      .lat_class(ar_lookup_class)
+  );
+
   always_ff @(posedge clk) begin
     if (ar_fire) begin
-      ar_q.id      <= s_arid;
-      ar_q.addr    <= s_araddr;
-      ar_q.len     <= s_arlen;
-      ar_q.size    <= s_arsize;
-      ar_q.burst   <= s_arburst;
-      ar_q.qos     <= s_arqos;
-      ar_q.part_id <= s_arpart;
-      ar_q.gen     <= cfg.gen;
+      ar_q.id        <= s_arid;
+      ar_q.addr      <= s_araddr;
+      ar_q.len       <= s_arlen;
+      ar_q.size      <= s_arsize;
+      ar_q.burst     <= s_arburst;
+      ar_q.stamp     <= ar_stamp;
+      ar_q.lat_class <= ar_lookup_class;
     end
   end
 
@@ -140,22 +154,12 @@ module mnd_pa_read
   end
 
   // ==========================================================================
-  // Partition lookup and stamp
+  // Latency class
   // ==========================================================================
-  mnd_stamp_t                   ar_stamp;
-  logic       [    CLASS_W-1:0] ar_class;
-  logic       [NUM_CLASSES-1:0] ar_class_onehot;
+  logic [    CLASS_W-1:0] ar_class;
+  logic [NUM_CLASSES-1:0] ar_class_onehot;
 
-  mnd_pa_lookup #(
-      .PORT_INDEX(PORT_INDEX)
-  ) u_lookup (
-      .cfg      (cfg),
-      .part_id  (ar_q.part_id),
-      .qos      (ar_q.qos),
-      .gen      (ar_q.gen),
-      .stamp    (ar_stamp),
-      .lat_class(ar_class)
-  );
+  assign ar_class = ar_q.lat_class;
 
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class_decode
     assign ar_class_onehot[c] = (ar_class == CLASS_W'(c));
@@ -178,7 +182,7 @@ module mnd_pa_read
   logic                   slot_free;
 
   // Same-ID class rule: wait while the ID is outstanding in another class.
-  // The clash is found for every class alongside the lookup, which then only
+  // The clash is found for every class, and the registered class then only
   // selects one.
   logic [NUM_CLASSES-1:0] clash_by_class;
 
@@ -225,7 +229,7 @@ module mnd_pa_read
       if (ar_admit && txn_free_onehot[t]) begin
         txn_id_q[t]    <= ar_q.id;
         txn_class_q[t] <= ar_class;
-        txn_gen_q[t]   <= ar_q.gen;
+        txn_gen_q[t]   <= ar_q.stamp.gen;
       end
     end
   end
@@ -252,7 +256,7 @@ module mnd_pa_read
   assign ar_txn.len = ar_q.len;
   assign ar_txn.size = ar_q.size;
   assign ar_txn.burst = ar_q.burst;
-  assign ar_txn.stamp = ar_stamp;
+  assign ar_txn.stamp = ar_q.stamp;
 
   assign ar_admit = ar_clear & |(ar_class_onehot & queue_push_ready);
 
@@ -462,7 +466,7 @@ module mnd_pa_read
   // Admission generation
   // ==========================================================================
   assign old_gen_busy = |(txn_valid_q & (txn_gen_q ^ {RD_TXNS{cfg.gen}})) |
-      (ar_valid_q & (ar_q.gen ^ cfg.gen));
+      (ar_valid_q & (ar_q.stamp.gen ^ cfg.gen));
 
   // ==========================================================================
   // Unused

@@ -58,16 +58,16 @@ module mnd_pa_write
   localparam int unsigned STASH_BIT = 3;
   localparam int unsigned READERS_LSB = 4;
 
-  // AW payload as taken at the handshake, with the generation it was accepted under
+  // AW payload as taken at the handshake, with its stamp and latency class
   typedef struct packed {
     logic [S_ID_W-1:0]  id;
     logic [ADDR_W-1:0]  addr;
     logic [LEN_W-1:0]   len;
     logic [SIZE_W-1:0]  size;
     logic [BURST_W-1:0] burst;
-    logic [QOS_W-1:0]   qos;
     logic [USER_W-1:0]  user;
-    logic               gen;
+    mnd_stamp_t         stamp;
+    logic [CLASS_W-1:0] lat_class;
   } aw_reg_t;
 
   typedef struct packed {
@@ -115,16 +115,32 @@ module mnd_pa_write
     end
   end
 
+  // The partition is looked up at the handshake and registered with the AW
+  // payload, so that admission in the next cycle starts from flops.
+  mnd_stamp_t               aw_stamp;
+  logic       [CLASS_W-1:0] aw_lookup_class;
+
+  mnd_pa_lookup #(
+      .PORT_INDEX(PORT_INDEX)
+  ) u_lookup (
+      .cfg      (cfg),
+      .part_id  (s_awuser[PART_ID_W-1:0]),
+      .qos      (s_awqos),
+      .gen      (cfg.gen),
+      .stamp    (aw_stamp),
+      .lat_class(aw_lookup_class)
+  );
+
   always_ff @(posedge clk) begin
     if (aw_fire) begin
-      aw_q.id    <= s_awid;
-      aw_q.addr  <= s_awaddr;
-      aw_q.len   <= s_awlen;
-      aw_q.size  <= s_awsize;
-      aw_q.burst <= s_awburst;
-      aw_q.qos   <= s_awqos;
-      aw_q.user  <= s_awuser;
-      aw_q.gen   <= cfg.gen;
+      aw_q.id        <= s_awid;
+      aw_q.addr      <= s_awaddr;
+      aw_q.len       <= s_awlen;
+      aw_q.size      <= s_awsize;
+      aw_q.burst     <= s_awburst;
+      aw_q.user      <= s_awuser;
+      aw_q.stamp     <= aw_stamp;
+      aw_q.lat_class <= aw_lookup_class;
     end
   end
 
@@ -138,23 +154,6 @@ module mnd_pa_write
       outstanding_q <= outstanding_q - 1'b1;
     end
   end
-
-  // ==========================================================================
-  // Partition lookup and stamp
-  // ==========================================================================
-  mnd_stamp_t               aw_stamp;
-  logic       [CLASS_W-1:0] aw_class;
-
-  mnd_pa_lookup #(
-      .PORT_INDEX(PORT_INDEX)
-  ) u_lookup (
-      .cfg      (cfg),
-      .part_id  (aw_q.user[PART_ID_W-1:0]),
-      .qos      (aw_q.qos),
-      .gen      (aw_q.gen),
-      .stamp    (aw_stamp),
-      .lat_class(aw_class)
-  );
 
   // ==========================================================================
   // Transaction table
@@ -184,10 +183,13 @@ module mnd_pa_write
   logic                   order_push_ready;
 
   // Same-ID class rule: wait while the ID is outstanding in another class.
-  // The clash is found for every class alongside the lookup, which then only
+  // The clash is found for every class, and the registered class then only
   // selects one.
+  logic [    CLASS_W-1:0] aw_class;
   logic [NUM_CLASSES-1:0] clash_by_class;
   logic [NUM_CLASSES-1:0] aw_class_onehot;
+
+  assign aw_class = aw_q.lat_class;
 
   for (genvar t = 0; t < WR_TXNS; t++) begin : g_match
     assign same_id[t]       = txn_valid_q[t] & (txn_id_q[t] == aw_q.id);
@@ -238,7 +240,7 @@ module mnd_pa_write
   assign aw_txn.stash = aw_q.user[STASH_BIT];
   assign aw_txn.readers = aw_q.user[READERS_LSB+:READERS_W];
   assign aw_txn.lat_class = aw_class;
-  assign aw_txn.stamp = aw_stamp;
+  assign aw_txn.stamp = aw_q.stamp;
 
   assign aw_admit = aw_valid_q & ~conflict & free_any & order_push_ready;
 
@@ -582,7 +584,7 @@ module mnd_pa_write
       if (allocate) begin
         txn_id_q[t]    <= aw_q.id;
         txn_class_q[t] <= aw_class;
-        txn_gen_q[t]   <= aw_q.gen;
+        txn_gen_q[t]   <= aw_q.stamp.gen;
       end
       if (link) begin
         txn_next_q[t] <= free_index;
@@ -594,7 +596,7 @@ module mnd_pa_write
   // Admission generation
   // ==========================================================================
   assign old_gen_busy = |(txn_valid_q & (txn_gen_q ^ {WR_TXNS{cfg.gen}})) |
-      (aw_valid_q & (aw_q.gen ^ cfg.gen));
+      (aw_valid_q & (aw_q.stamp.gen ^ cfg.gen));
 
   // ==========================================================================
   // Unused
