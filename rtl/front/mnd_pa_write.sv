@@ -528,6 +528,28 @@ module mnd_pa_write
   // ==========================================================================
   // Transaction state
   // ==========================================================================
+  // A pushed line is counted in its transaction one cycle later, which keeps
+  // the burst arithmetic of the order head off the pending counters. Its
+  // acknowledgement takes several cycles more, so the count cannot go below
+  // zero, and the last line still raises the issued flag together with the
+  // count that includes it.
+  logic             issue_valid_q;
+  logic [TXN_W-1:0] issue_txn_q;
+  logic             issue_last_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issue_valid_q <= 1'b0;
+    end else begin
+      issue_valid_q <= line_push;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    issue_txn_q  <= order_head.txn;
+    issue_last_q <= seg_last;
+  end
+
   for (genvar t = 0; t < WR_TXNS; t++) begin : g_txn
     logic allocate;
     logic link;
@@ -536,7 +558,7 @@ module mnd_pa_write
 
     assign allocate    = aw_admit & free_onehot[t];
     assign link        = aw_admit & tail_hit[t];
-    assign issue       = line_push & (order_head.txn == TXN_W'(t));
+    assign issue       = issue_valid_q & (issue_txn_q == TXN_W'(t));
     assign acknowledge = ack_valid & (ack_txn == TXN_W'(t));
 
     always_ff @(posedge clk) begin
@@ -565,7 +587,7 @@ module mnd_pa_write
         if (link) begin
           txn_has_next_q[t] <= 1'b1;
         end
-        if (issue && seg_last) begin
+        if (issue && issue_last_q) begin
           txn_issued_q[t] <= 1'b1;
         end
         if (issue && !acknowledge) begin
