@@ -605,6 +605,11 @@ active set and pulses epoch_pulse. A change that affects admission sets a
 pending generation flip, which happens once the ports report no transaction
 of the previous generation outstanding. Counter increments from all slices are
 registered once and summed, so several slices can count in one cycle.
+An APB read is decoded in the setup phase, where each of the six register
+groups (global, partition, QoS map, region, counter, poison) registers its
+own read value and the decode registers which group answers. The access
+phase only selects that group's value onto PRDATA, so transfers keep zero
+wait states.
 
 The maintenance engine (mnd_maint_engine) sits beside the register file and
 runs one operation at a time: a software clean or invalidate, the clean step

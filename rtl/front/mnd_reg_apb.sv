@@ -74,15 +74,32 @@ module mnd_reg_apb
   // Decode
   // ==========================================================================
 
-  logic        setup_phase;
-  logic        access_phase;
-  logic        secure;
-  logic [31:0] read_value;
-  logic        read_secure_only;
-  logic        read_mapped;
-  logic        write_allowed_kind;
-  logic        write_mapped;
-  logic [31:0] strobe_mask;
+  // Read data comes from one of six groups of registers
+  localparam int unsigned READ_GROUPS = 6;
+  localparam int unsigned GROUP_GLOBAL = 0;
+  localparam int unsigned GROUP_PART = 1;
+  localparam int unsigned GROUP_QOS = 2;
+  localparam int unsigned GROUP_REGION = 3;
+  localparam int unsigned GROUP_COUNTER = 4;
+  localparam int unsigned GROUP_POISON = 5;
+  localparam int unsigned GROUP_W = $clog2(READ_GROUPS);
+
+  logic                         setup_phase;
+  logic                         access_phase;
+  logic                         secure;
+  logic [           31:0]       global_value;
+  logic [           31:0]       part_value;
+  logic [           31:0]       qos_value;
+  logic [           31:0]       region_value;
+  logic [           31:0]       counter_value;
+  logic [           31:0]       poison_value;
+  logic [READ_GROUPS-1:0][31:0] group_value;
+  logic [    GROUP_W-1:0]       read_group;
+  logic                         read_secure_only;
+  logic                         read_mapped;
+  logic                         write_allowed_kind;
+  logic                         write_mapped;
+  logic [           31:0]       strobe_mask;
 
   assign setup_phase  = psel && !penable;
   assign access_phase = psel && penable;
@@ -94,7 +111,13 @@ module mnd_reg_apb
     logic [REGION_W-1:0] index;
     logic [  PART_W-1:0] part;
 
-    read_value         = '0;
+    global_value       = '0;
+    part_value         = '0;
+    qos_value          = '0;
+    region_value       = '0;
+    counter_value      = '0;
+    poison_value       = '0;
+    read_group         = GROUP_W'(GROUP_GLOBAL);
     read_secure_only   = 1'b0;
     read_mapped        = 1'b1;
     write_allowed_kind = 1'b1;
@@ -107,83 +130,84 @@ module mnd_reg_apb
       read_mapped  = 1'b0;
       write_mapped = 1'b0;
     end else if (paddr < PART_BASE) begin
+      read_group = GROUP_W'(GROUP_GLOBAL);
       case (paddr)
         ADDR_ID: begin
-          read_value         = ID_VALUE;
+          global_value       = ID_VALUE;
           write_allowed_kind = 1'b0;
         end
         ADDR_VERSION: begin
-          read_value         = VERSION_VALUE;
+          global_value       = VERSION_VALUE;
           write_allowed_kind = 1'b0;
         end
         ADDR_BUILD: begin
-          read_value[7:0]    = 8'(NUM_SLICES);
-          read_value[15:8]   = 8'(NUM_PORTS);
-          read_value[23:16]  = 8'(NUM_MEM_PORTS);
-          read_value[31:24]  = 8'($clog2(NUM_SETS));
-          write_allowed_kind = 1'b0;
+          global_value[7:0]   = 8'(NUM_SLICES);
+          global_value[15:8]  = 8'(NUM_PORTS);
+          global_value[23:16] = 8'(NUM_MEM_PORTS);
+          global_value[31:24] = 8'($clog2(NUM_SETS));
+          write_allowed_kind  = 1'b0;
         end
         ADDR_GEOMETRY: begin
-          read_value[7:0]    = 8'(NUM_WAYS);
-          read_value[15:8]   = 8'(NUM_MSHRS);
+          global_value[7:0]  = 8'(NUM_WAYS);
+          global_value[15:8] = 8'(NUM_MSHRS);
           write_allowed_kind = 1'b0;
         end
         ADDR_STATUS: begin
-          read_value[0]      = init_done;
-          read_value[1]      = |old_gen_busy;
-          read_value[2]      = remap_busy;
-          read_value[3]      = maint_busy;
-          read_value[4]      = |slice_poison_full;
-          read_value[5]      = gen;
+          global_value[0]    = init_done;
+          global_value[1]    = |old_gen_busy;
+          global_value[2]    = remap_busy;
+          global_value[3]    = maint_busy;
+          global_value[4]    = |slice_poison_full;
+          global_value[5]    = gen;
           write_allowed_kind = 1'b0;
         end
-        ADDR_CTRL: read_value[0] = part_en;
-        ADDR_EPOCH_ADVANCE: read_value = '0;
-        ADDR_COMMIT: read_value[NUM_PARTS-1:0] = commit;
-        ADDR_IRQ_STATUS: read_value[IRQ_W-1:0] = irq_status;
-        ADDR_IRQ_ENABLE: read_value[IRQ_W-1:0] = irq_enable;
+        ADDR_CTRL: global_value[0] = part_en;
+        ADDR_EPOCH_ADVANCE: global_value = '0;
+        ADDR_COMMIT: global_value[NUM_PARTS-1:0] = commit;
+        ADDR_IRQ_STATUS: global_value[IRQ_W-1:0] = irq_status;
+        ADDR_IRQ_ENABLE: global_value[IRQ_W-1:0] = irq_enable;
         ADDR_MAINT_CTRL: begin
-          read_value[1:0] = maint_regs.op;
-          read_value[3:2] = maint_regs.kind;
-          read_value[31]  = maint_busy;
+          global_value[1:0] = maint_regs.op;
+          global_value[3:2] = maint_regs.kind;
+          global_value[31]  = maint_busy;
         end
         ADDR_MAINT_BASE_LO:
-        read_value = {maint_regs.base[31-LINE_OFFSET_W:0], {LINE_OFFSET_W{1'b0}}};
+        global_value = {maint_regs.base[31-LINE_OFFSET_W:0], {LINE_OFFSET_W{1'b0}}};
         ADDR_MAINT_BASE_HI:
-        read_value[ADDR_W-32-1:0] = maint_regs.base[LINE_ADDR_W-1:32-LINE_OFFSET_W];
+        global_value[ADDR_W-32-1:0] = maint_regs.base[LINE_ADDR_W-1:32-LINE_OFFSET_W];
         ADDR_MAINT_LIM_LO:
-        read_value = {maint_regs.limit[31-LINE_OFFSET_W:0], {LINE_OFFSET_W{1'b0}}};
+        global_value = {maint_regs.limit[31-LINE_OFFSET_W:0], {LINE_OFFSET_W{1'b0}}};
         ADDR_MAINT_LIM_HI:
-        read_value[ADDR_W-32-1:0] = maint_regs.limit[LINE_ADDR_W-1:32-LINE_OFFSET_W];
+        global_value[ADDR_W-32-1:0] = maint_regs.limit[LINE_ADDR_W-1:32-LINE_OFFSET_W];
         ADDR_MAINT_SEL: begin
-          read_value[2:0]   = maint_regs.part;
-          read_value[7:4]   = maint_regs.way;
-          read_value[24:16] = maint_regs.set;
-          read_value[30:28] = maint_regs.slice;
+          global_value[2:0]   = maint_regs.part;
+          global_value[7:4]   = maint_regs.way;
+          global_value[24:16] = maint_regs.set;
+          global_value[30:28] = maint_regs.slice;
         end
         ADDR_REMAP_CTRL: begin
-          read_value[REGION_W-1:0] = remap_region;
-          read_value[31]           = remap_busy;
+          global_value[REGION_W-1:0] = remap_region;
+          global_value[31]           = remap_busy;
         end
         ADDR_ERRLOG_STATUS: begin
-          read_secure_only  = 1'b1;
-          read_value[0]     = errlog.valid;
-          read_value[1]     = errlog_overflow;
-          read_value[7:4]   = errlog.kind;
-          read_value[10:8]  = errlog_slice;
-          read_value[14:12] = errlog.part;
-          read_value[19:16] = errlog.way;
-          read_value[28:20] = errlog.set;
+          read_secure_only    = 1'b1;
+          global_value[0]     = errlog.valid;
+          global_value[1]     = errlog_overflow;
+          global_value[7:4]   = errlog.kind;
+          global_value[10:8]  = errlog_slice;
+          global_value[14:12] = errlog.part;
+          global_value[19:16] = errlog.way;
+          global_value[28:20] = errlog.set;
         end
         ADDR_ERRLOG_LO: begin
           read_secure_only   = 1'b1;
-          read_value         = {errlog.line[31-LINE_OFFSET_W:0], {LINE_OFFSET_W{1'b0}}};
+          global_value       = {errlog.line[31-LINE_OFFSET_W:0], {LINE_OFFSET_W{1'b0}}};
           write_allowed_kind = 1'b0;
         end
         ADDR_ERRLOG_HI: begin
-          read_secure_only          = 1'b1;
-          read_value[ADDR_W-32-1:0] = errlog.line[LINE_ADDR_W-1:32-LINE_OFFSET_W];
-          write_allowed_kind        = 1'b0;
+          read_secure_only            = 1'b1;
+          global_value[ADDR_W-32-1:0] = errlog.line[LINE_ADDR_W-1:32-LINE_OFFSET_W];
+          write_allowed_kind          = 1'b0;
         end
         default: begin
           read_mapped  = 1'b0;
@@ -192,23 +216,24 @@ module mnd_reg_apb
       endcase
     end else if (paddr < QOS_BASE) begin
       // Partition settings
+      read_group       = GROUP_W'(GROUP_PART);
       offset           = 8'(paddr - PART_BASE);
       part             = offset[7:5];
       read_secure_only = 1'b1;
       case (offset[4:0])
-        5'h00: read_value[MAX_WAYS-1:0] = shadow[part].way_mask;
-        5'h04: read_value = policy_word(shadow[part]);
-        5'h08: read_value = epoch_timer[part];
+        5'h00: part_value[MAX_WAYS-1:0] = shadow[part].way_mask;
+        5'h04: part_value = policy_word(shadow[part]);
+        5'h08: part_value = epoch_timer[part];
         5'h0C: begin
-          read_value[MAX_WAYS-1:0] = active[part].way_mask;
+          part_value[MAX_WAYS-1:0] = active[part].way_mask;
           write_allowed_kind       = 1'b0;
         end
         5'h10: begin
-          read_value         = policy_word(active[part]);
+          part_value         = policy_word(active[part]);
           write_allowed_kind = 1'b0;
         end
         5'h14: begin
-          read_value[EPOCH_W-1:0] = epoch_count[part];
+          part_value[EPOCH_W-1:0] = epoch_count[part];
           write_allowed_kind      = 1'b0;
         end
         default: begin
@@ -218,11 +243,12 @@ module mnd_reg_apb
       endcase
     end else if (paddr < REGION_BASE) begin
       // QoS maps
+      read_group       = GROUP_W'(GROUP_QOS);
       offset           = 8'(paddr - QOS_BASE);
       read_secure_only = 1'b1;
       if (int'(offset[7:6]) < NUM_PORTS) begin
         for (int unsigned entry = 0; entry < 8; entry++) begin
-          read_value[entry*4+:PART_W] = qos_map[PORT_SEL_W'(offset[7:6])][{offset[5:2], 3'(entry)}];
+          qos_value[entry*4+:PART_W] = qos_map[PORT_SEL_W'(offset[7:6])][{offset[5:2], 3'(entry)}];
         end
       end else begin
         read_mapped  = 1'b0;
@@ -230,46 +256,49 @@ module mnd_reg_apb
       end
     end else if (paddr < COUNTER_BASE) begin
       // Region table
+      read_group = GROUP_W'(GROUP_REGION);
       offset = 8'(paddr - REGION_BASE);
-      index  = offset[7:4];
+      index = offset[7:4];
       case (offset[3:0])
-        4'h0: read_value[PAGE_W-1:0] = region_shadow[index].base;
-        4'h4: read_value[PAGE_W-1:0] = region_shadow[index].limit;
+        4'h0: region_value[PAGE_W-1:0] = region_shadow[index].base;
+        4'h4: region_value[PAGE_W-1:0] = region_shadow[index].limit;
         4'h8: begin
-          read_value[0]   = region_shadow[index].enable;
-          read_value[1]   = region_shadow[index].pinned;
-          read_value[6:4] = region_shadow[index].slice;
+          region_value[0]   = region_shadow[index].enable;
+          region_value[1]   = region_shadow[index].pinned;
+          region_value[6:4] = region_shadow[index].slice;
         end
         default: begin
-          read_value[0]      = region_active[index].enable;
-          read_value[1]      = region_active[index].pinned;
-          read_value[6:4]    = region_active[index].slice;
+          region_value[0]    = region_active[index].enable;
+          region_value[1]    = region_active[index].pinned;
+          region_value[6:4]  = region_active[index].slice;
           write_allowed_kind = 1'b0;
         end
       endcase
     end else if (paddr < POISON_BASE) begin
       // Counters
+      read_group       = GROUP_W'(GROUP_COUNTER);
       offset           = 8'(paddr - COUNTER_BASE);
       read_secure_only = 1'b1;
       if (int'(offset[4:2]) < COUNTERS) begin
-        read_value = counter_read;
+        counter_value = counter_read;
       end else begin
         read_mapped  = 1'b0;
         write_mapped = 1'b0;
       end
     end else if (paddr < POISON_END) begin
       // Poison tables
+      read_group         = GROUP_W'(GROUP_POISON);
       offset             = 8'(paddr - POISON_BASE);
       index              = REGION_W'(offset[7:5]);
       read_secure_only   = 1'b1;
       write_allowed_kind = 1'b0;
       if (int'(index) < NUM_SLICES && int'(offset[4:3]) < POISON_ENTRIES) begin
         if (!offset[2]) begin
-          read_value[0] = poison_valid[SLICE_SEL_W'(index)][offset[4:3]];
-          read_value[31:LINE_OFFSET_W] =
+          poison_value[0] = poison_valid[SLICE_SEL_W'(index)][offset[4:3]];
+          poison_value[31:LINE_OFFSET_W] =
               poison_line[SLICE_SEL_W'(index)][offset[4:3]][31-LINE_OFFSET_W:0];
         end else begin
-          read_value[ADDR_W-32-1:0] =
+          poison_value[ADDR_W-32-1:0] =
               poison_line[SLICE_SEL_W'(index)][offset[4:3]][LINE_ADDR_W-1:32-LINE_OFFSET_W];
         end
       end else begin
@@ -282,16 +311,28 @@ module mnd_reg_apb
     end
   end
 
+  assign group_value[GROUP_GLOBAL]  = global_value;
+  assign group_value[GROUP_PART]    = part_value;
+  assign group_value[GROUP_QOS]     = qos_value;
+  assign group_value[GROUP_REGION]  = region_value;
+  assign group_value[GROUP_COUNTER] = counter_value;
+  assign group_value[GROUP_POISON]  = poison_value;
+
   // ==========================================================================
   // Access outcome
   // ==========================================================================
 
-  // Decided in the setup phase and presented in the access phase
-  logic        write_ok_d;
-  logic        error_d;
-  logic        write_ok_q;
-  logic [31:0] prdata_q;
-  logic        pslverr_q;
+  // Decided in the setup phase and presented in the access phase. Each group
+  // registers its own read value, and the access phase only selects among
+  // them, so the address decode and the group's read mux do not share a
+  // cycle with the group select. The values are still sampled in the setup
+  // phase.
+  logic                         write_ok_d;
+  logic                         error_d;
+  logic                         write_ok_q;
+  logic [READ_GROUPS-1:0][31:0] group_value_q;
+  logic [READ_GROUPS-1:0]       group_select_q;
+  logic                         pslverr_q;
 
   always_comb begin
     write_ok_d = 1'b0;
@@ -306,18 +347,36 @@ module mnd_reg_apb
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      prdata_q   <= '0;
-      pslverr_q  <= 1'b0;
-      write_ok_q <= 1'b0;
+      group_select_q <= '0;
+      pslverr_q      <= 1'b0;
+      write_ok_q     <= 1'b0;
     end else if (setup_phase) begin
-      prdata_q   <= (pwrite || error_d) ? '0 : read_value;
+      for (int unsigned group = 0; group < READ_GROUPS; group++) begin
+        group_select_q[group] <= (read_group == GROUP_W'(group)) && !pwrite && !error_d;
+      end
       pslverr_q  <= error_d;
       write_ok_q <= write_ok_d;
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (setup_phase) begin
+      group_value_q <= group_value;
+    end
+  end
+
+  // Group select
+  logic [31:0] read_data;
+
+  always_comb begin
+    read_data = '0;
+    for (int unsigned group = 0; group < READ_GROUPS; group++) begin
+      read_data = read_data | ({32{group_select_q[group]}} & group_value_q[group]);
+    end
+  end
+
   assign pready  = rst_n;
-  assign prdata  = access_phase ? prdata_q : '0;
+  assign prdata  = access_phase ? read_data : '0;
   assign pslverr = access_phase && pslverr_q;
 
   // ==========================================================================
