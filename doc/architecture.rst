@@ -285,7 +285,9 @@ previous generation has drained.
 The router has one input stage per port and class (12 at full size). The
 input stage registers the request together with its slice: 16 range compares
 on 28-bit page numbers with a lowest-index pick, or the XOR hash. Doing this
-in the port adapter's second cycle keeps the crossbar cycle short.
+in the port adapter's second cycle keeps the crossbar cycle short. The pinned
+slice of each region is decoded to one-hot from the table registers, so the
+request's path holds only the compares, the pick and a one-hot select.
 
 The request crossbar has one arbiter per slice. It picks among the inputs that
 target the slice and hold a credit for the slice and class, critical first,

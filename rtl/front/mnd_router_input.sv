@@ -29,16 +29,17 @@ module mnd_router_input
   localparam int unsigned PAGE_W = ADDR_W - 12;
   localparam int unsigned TARGET_W = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 1;
 
-  logic [     PAGE_W-1:0] page;
-  logic [NUM_REGIONS-1:0] region_hit;
-  logic [NUM_REGIONS-1:0] region_first;
-  logic [   REGION_W-1:0] region_index;
-  logic                   region_any;
-  logic [    SLICE_W-1:0] hashed_slice;
-  logic [    SLICE_W-1:0] pinned_slice;
-  logic [    SLICE_W-1:0] slice;
-  logic [   TARGET_W-1:0] target_index;
-  logic [ NUM_SLICES-1:0] target;
+  logic [     PAGE_W-1:0]              page;
+  logic [NUM_REGIONS-1:0]              region_hit;
+  logic [NUM_REGIONS-1:0]              region_first;
+  logic [NUM_REGIONS-1:0]              region_pinned;
+  logic [NUM_REGIONS-1:0][SLICE_W-1:0] region_slice;
+  logic [ NUM_SLICES-1:0]              pinned_target [NUM_REGIONS];
+  logic [ NUM_SLICES-1:0]              pinned_pick;
+  logic                                pinned;
+  logic [    SLICE_W-1:0]              hashed_slice;
+  logic [ NUM_SLICES-1:0]              hashed_target;
+  logic [ NUM_SLICES-1:0]              target;
 
   // Unsigned a >= b as a tree: each bit gives greater and equal, and pairs of
   // spans are joined in log2(PAGE_W) steps. Written as the operator, the
@@ -59,43 +60,58 @@ module mnd_router_input
 
   assign page = port_req.req.line[LINE_ADDR_W-1-:PAGE_W];
 
+  // The pinned slice of each region is decoded from the table registers, so
+  // the request's own path only compares the page and selects a one-hot
+  // target.
   for (genvar r = 0; r < NUM_REGIONS; r++) begin : g_region
     logic from_base;
     logic to_limit;
 
-    assign from_base     = not_below(page, cfg.region[r].base);
-    assign to_limit      = not_below(cfg.region[r].limit, page);
-    assign region_hit[r] = cfg.region[r].enable & from_base & to_limit;
+    assign from_base        = not_below(page, cfg.region[r].base);
+    assign to_limit         = not_below(cfg.region[r].limit, page);
+    assign region_hit[r]    = cfg.region[r].enable & from_base & to_limit;
+    assign region_pinned[r] = cfg.region[r].pinned;
+    assign region_slice[r]  = cfg.region[r].slice;
   end
 
+  assign hashed_slice = slice_hash(port_req.req.line, SLICE_BITS);
+
+  // A pinned slice beyond this build's count folds onto the slices present
+  if (NUM_SLICES > 1) begin : g_multi
+    for (genvar r = 0; r < NUM_REGIONS; r++) begin : g_pinned
+      assign pinned_target[r] = NUM_SLICES'(1) << region_slice[r][TARGET_W-1:0];
+    end
+
+    assign hashed_target = NUM_SLICES'(1) << hashed_slice[TARGET_W-1:0];
+  end else begin : g_single
+    for (genvar r = 0; r < NUM_REGIONS; r++) begin : g_pinned
+      assign pinned_target[r] = 1'b1;
+    end
+
+    assign hashed_target = 1'b1;
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // The one-hot pick steers the AND-OR select, so the index is not used.
   mnd_prio_enc #(
       .N(NUM_REGIONS)
   ) u_region_pick (
       .bits  (region_hit),
       .onehot(region_first),
-      .index (region_index),
-      .valid (region_any)
+      .index (),
+      .valid ()
   );
-
-  assign hashed_slice = slice_hash(port_req.req.line, SLICE_BITS);
-  assign pinned_slice = cfg.region[region_index].slice;
+  /* verilator lint_on PINCONNECTEMPTY */
 
   always_comb begin
-    if (region_any && cfg.region[region_index].pinned) begin
-      slice = pinned_slice;
-    end else begin
-      slice = hashed_slice;
+    pinned_pick = '0;
+    for (int r = 0; r < NUM_REGIONS; r++) begin
+      pinned_pick = pinned_pick | ({NUM_SLICES{region_first[r]}} & pinned_target[r]);
     end
   end
 
-  // A pinned slice beyond this build's count folds onto the slices present
-  if (NUM_SLICES > 1) begin : g_multi
-    assign target_index = slice[TARGET_W-1:0];
-    assign target       = NUM_SLICES'(1) << target_index;
-  end else begin : g_single
-    assign target_index = 1'b0;
-    assign target       = 1'b1;
-  end
+  assign pinned = |(region_first & region_pinned);
+  assign target = pinned ? pinned_pick : hashed_target;
 
   // ==========================================================================
   // Stage register
@@ -126,7 +142,8 @@ module mnd_router_input
   // ==========================================================================
   // Unused
   // ==========================================================================
+  // Slice bits above this build's count are folded away
   logic unused;
-  assign unused = ^{region_first, slice, target_index};
+  assign unused = ^{region_slice, hashed_slice};
 
 endmodule
