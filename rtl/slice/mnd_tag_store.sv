@@ -75,6 +75,9 @@ module mnd_tag_store
   // ==========================================================================
   // Encode
   // ==========================================================================
+  // The sweep clears the encoded entries rather than the data ahead of the
+  // encoder, which keeps the widely loaded sweep flag off the check-bit trees.
+  // Both give the same row, because zero data encodes to zero check bits.
   logic       [  TAG_ROW_W-1:0] tag_row_wdata;
   logic       [STATE_ROW_W-1:0] state_row_wdata;
   mnd_tag_t   [   NUM_WAYS-1:0] encode_tags;
@@ -94,19 +97,20 @@ module mnd_tag_store
     mnd_secded_enc #(
         .DATA_W(TAG_DATA_W)
     ) u_tag_enc (
-        .data (encode_tags[w]),
+        .data (write_tags[w]),
         .check(tag_check)
     );
 
     mnd_secded_enc #(
         .DATA_W(STATE_DATA_W)
     ) u_state_enc (
-        .data (encode_states[w]),
+        .data (write_states[w]),
         .check(state_check)
     );
 
-    assign tag_row_wdata[w*TAG_ENTRY_W+:TAG_ENTRY_W]       = {tag_check, encode_tags[w]};
-    assign state_row_wdata[w*STATE_ENTRY_W+:STATE_ENTRY_W] = {state_check, encode_states[w]};
+    assign tag_row_wdata[w*TAG_ENTRY_W+:TAG_ENTRY_W] = sweeping ? '0 : {tag_check, write_tags[w]};
+    assign state_row_wdata[w*STATE_ENTRY_W+:STATE_ENTRY_W] =
+        sweeping ? '0 : {state_check, write_states[w]};
   end
 
   // ==========================================================================
