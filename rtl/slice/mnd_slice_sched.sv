@@ -396,6 +396,9 @@ module mnd_slice_sched
   logic   [    SLOT_W-1:0] next_slot;
   logic                    next_valid;
 
+  // The end of the tag sweep gates the issue alone, not the candidates, so
+  // its flag stays off the pick path. A pick made during the sweep waits in
+  // the pick register.
   for (genvar i = 0; i < SLOTS; i++) begin : g_can_issue
     logic hold_fits;
 
@@ -405,7 +408,7 @@ module mnd_slice_sched
       assign hold_fits = 1'b1;
     end
 
-    assign can_issue[i] = pipe.init_done & space_ok[i] & hold_fits;
+    assign can_issue[i] = space_ok[i] & hold_fits;
   end
 
   // The next pick is prepared twice, once with the registered pick still
