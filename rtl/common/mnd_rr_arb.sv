@@ -18,25 +18,41 @@ module mnd_rr_arb #(
   // ==========================================================================
   // Pointer
   // ==========================================================================
-  // upper_mask_q marks the requesters ranked ahead of the rest: every index
-  // above the last accepted grant.
-  logic [N-1:0] upper_mask_q;
-  logic [N-1:0] above_grant;
+  // upper_mask marks the requesters ranked ahead of the rest: every index
+  // above the last accepted grant. The grant itself is registered and the
+  // mask is built from it in the next cycle, which keeps the prefix tree off
+  // the path from the requests to the register. With no grant yet the mask is
+  // empty, and the base pick then gives the same grant as a full mask would.
+  logic [N-1:0] upper_mask;
 
   // The OR of every lower grant bit is built as a prefix tree of log2(N)
   // steps, because written bit by bit it becomes a chain as long as the
-  // arbiter is wide. The top grant bit has nothing above it.
+  // arbiter is wide. The top grant bit has nothing above it, so it is not
+  // kept.
   if (N == 1) begin : g_single
-    assign above_grant = 1'b0;
+    logic unused_advance;
+
+    assign upper_mask     = 1'b0;
+    assign unused_advance = advance;
   end else begin : g_prefix
     localparam int unsigned PREFIX_W = N - 1;
     localparam int unsigned STEPS = (PREFIX_W > 1) ? $clog2(PREFIX_W) : 0;
+
+    logic [PREFIX_W-1:0] last_grant_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        last_grant_q <= '0;
+      end else if (advance && any) begin
+        last_grant_q <= grant[PREFIX_W-1:0];
+      end
+    end
 
     for (genvar step = 0; step <= STEPS; step++) begin : g_step
       logic [PREFIX_W-1:0] reach;
 
       if (step == 0) begin : g_first
-        assign reach = grant[PREFIX_W-1:0];
+        assign reach = last_grant_q[PREFIX_W-1:0];
       end else begin : g_next
         localparam int unsigned SPAN = 1 << (step - 1);
 
@@ -50,15 +66,7 @@ module mnd_rr_arb #(
       end
     end
 
-    assign above_grant = {g_step[STEPS].reach, 1'b0};
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      upper_mask_q <= '1;
-    end else if (advance && any) begin
-      upper_mask_q <= above_grant;
-    end
+    assign upper_mask = {g_step[STEPS].reach, 1'b0};
   end
 
   // ==========================================================================
@@ -73,7 +81,7 @@ module mnd_rr_arb #(
   mnd_prio_enc #(
       .N(N)
   ) u_upper (
-      .bits  (req & upper_mask_q),
+      .bits  (req & upper_mask),
       .onehot(upper_onehot),
       .index (upper_index),
       .valid (upper_valid)
