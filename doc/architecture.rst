@@ -217,9 +217,9 @@ first valid R beat. The cycles are allotted as below.
 =====  ===================  ==================================================
 Cycle  Unit                 Work
 =====  ===================  ==================================================
-0      Port adapter         AR handshake, AR captured
-1      Port adapter         QoS lookup, stamp, split of the first line,
-                            reorder slot reserved, line request registered
+0      Port adapter         AR handshake, QoS lookup and stamp, AR captured
+1      Port adapter         Admission, split of the first line, reorder
+                            slot reserved, line request registered
 2      Router input stage   req handshake, region decode and slice hash,
                             registered
 3      Router crossbar      Arbitration with credits, registered into the
@@ -255,10 +255,12 @@ fill beat reaches RVALID at most 5 cycles after the memory's RVALID.
 4.1 Port adapter
 ----------------
 
-An accepted AR or AW is registered, and in the next cycle its partition is
-looked up in the port's 128-entry QoS map (flops) and the transaction is
-stamped with the partition's active settings, PART_EN and the generation.
-Transactions then wait in small per-class transaction queues. One burst
+The partition of an AR or AW is looked up in the port's 128-entry QoS map
+(flops) at the handshake, and the transaction is registered with the
+partition's active settings, PART_EN and the generation as its stamp. The
+lookup is done before the address register, so admission in the next cycle
+starts from flops. Transactions then wait in small per-class transaction
+queues. One burst
 splitter per channel takes one line per cycle, critical first, and computes
 the transfers of each line with shifts and masks for all burst types and
 sizes. Reads reserve a reorder-buffer slot before issue. Writes collect their W
@@ -283,7 +285,9 @@ previous generation has drained.
 The router has one input stage per port and class (12 at full size). The
 input stage registers the request together with its slice: 16 range compares
 on 28-bit page numbers with a lowest-index pick, or the XOR hash. Doing this
-in the port adapter's second cycle keeps the crossbar cycle short.
+in the port adapter's second cycle keeps the crossbar cycle short. The pinned
+slice of each region is decoded to one-hot from the table registers, so the
+request's path holds only the compares, the pick and a one-hot select.
 
 The request crossbar has one arbiter per slice. It picks among the inputs that
 target the slice and hold a credit for the slice and class, critical first,
@@ -635,6 +639,11 @@ active set and pulses epoch_pulse. A change that affects admission sets a
 pending generation flip, which happens once the ports report no transaction
 of the previous generation outstanding. Counter increments from all slices are
 registered once and summed, so several slices can count in one cycle.
+An APB read is decoded in the setup phase, where each of the six register
+groups (global, partition, QoS map, region, counter, poison) registers its
+own read value and the decode registers which group answers. The access
+phase only selects that group's value onto PRDATA, so transfers keep zero
+wait states.
 
 The maintenance engine (mnd_maint_engine) sits beside the register file and
 runs one operation at a time: a software clean or invalidate, the clean step
