@@ -50,3 +50,18 @@ export SIM_STATUS_OPT SIM_REFUSED SIM_RANDOM_INIT
 # $(5) output folder, $(6) threads
 synth_run = gatesyn tools/synth.tcl top=$(1) list=$(3) sdc=$(4) out=$(5) \
   platform=$(FLOW_HOME)/platforms/asap7 threads=$(6) $(2)
+
+# ============================================================================
+# Place and route
+# ============================================================================
+
+# The stock OpenROAD-flow-scripts run on the synthesized netlist, with laypnr
+# in place of openroad.  The make goal is the final report, so the flow stops
+# short of the GDS merge.
+# $(1) flow configuration, $(2) design, $(3) netlist, $(4) work folder,
+# $(5) threads
+pnr_run = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath $(1)) DESIGN_NAME=$(2) \
+  SYNTH_NETLIST_FILES=$(abspath $(3)) WORK_HOME=$(abspath $(4)) \
+  OPENROAD_EXE=$(shell command -v laypnr) NUM_CORES=$(5) \
+  $(abspath $(4))/logs/asap7/$(2)/base/6_report.log
