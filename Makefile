@@ -6,6 +6,7 @@ SHELL := bash
 
 include tools/flow.mk
 include rtl/builds.mk
+include pnr/units.mk
 
 BUILD_DIR       ?= build
 JOBS            ?= $(shell nproc)
@@ -36,7 +37,8 @@ NOT_READY  := $(filter-out $(READY),$(BUILDS))
 not_checked = $(foreach build,$(NOT_READY),\
   echo "NOT CHECKED: $(1) of build $(build), top $($(build)_TOP) is not in $($(build)_LIST) yet";)
 
-.PHONY: help lint test elab model synth mutants formal formal-ci formal-listed coverage
+.PHONY: help lint test elab model synth pnr mutants formal formal-ci formal-listed coverage
+.PHONY: $(addprefix pnr-,$(PNR_UNITS))
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 help:
@@ -48,6 +50,7 @@ help:
 	@echo "make formal    SymbiYosys proofs (formal/)"
 	@echo "make model     protocol models (model/)"
 	@echo "make synth     full-size synthesis at the slow corner into $(BUILD_DIR)/synth"
+	@echo "make pnr       layout build, unit by unit, placed and routed into $(BUILD_DIR)/pnr"
 	@echo "JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) s per test"
 
 # ============================================================================
@@ -139,3 +142,38 @@ synth:
 	@mkdir -p $(BUILD_DIR)/synth
 	$(call synth_run,$(full_TOP),$(full_PARAMS),$(full_LIST),$(SYNTH_SDC),$(BUILD_DIR)/synth,$(JOBS)) \
 	  2>&1 | tee $(BUILD_DIR)/synth/synth.log; exit $${PIPESTATUS[0]}
+
+# ============================================================================
+# Layout
+# ============================================================================
+
+# The layout build is placed and routed unit by unit (pnr/units.mk), each unit
+# synthesized alone and taken through the flow with pnr/config.mk and the
+# layout constraints.  A unit is redone when a source, a constraint or a
+# setting is newer than its last run.  A unit's recipe fails only when a step
+# fails, and pnr/summary.py then fails the run on a DRC violation, negative
+# slack or a missing report.
+PNR_CONFIG  := pnr/config.mk
+PNR_THREADS ?= 4
+PNR_INPUTS  := $(filter %.sv,$(file < $(layout_LIST))) $(layout_LIST) $(SYNTH_SDC) \
+               syn/mnd_llc.sdc $(PNR_CONFIG) pnr/corners.tcl pnr/units.mk \
+               tools/synth.tcl tools/flow.mk
+PNR_DONE    := $(foreach unit,$(PNR_UNITS),$(BUILD_DIR)/pnr/$(unit)/seconds)
+
+pnr: $(PNR_DONE)
+	python3 pnr/summary.py --units $(PNR_UNITS) --tops $(foreach unit,$(PNR_UNITS),$($(unit)_TOP)) \
+	  --build $(BUILD_DIR)/pnr | tee $(BUILD_DIR)/pnr/summary.txt; exit $${PIPESTATUS[0]}
+
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%: $(BUILD_DIR)/pnr/%/seconds
+
+$(PNR_DONE): $(BUILD_DIR)/pnr/%/seconds: $(PNR_INPUTS)
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME must name the flow scripts folder"; exit 1; }
+	@rm -rf $(BUILD_DIR)/pnr/$*
+	@mkdir -p $(BUILD_DIR)/pnr/$*/synth
+	@start=$$(date +%s); \
+	$(call synth_run,$($*_TOP),$($*_PARAMS) stages=$(BUILD_DIR)/pnr/$*/synth/stages,$(layout_LIST),$(SYNTH_SDC),$(BUILD_DIR)/pnr/$*/synth,$(PNR_THREADS)) \
+	  > $(BUILD_DIR)/pnr/$*/synth/synth.log 2>&1 || { echo "FAIL   pnr $* synthesis, see $(BUILD_DIR)/pnr/$*/synth/synth.log"; exit 1; }; \
+	$(call pnr_run,$(PNR_CONFIG),$($*_TOP),$(BUILD_DIR)/pnr/$*/synth/$($*_TOP).v,$(BUILD_DIR)/pnr/$*,$(PNR_THREADS)) \
+	  > $(BUILD_DIR)/pnr/$*/flow.log 2>&1 || { echo "FAIL   pnr $* layout, see $(BUILD_DIR)/pnr/$*/flow.log"; exit 1; }; \
+	echo $$(($$(date +%s) - start)) > $@; \
+	echo "DONE   pnr $* in $$(cat $@) s"

@@ -1,0 +1,63 @@
+# ============================================================================
+# config.mk : place and route settings for the layout flow
+# ============================================================================
+
+PNR_HOME := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+REPO_DIR := $(abspath $(PNR_HOME)/..)
+
+# ============================================================================
+# Design
+# ============================================================================
+
+# The caller names the block and gives its synthesized netlist.
+export DESIGN_NAME         ?= mnd_llc
+export DESIGN_NICKNAME     ?= $(DESIGN_NAME)
+export PLATFORM             = asap7
+
+export SYNTH_NETLIST_FILES ?= $(error SYNTH_NETLIST_FILES must name the netlist)
+export VERILOG_FILES        = $(SYNTH_NETLIST_FILES)
+export SDC_FILE             = $(REPO_DIR)/syn/mnd_llc.sdc
+
+# ============================================================================
+# Macros
+# ============================================================================
+
+# Every macro the RAM wrappers can choose, so a netlist of any size links.
+MACRO_NAMES := fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 \
+               fakeram7_128x64 fakeram7_256x32 fakeram7_256x34 \
+               fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 \
+               fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+
+export ADDITIONAL_LEFS  = $(foreach name,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(name).lef)
+export ADDITIONAL_LIBS  = $(foreach name,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(name).lib)
+export GDS_ALLOW_EMPTY  = fakeram.* fakeregfile.*
+
+# ============================================================================
+# Corners
+# ============================================================================
+
+# The macros have one Liberty model each, so both corners share it.
+export CORNERS          = WC BC
+export WC_LIB_FILES     = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ============================================================================
+# Floorplan and placement
+# ============================================================================
+
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY    ?= 0.55
+export MACRO_PLACE_HALO  = 4 4
+
+# ============================================================================
+# Reports
+# ============================================================================
+
+# The static IR drop analysis of the final report is left out. The power
+# grid is the platform's own and is not part of the timing sign-off.
+export PWR_NETS_VOLTAGES =
+export GND_NETS_VOLTAGES =
+
+export POST_FINAL_REPORT_TCL = $(PNR_HOME)/corners.tcl
