@@ -45,7 +45,19 @@ export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan and placement
 # ============================================================================
 
-export CORE_UTILIZATION ?= 40
+# Most units are bound by their pins, not their cells, so each die is sized
+# for its pins to take about 40 % of the pin tracks on M4 and M5. A trial of
+# the port adapter at 40 % cell utilization filled every pin track and left
+# router violations where the pins met the power straps.
+UTILIZATION_mnd_slice          = 40
+UTILIZATION_mnd_port_adapter   = 9
+UTILIZATION_mnd_slice_router   = 1.1
+UTILIZATION_mnd_mem_xbar       = 1.6
+UTILIZATION_mnd_mem_port       = 5
+UTILIZATION_mnd_maint_engine   = 20
+UTILIZATION_mnd_regfile        = 10
+
+export CORE_UTILIZATION  = $(UTILIZATION_$(DESIGN_NAME))
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.55
