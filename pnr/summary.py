@@ -5,7 +5,6 @@
 
 import argparse
 import json
-import re
 import sys
 from pathlib import Path
 
@@ -30,17 +29,6 @@ def read_corners(path):
         corner, check, worst, total = words
         slacks[(corner, check)] = (float(worst), float(total))
     return slacks
-
-
-def read_design_area(path):
-    if not path.is_file():
-        return None
-    found = None
-    for line in path.read_text().splitlines():
-        match = re.match(r"Design area ([0-9.]+) um\^2 ([0-9.]+)% utilization", line)
-        if match:
-            found = (float(match.group(1)), float(match.group(2)))
-    return found
 
 
 def unit_result(build, unit, top):
@@ -68,11 +56,18 @@ def unit_result(build, unit, top):
         if drc != 0:
             problems.append(f"{drc} router DRC violations")
 
-    area = read_design_area(logs / "6_report.log")
-    if area is None:
-        problems.append("no design area")
-    else:
-        result["area"], result["utilization"] = area
+    final = read_metrics(logs / "6_report.json")
+    for key, metric in (("routed", "finish__design__instance__count__stdcell"),
+                        ("macros", "finish__design__instance__count__macros"),
+                        ("area", "finish__design__instance__area"),
+                        ("die", "finish__design__die__area"),
+                        ("utilization", "finish__design__instance__utilization")):
+        if metric not in final:
+            problems.append(f"no {metric}")
+        else:
+            result[key] = final[metric]
+    if "utilization" in result:
+        result["utilization"] *= 100
 
     slacks = read_corners(reports / "6_corners.rpt")
     for corner in CORNERS:
@@ -114,15 +109,18 @@ def main():
         sys.exit("summary.py: one top for each unit")
 
     # Results table
-    columns = ["unit", "cells", "area_um2", "util_%", "drc"]
+    columns = ["unit", "synth_cells", "routed_cells", "macros", "area_um2", "die_um2",
+               "util_%", "drc"]
     columns += [f"{corner}_{check}_wns/tns_ps" for corner in CORNERS for check in CHECKS]
     columns += ["seconds"]
     print("  ".join(columns))
     failed = []
     for unit, top in zip(arguments.units, arguments.tops):
         result = unit_result(arguments.build, unit, top)
-        row = [unit, cell(result, "cells", "d"), cell(result, "area", ".0f"),
-               cell(result, "utilization", ".0f"), cell(result, "drc", "d")]
+        row = [unit, cell(result, "cells", "d"), cell(result, "routed", "d"),
+               cell(result, "macros", "d"), cell(result, "area", ".0f"),
+               cell(result, "die", ".0f"), cell(result, "utilization", ".1f"),
+               cell(result, "drc", "d")]
         row += [cell(result, f"{corner}_{check}", ".1f")
                 for corner in CORNERS for check in CHECKS]
         row += [cell(result, "seconds", "d")]
