@@ -171,7 +171,7 @@ $(PNR_DONE): $(BUILD_DIR)/pnr/%/seconds: $(PNR_INPUTS)
 	@rm -rf $(BUILD_DIR)/pnr/$*
 	@mkdir -p $(BUILD_DIR)/pnr/$*/synth
 	@start=$$(date +%s); \
-	$(call synth_run,$($*_TOP),$($*_PARAMS) stages=$(BUILD_DIR)/pnr/$*/synth/stages,$(layout_LIST),$(SYNTH_SDC),$(BUILD_DIR)/pnr/$*/synth,$(PNR_THREADS)) \
+	$(call synth_run,$($*_TOP),$($*_PARAMS) stages=$(BUILD_DIR)/pnr/$*/synth/stages reference=$(BUILD_DIR)/pnr/$*/synth/$($*_TOP).ref.v,$(layout_LIST),$(SYNTH_SDC),$(BUILD_DIR)/pnr/$*/synth,$(PNR_THREADS)) \
 	  > $(BUILD_DIR)/pnr/$*/synth/synth.log 2>&1 || { echo "FAIL   pnr $* synthesis, see $(BUILD_DIR)/pnr/$*/synth/synth.log"; exit 1; }; \
 	$(call pnr_run,$(PNR_CONFIG),$($*_TOP),$(BUILD_DIR)/pnr/$*/synth/$($*_TOP).v,$(BUILD_DIR)/pnr/$*,$(PNR_THREADS)) \
 	  > $(BUILD_DIR)/pnr/$*/flow.log 2>&1 || { echo "FAIL   pnr $* layout, see $(BUILD_DIR)/pnr/$*/flow.log"; exit 1; }; \
