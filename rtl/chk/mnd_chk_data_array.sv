@@ -7,7 +7,10 @@ module mnd_chk_data_array
 #(
     parameter  int unsigned MISS_WAIT_BOUND  = 10,
     parameter  int unsigned INFLIGHT_ENTRIES = 8,
-    localparam int unsigned INFLIGHT_W       = $clog2(INFLIGHT_ENTRIES)
+    localparam int unsigned INFLIGHT_W       = $clog2(INFLIGHT_ENTRIES),
+    // Keep flags and written banks of both pairs, pair 1 on top
+    localparam int unsigned KEEP_W           = 2 * BEATS * WORDS_PER_BEAT,
+    localparam int unsigned BANKS_W          = 2 * BEATS
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -33,16 +36,34 @@ module mnd_chk_data_array
     // Reads handed to the refetch fix-up, released later by S5
     input logic                  refetch_valid,
     input logic [INFLIGHT_W-1:0] refetch_inflight,
-    // Merge write
+    // Merge write, dropped for a store refetch
     input logic [           1:0] merge_due,
-    input logic [           1:0] merge_issued
+    input logic [           1:0] merge_issued,
+    input logic [           1:0] merge_dropped,
+    input logic [           1:0] merge_store,
+    input logic [    KEEP_W-1:0] merge_keep,
+    input logic [   BANKS_W-1:0] merge_banks,
+    input logic [           1:0] merge_line_dirty,
+    input logic                  refetch_store,
+    // Write hits returning from their bank reads
+    input logic [           1:0] store_return,
+    input logic [   BANKS_W-1:0] store_read_banks,
+    input logic [   BANKS_W-1:0] store_full_banks
 );
 
   // An unknown reset counts as asserted, because the reset stages start
-  // unknown in a four-state run.
-  logic reset;
+  // unknown in a four-state run. The two edges after a reset are left out
+  // too, so that no property compares the reset state with values from
+  // before a one-cycle reset, whether the simulator reads the disable
+  // condition before or after the register updates of an edge.
+  logic       reset;
+  logic [1:0] reset_q;
 
-  assign reset = rst_n !== 1'b1;
+  always_ff @(posedge clk) begin
+    reset_q <= {reset_q[0], rst_n !== 1'b1};
+  end
+
+  assign reset = (rst_n !== 1'b1) | (|reset_q);
 
   // ==========================================================================
   // Hits
@@ -56,8 +77,40 @@ module mnd_chk_data_array
   else $error("hit read asks for no beat");
 
   a_merge_follows_read :
-  assert property (@(posedge clk) disable iff (reset) merge_due == merge_issued)
+  assert property (@(posedge clk) disable iff (reset) merge_due == (merge_issued | merge_dropped))
   else $error("merge write not issued in the cycle after its read");
+
+  // A store never leaves an uncorrectable word in a clean line, which it
+  // would make dirty, so a clean line never reaches the poison table
+  for (genvar p = 0; p < 2; p++) begin : g_merge
+    logic keeps_word;
+
+    always_comb begin
+      keeps_word = 1'b0;
+      for (int b = 0; b < BEATS; b++) begin
+        keeps_word |= merge_banks[p*BEATS+b] &
+            |merge_keep[(p*BEATS+b)*WORDS_PER_BEAT+:WORDS_PER_BEAT];
+      end
+    end
+
+    a_store_keeps_word_dirty :
+    assert property (@(posedge clk) disable iff (reset)
+        merge_issued[p] && merge_store[p] && keeps_word |-> merge_line_dirty[p])
+    else $error("store merge of pair %0d keeps an uncorrectable word in a clean line", p);
+
+    // A store to a clean line checks every beat it does not write whole
+    a_clean_store_reads_rest :
+    assert property (@(posedge clk) disable iff (reset)
+        store_return[p] && merge_store[p] && !merge_line_dirty[p] |->
+        store_read_banks[p*BEATS+:BEATS] == ~store_full_banks[p*BEATS+:BEATS])
+    else $error("store to a clean line on pair %0d left a beat unchecked", p);
+
+    a_dropped_merge_refetched :
+    assert property (@(posedge clk) disable iff (reset)
+        merge_dropped[p] |-> !merge_issued[p] && !merge_line_dirty[p] ##1
+        refetch_valid && refetch_store)
+    else $error("merge write of pair %0d dropped without a store refetch", p);
+  end
 
   // ==========================================================================
   // Beat output
