@@ -6,14 +6,16 @@
 # Settings
 # ============================================================================
 
-# Words other than the settings below are parameters of the top.
-array set setting {threads 1 depth 3}
+# Words other than the settings below are parameters of the top.  The
+# optional stages=DIR asks for the inner stages that guide the equivalence
+# check, reference=FILE for the RTL written as its reference.
+array set setting {threads 1 depth 3 stages {} reference {}}
 set parameters {}
 foreach word $argv {
   if {![regexp {^([A-Za-z_][A-Za-z0-9_]*)=(.*)$} $word -> name value]} {
     error "synth.tcl: not NAME=VALUE: $word"
   }
-  if {$name in {top list sdc out platform threads depth}} {
+  if {$name in {top list sdc out platform threads depth stages reference}} {
     set setting($name) $value
   } else {
     lappend parameters $name=$value
@@ -77,11 +79,25 @@ set read_words [list -top $setting(top) -ignore_assertions]
 foreach parameter $parameters {
   lappend read_words -parameter $parameter
 }
+# A register that holds its complement cannot be paired with the RTL, so a
+# netlist meant for the equivalence check keeps every register in polarity.
+if {$setting(stages) ne ""} {
+  set_design_rules -same_polarity
+}
+
 read_rtl {*}$read_words {*}$sources
 set_reset_inputs rst_n
 
 read_sdc $setting(sdc)
-synthesize
+if {$setting(stages) ne ""} {
+  file delete -force $setting(stages)
+  synthesize -stages $setting(stages)
+} else {
+  synthesize
+}
+if {$setting(reference) ne ""} {
+  write_reference -findings $setting(reference).findings $setting(reference)
+}
 
 # ============================================================================
 # Reports
