@@ -50,3 +50,68 @@ export SIM_STATUS_OPT SIM_REFUSED SIM_RANDOM_INIT
 # $(5) output folder, $(6) threads
 synth_run = gatesyn tools/synth.tcl top=$(1) list=$(3) sdc=$(4) out=$(5) \
   platform=$(FLOW_HOME)/platforms/asap7 threads=$(6) $(2)
+
+# ============================================================================
+# Equivalence and gate-level simulation
+# ============================================================================
+
+# ASAP7 RVT cells at the slow corner, as synth.tcl reads them, and the macros
+ASAP7_DIR        = $(FLOW_HOME)/platforms/asap7
+EQ_CELL_LIBS     = $(addprefix $(ASAP7_DIR)/lib/NLDM/, \
+  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
+EQ_MACRO_LIBS    = $(sort $(wildcard $(ASAP7_DIR)/lib/NLDM/fakeram*.lib $(ASAP7_DIR)/lib/NLDM/fakeregfile*.lib))
+EQ_THREADS      := 4
+EQ_MEMORY_GB    := 8
+
+# Cell models for simulation; the tap, filler and decap cells are empty
+GATE_CELL_MODELS = $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v) \
+  $(ASAP7_DIR)/verilog/stdcell/empty.v
+
+eq_empty        :=
+eq_comma        := ,
+eq_space        := $(eq_empty) $(eq_empty)
+eq_quoted        = $(subst $(eq_space),$(eq_comma) ,$(strip $(foreach word,$(1),'$(word)')))
+
+# Synthesis with the inner stages and the reference for the check.
+# $(1) top, $(2) NAME=VALUE parameters, $(3) file list, $(4) constraints,
+# $(5) output folder, $(6) threads
+synth_proof_run = $(call synth_run,$(1),$(2),$(3),$(4),$(5),$(6)) \
+  stages=$(5)/stages reference=$(5)/$(1).ref.v
+
+# Job file of one proof, run from its folder with every input one folder
+# below.  The reference keeps the RTL's x as free values, so the netlist must
+# match every value an x of the RTL can take.
+# $(1) job file, $(2) reference, $(3) netlist, $(4) stages folder, $(5) top,
+# $(6) wall-clock budget in seconds, $(7) name of the report and log
+eq_job = printf '%s\n' \
+  "input_paths:" \
+  "  - ['$(2)', '$(2).boxes']" \
+  "  - ['$(3)', '$(2).boxes']" \
+  "verilog_design1_top: '$(5)'" \
+  "verilog_design2_top: '$(5)'" \
+  "liberty_files: [$(call eq_quoted,$(EQ_CELL_LIBS) $(EQ_MACRO_LIBS))]" \
+  "mode: replace" \
+  "golden_x: free" \
+  "coarse_cells: true" \
+  "clock: ['clk']" \
+  "hints: ['$(4)']" \
+  "report_json: $(7).json" \
+  "log_file: $(7).log" \
+  "threads: $(EQ_THREADS)" \
+  "budget_rss_gb: $(EQ_MEMORY_GB)" \
+  "budget_wall_s: $(6)" > $(1)
+
+# Exit 0 is a proof, 1 a difference, 2 no answer and above that a refusal.
+# $(1) run folder, $(2) job file
+eq_run = cd "$$(realpath $(1))" && eqcheck --config $(2)
+
+# The netlist starts from X in four states; cells and macros run without
+# their timing.
+# $(1) netlist, $(2) testbench file list, $(3) top, $(4) NAME=VALUE
+# parameters, $(5) seed, $(6) status file, $(7) plusargs
+gate_sim = $(SIM) $(SIM_FLAGS) -nospecify $(SIM_LIST_OPT) $(2) $(1) $(GATE_CELL_MODELS) \
+  $(SIM_TOP_OPT) $(3) $(addprefix -G,$(4)) $(SIM_SEED_OPT) $(5) $(SIM_STATUS_OPT) $(6) $(7)
