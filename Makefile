@@ -37,6 +37,7 @@ not_checked = $(foreach build,$(NOT_READY),\
   echo "NOT CHECKED: $(1) of build $(build), top $($(build)_TOP) is not in $($(build)_LIST) yet";)
 
 .PHONY: help lint test elab model synth mutants formal formal-ci formal-listed coverage
+.PHONY: synth-layout equiv equiv-routed gatesim
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 help:
@@ -48,6 +49,9 @@ help:
 	@echo "make formal    SymbiYosys proofs (formal/)"
 	@echo "make model     protocol models (model/)"
 	@echo "make synth     full-size synthesis at the slow corner into $(BUILD_DIR)/synth"
+	@echo "make equiv     layout build synthesized and proved equal to its RTL"
+	@echo "make equiv-routed ROUTED_NETLIST=FILE  the same proof for a routed netlist"
+	@echo "make gatesim   layout-build netlist from X through one top-level test"
 	@echo "JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) s per test"
 
 # ============================================================================
@@ -139,3 +143,75 @@ synth:
 	@mkdir -p $(BUILD_DIR)/synth
 	$(call synth_run,$(full_TOP),$(full_PARAMS),$(full_LIST),$(SYNTH_SDC),$(BUILD_DIR)/synth,$(JOBS)) \
 	  2>&1 | tee $(BUILD_DIR)/synth/synth.log; exit $${PIPESTATUS[0]}
+
+# ============================================================================
+# Equivalence and gate-level simulation (outside CI)
+# ============================================================================
+
+# The layout build is synthesized once with the inner stages that guide the
+# proof.  Each proof runs in the layout folder, with its inputs one folder
+# below, and passes only on exit 0, so a difference, no answer within the
+# budget or a refused input fails.
+LAYOUT_DIR      = $(BUILD_DIR)/layout
+LAYOUT_NETLIST  = $(LAYOUT_DIR)/synth/$(layout_TOP).v
+LAYOUT_SOURCES := $(filter %.sv,$(file < $(layout_LIST)))
+EQ_BUDGET      ?= 3600
+ROUTED_NETLIST ?=
+GATE_LIST      := dv/top/tb_top_netlist.f
+GATE_TEST      ?= port_order
+GATE_SEED      ?= 1
+GATE_TIMEOUT   ?= 7200
+
+synth-layout: $(LAYOUT_NETLIST)
+
+$(LAYOUT_NETLIST): $(LAYOUT_SOURCES) $(layout_LIST) $(SYNTH_SDC) syn/mnd_llc.sdc tools/synth.tcl
+	@test -n "$(FLOW_HOME)" || { echo "synth-layout: FLOW_HOME must name the flow scripts folder"; exit 1; }
+	@rm -f $@ && mkdir -p $(LAYOUT_DIR)/synth
+	@start=$$(date +%s); \
+	$(call synth_proof_run,$(layout_TOP),$(layout_PARAMS),$(layout_LIST),$(SYNTH_SDC),$(LAYOUT_DIR)/synth,$(EQ_THREADS)) \
+	  > $(LAYOUT_DIR)/synth/synth.log 2>&1; code=$$?; \
+	seconds=$$(($$(date +%s) - start)); \
+	if [[ $$code == 0 && -s $@ ]]; then \
+	  echo "PASS   synthesis of the layout build in $$seconds s"; \
+	else \
+	  echo "FAIL   synthesis of the layout build (exit $$code), see $(LAYOUT_DIR)/synth/synth.log"; \
+	  rm -f $@; exit 1; \
+	fi
+
+# $(1) name, $(2) netlist folder below the layout folder
+define prove_netlist
+	@$(call eq_job,$(LAYOUT_DIR)/eq_$(1).yaml,synth/$(layout_TOP).ref.v,$(2)/$(layout_TOP).v,synth/stages,$(layout_TOP),$(EQ_BUDGET),eq_$(1))
+	@start=$$(date +%s); \
+	$(call eq_run,$(LAYOUT_DIR),eq_$(1).yaml) > eq_$(1).out 2>&1; code=$$?; \
+	seconds=$$(($$(date +%s) - start)); \
+	if [[ $$code == 0 ]]; then \
+	  echo "PASS   $(1) netlist equal to the RTL in $$seconds s"; \
+	else \
+	  echo "FAIL   $(1) netlist against the RTL (exit $$code) in $$seconds s, see $(LAYOUT_DIR)/eq_$(1).out"; \
+	  exit 1; \
+	fi
+endef
+
+equiv: $(LAYOUT_NETLIST)
+	$(call prove_netlist,synth,synth)
+
+equiv-routed: $(LAYOUT_NETLIST)
+	@test -f "$(ROUTED_NETLIST)" || { echo "equiv-routed: ROUTED_NETLIST must name the routed netlist"; exit 1; }
+	@mkdir -p $(LAYOUT_DIR)/routed && cp $(ROUTED_NETLIST) $(LAYOUT_DIR)/routed/$(layout_TOP).v
+	$(call prove_netlist,routed,routed)
+
+# One top-level test on the netlist, from X, then the port rules of the
+# testbench, which include known handshake outputs from the first cycle out
+# of reset
+gatesim: $(LAYOUT_NETLIST)
+	@mkdir -p $(LAYOUT_DIR)/gatesim
+	@start=$$(date +%s); \
+	timeout -k 10 $(GATE_TIMEOUT) $(call gate_sim,$(LAYOUT_NETLIST),$(GATE_LIST),tb_top,$(layout_PARAMS),$(GATE_SEED),$(LAYOUT_DIR)/gatesim/status.txt,+TEST=$(GATE_TEST)) \
+	  > $(LAYOUT_DIR)/gatesim/sim.log 2>&1 < /dev/null; code=$$?; \
+	seconds=$$(($$(date +%s) - start)); \
+	if [[ $$code == 0 ]] && grep -qx 'TEST PASSED' $(LAYOUT_DIR)/gatesim/sim.log; then \
+	  echo "PASS   netlist test $(GATE_TEST) in $$seconds s, $$(grep -o 'test ran [0-9]* cycles' $(LAYOUT_DIR)/gatesim/sim.log)"; \
+	else \
+	  echo "FAIL   netlist test $(GATE_TEST) (exit $$code) in $$seconds s, see $(LAYOUT_DIR)/gatesim/sim.log"; \
+	  exit 1; \
+	fi

@@ -182,6 +182,12 @@ package mnd_ref_model_pkg;
     mnd_maint_model maint;
     mnd_line_model lines;
 
+    // A netlist has no serialization records, so a line request is then put
+    // in line order when its port takes it (reads) or when its last W beat
+    // arrives (writes).  That order is exact only while no two open
+    // transactions share a line, which the model checks.
+    bit            order_at_ports;
+
     // Completion bound of one line request (T_req) in cycles, and cycles of
     // requester backpressure on R and B per port, which extend it
     longint        bound;
@@ -202,13 +208,14 @@ package mnd_ref_model_pkg;
 
     function new(int unsigned ports, int unsigned slices, int unsigned mem_ports,
                  int unsigned sets);
-      num_ports     = ports;
-      num_slices    = slices;
-      num_mem_ports = mem_ports;
-      num_sets      = sets;
-      next_serial   = 0;
-      bound         = 10000;
-      extra_bound   = 0;
+      num_ports      = ports;
+      num_slices     = slices;
+      num_mem_ports  = mem_ports;
+      num_sets       = sets;
+      next_serial    = 0;
+      order_at_ports = 1'b0;
+      bound          = 10000;
+      extra_bound    = 0;
       foreach (backpressure[p]) backpressure[p] = 0;
       other_records    = 0;
       beats_checked    = 0;
@@ -302,6 +309,10 @@ package mnd_ref_model_pkg;
           port, 1'b0, id, address, len, size, burst, user, qos, cycle, next_serial++
       );
       stamp_bound(txn);
+      if (order_at_ports) begin
+        check_lines_apart(txn);
+        foreach (txn.visits[v]) order_at_port(txn, txn.visits[v], cycle);
+      end
       read_open[port][id].push_back(txn);
       open_txns[txn.serial] = txn;
     endfunction
@@ -313,6 +324,7 @@ package mnd_ref_model_pkg;
           port, 1'b1, id, address, len, size, burst, user, qos, cycle, next_serial++
       );
       stamp_bound(txn);
+      if (order_at_ports) check_lines_apart(txn);
       write_open[port][id].push_back(txn);
       w_order[port].push_back(txn);
       open_txns[txn.serial] = txn;
@@ -358,10 +370,45 @@ package mnd_ref_model_pkg;
       end
       visit.wdata = (visit.wdata & ~mask) | (beat_to_line_data(address, data) & mask);
       visit.wbe   = visit.wbe | enables;
+      if (order_at_ports && n == visit.last_beat) order_at_port(txn, visit, last_w_cycle);
       txn.w_beats++;
       if (txn.w_beats > txn.len) begin
         txn.start_cycle = last_w_cycle;
         void'(w_order[port].pop_front());
+      end
+    endfunction
+
+    // ========================================================================
+    // Line order taken at the ports
+    // ========================================================================
+
+    function void check_lines_apart(mnd_model_txn txn);
+      foreach (open_txns[serial]) begin
+        foreach (open_txns[serial].visits[i]) begin
+          foreach (txn.visits[j]) begin
+            if (open_txns[serial].visits[i].line == txn.visits[j].line) begin
+              tb_error($sformatf(
+                       "model: %s shares line %09h with open %s, so its order is not known at the ports",
+                       txn.describe(),
+                       txn.visits[j].line,
+                       open_txns[serial].describe()
+                       ));
+            end
+          end
+        end
+      end
+    endfunction
+
+    function void order_at_port(mnd_model_txn txn, mnd_model_visit visit, longint cycle);
+      visit.serialized = 1'b1;
+      visit.slice      = slice_of(visit.line);
+      visit.outcome    = SER_OTHER;
+      visit.ser_cycle  = cycle;
+      if (txn.write) begin
+        write_line(visit.line, visit.wdata, visit.wbe);
+      end else begin
+        visit.snapshot    = read_line(visit.line);
+        visit.expect_resp = expected_read_resp(visit.line, visit.outcome);
       end
     endfunction
 

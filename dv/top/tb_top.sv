@@ -128,6 +128,10 @@ module tb_top
   // Design under test
   // ==========================================================================
 
+  // A netlist is built for one set of parameters and takes none
+`ifdef MND_NETLIST
+  mnd_llc dut (
+`else
   mnd_llc #(
       .NUM_PORTS    (NUM_PORTS),
       .NUM_SLICES   (NUM_SLICES),
@@ -136,6 +140,7 @@ module tb_top
       .NUM_WAYS     (NUM_WAYS),
       .NUM_MSHRS    (NUM_MSHRS)
   ) dut (
+`endif
       .clk      (clk),
       .rst_n    (rst_n),
       .s_awid   (s_awid),
@@ -350,9 +355,16 @@ module tb_top
   logic     ser_valid[NUM_SLICES];
   mnd_ser_t ser_rec  [NUM_SLICES];
 
+  // A netlist has no serialization record, so the model then orders line
+  // requests at the ports
   for (genvar s = 0; s < NUM_SLICES; s++) begin : ser_gen
+`ifdef MND_NETLIST
+    assign ser_valid[s] = 1'b0;
+    assign ser_rec[s]   = '0;
+`else
     assign ser_valid[s] = dut.slice_gen[s].u_slice.ser.valid;
     assign ser_rec[s]   = dut.slice_gen[s].u_slice.ser.rec;
+`endif
   end
 
   // ==========================================================================
@@ -369,6 +381,16 @@ module tb_top
   mnd_err_evt_t   error_event  [NUM_SLICES];
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : cover_tap_gen
+`ifdef MND_NETLIST
+    assign request_valid[s] = 1'b0;
+    assign request[s]       = '0;
+    assign decide_valid[s]  = 1'b0;
+    assign decide_replay[s] = 1'b0;
+    assign decide_park[s]   = 1'b0;
+    assign decide_mshr[s]   = 1'b0;
+    assign count_event[s]   = '0;
+    assign error_event[s]   = '0;
+`else
     assign request_valid[s] = dut.slice_req[s].valid;
     assign request[s]       = dut.slice_req[s].req;
     assign decide_valid[s]  = dut.slice_gen[s].u_slice.sched_pipe.decide_valid;
@@ -377,6 +399,7 @@ module tb_top
     assign decide_mshr[s]   = dut.slice_gen[s].u_slice.sched_pipe.decide_park_mshr;
     assign count_event[s]   = dut.slice_evt[s].count;
     assign error_event[s]   = dut.slice_evt[s].err;
+`endif
   end
 
   tb_cover #(
@@ -420,6 +443,9 @@ module tb_top
 
   initial begin
     model = new(NUM_PORTS, NUM_SLICES, NUM_MEM_PORTS, NUM_SETS);
+`ifdef MND_NETLIST
+    model.order_at_ports = 1'b1;
+`endif
     monitors_on = 1'b1;
     last_activity = 0;
   end
@@ -640,13 +666,17 @@ module tb_top
                    cycle
                    ));
       end
-      if ($isunknown({m_arvalid, m_awvalid, m_wvalid}) || $isunknown({pready, irq})) begin
-        rule_error("unknown memory handshake", $sformatf(
-                   "unknown memory ARVALID=%b AWVALID=%b WVALID=%b, PREADY=%b or irq=%b at cycle %0d",
+      if ($isunknown({m_arvalid, m_awvalid, m_wvalid, m_rready, m_bready}) ||
+          $isunknown({pready, pslverr, irq})) begin
+        rule_error("unknown memory or APB output", $sformatf(
+                   "unknown memory ARVALID=%b AWVALID=%b WVALID=%b RREADY=%b BREADY=%b, PREADY=%b, PSLVERR=%b or irq=%b at cycle %0d",
                    m_arvalid,
                    m_awvalid,
                    m_wvalid,
+                   m_rready,
+                   m_bready,
                    pready,
+                   pslverr,
                    irq,
                    cycle
                    ));
@@ -754,6 +784,7 @@ module tb_top
   `include "tests/mnd_test_stash.svh"
   `include "tests/mnd_test_ecc_inject.svh"
   `include "tests/mnd_test_ecc.svh"
+  `include "tests/mnd_test_port_order.svh"
 
   initial begin
     string test_name;
@@ -797,6 +828,7 @@ module tb_top
       "stash_target":   test_stash_target();
       "stash_rate":     test_stash_rate();
       "isolation":      test_isolation();
+      "port_order":     test_port_order();
       default: begin
         bit known;
         run_ecc_test(test_name, known);
