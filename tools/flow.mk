@@ -82,6 +82,11 @@ eq_quoted        = $(subst $(eq_space),$(eq_comma) ,$(strip $(foreach word,$(1),
 synth_proof_run = $(call synth_run,$(1),$(2),$(3),$(4),$(5),$(6)) \
   stages=$(5)/stages reference=$(5)/$(1).ref.v
 
+# Reference of one unit of a routed layout, read as synth.tcl reads the RTL.
+# $(1) top, $(2) NAME=VALUE parameters, $(3) file list, $(4) output file
+eq_reference = gatesyn ref --top $(1) $(addprefix -G,$(2)) --ignore-assertions \
+  $(addprefix --lib ,$(EQ_CELL_LIBS) $(EQ_MACRO_LIBS)) -f $(3) -o $(4) --findings $(4).findings
+
 # Job file of one proof, run from its folder with every input one folder
 # below.  The reference keeps the RTL's x as free values, so the netlist must
 # match every value an x of the RTL can take.
