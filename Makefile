@@ -37,7 +37,8 @@ not_checked = $(foreach build,$(NOT_READY),\
   echo "NOT CHECKED: $(1) of build $(build), top $($(build)_TOP) is not in $($(build)_LIST) yet";)
 
 .PHONY: help lint test elab model synth mutants formal formal-ci formal-listed coverage
-.PHONY: synth-layout equiv equiv-routed gatesim
+.PHONY: synth-layout equiv equiv-units equiv-routed gatesim
+.PHONY: $(addprefix equiv-unit-,$(PROOF_UNITS)) $(addprefix equiv-routed-,$(PROOF_UNITS))
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 help:
@@ -50,7 +51,8 @@ help:
 	@echo "make model     protocol models (model/)"
 	@echo "make synth     full-size synthesis at the slow corner into $(BUILD_DIR)/synth"
 	@echo "make equiv     layout build synthesized and proved equal to its RTL"
-	@echo "make equiv-routed ROUTED_NETLIST=FILE  the same proof for a routed netlist"
+	@echo "make equiv-units   the same proof for each unit synthesized by make pnr"
+	@echo "make equiv-routed  the same proof for each unit routed by make pnr"
 	@echo "make gatesim   layout-build netlist from X through one top-level test"
 	@echo "JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) s per test"
 
@@ -156,7 +158,6 @@ LAYOUT_DIR      = $(BUILD_DIR)/layout
 LAYOUT_NETLIST  = $(LAYOUT_DIR)/synth/$(layout_TOP).v
 LAYOUT_SOURCES := $(filter %.sv,$(file < $(layout_LIST)))
 EQ_BUDGET      ?= 3600
-ROUTED_NETLIST ?=
 GATE_LIST      := dv/top/tb_top_netlist.f
 GATE_TEST      ?= port_order
 GATE_SEED      ?= 1
@@ -195,10 +196,49 @@ endef
 equiv: $(LAYOUT_NETLIST)
 	$(call prove_netlist,synth,synth)
 
-equiv-routed: $(LAYOUT_NETLIST)
-	@test -f "$(ROUTED_NETLIST)" || { echo "equiv-routed: ROUTED_NETLIST must name the routed netlist"; exit 1; }
-	@mkdir -p $(LAYOUT_DIR)/routed && cp $(ROUTED_NETLIST) $(LAYOUT_DIR)/routed/$(layout_TOP).v
-	$(call prove_netlist,routed,routed)
+# The layout flow synthesizes and routes the layout build unit by unit
+# (PNR_UNITS, with each unit's top and parameters).  Each unit's RTL is
+# written as its reference, and the netlist and the stages of the unit's own
+# synthesis are copied below the unit's proof folder.
+PNR_DIR        ?= $(BUILD_DIR)/pnr
+UNIT_DIR        = $(BUILD_DIR)/equiv
+PROOF_UNITS    ?= $(PNR_UNITS)
+
+# $(1) unit, $(2) synth or routed, $(3) netlist
+define prove_unit
+	@top=$($(1)_TOP); \
+	stages=$(PNR_DIR)/$(1)/synth/stages; \
+	folder=$(UNIT_DIR)/$(1)/$(2); \
+	if [[ -z $$top || ! -f $(3) || ! -d $$stages ]]; then \
+	  echo "FAIL   $(2) $(1) (no top, netlist or stages in $(PNR_DIR)/$(1))"; exit 1; \
+	fi; \
+	rm -rf $$folder && mkdir -p $$folder/in && \
+	cp $(3) $$folder/in/$$top.v && cp -r $$stages $$folder/in/stages && \
+	$(call eq_reference,$$top,$($(1)_PARAMS),$(layout_LIST),$$folder/in/$$top.ref.v) \
+	  > $$folder/reference.log 2>&1 || { echo "FAIL   $(2) $(1) reference, see $$folder/reference.log"; exit 1; }; \
+	$(call eq_job,$$folder/eq.yaml,in/$$top.ref.v,in/$$top.v,in/stages,$$top,$(EQ_BUDGET),eq); \
+	start=$$(date +%s); \
+	$(call eq_run,$$folder,eq.yaml) > eq.out 2>&1; code=$$?; \
+	seconds=$$(($$(date +%s) - start)); \
+	if [[ $$code == 0 ]]; then \
+	  echo "PASS   $(2) $(1) ($$top) equal to the RTL in $$seconds s"; \
+	else \
+	  echo "FAIL   $(2) $(1) ($$top) against the RTL (exit $$code) in $$seconds s, see $$folder/eq.out"; \
+	  exit 1; \
+	fi
+endef
+
+equiv-units: $(addprefix equiv-unit-,$(PROOF_UNITS))
+	@test -n "$(PROOF_UNITS)" || { echo "equiv-units: no unit is listed"; exit 1; }
+
+equiv-routed: $(addprefix equiv-routed-,$(PROOF_UNITS))
+	@test -n "$(PROOF_UNITS)" || { echo "equiv-routed: no unit is listed"; exit 1; }
+
+equiv-unit-%:
+	$(call prove_unit,$*,synth,$(PNR_DIR)/$*/synth/$($*_TOP).v)
+
+equiv-routed-%:
+	$(call prove_unit,$*,routed,$(PNR_DIR)/$*/results/asap7/$($*_TOP)/base/6_final.v)
 
 # One top-level test on the netlist, from X, then the port rules of the
 # testbench, which include known handshake outputs from the first cycle out
