@@ -128,9 +128,10 @@ module tb_top
   // Design under test
   // ==========================================================================
 
-  // A netlist is built for one set of parameters and takes none
+  // A netlist is built for one set of parameters and takes none, and its
+  // ports carry the names of the signals below
 `ifdef MND_NETLIST
-  mnd_llc dut (
+  mnd_llc dut (.*);
 `else
   mnd_llc #(
       .NUM_PORTS    (NUM_PORTS),
@@ -140,7 +141,6 @@ module tb_top
       .NUM_WAYS     (NUM_WAYS),
       .NUM_MSHRS    (NUM_MSHRS)
   ) dut (
-`endif
       .clk      (clk),
       .rst_n    (rst_n),
       .s_awid   (s_awid),
@@ -231,6 +231,7 @@ module tb_top
       .pslverr  (pslverr),
       .irq      (irq)
   );
+`endif
 
   // ==========================================================================
   // Requester and memory models
@@ -443,11 +444,11 @@ module tb_top
 
   initial begin
     model = new(NUM_PORTS, NUM_SLICES, NUM_MEM_PORTS, NUM_SETS);
+    monitors_on = 1'b1;
+    last_activity = 0;
 `ifdef MND_NETLIST
     model.order_at_ports = 1'b1;
 `endif
-    monitors_on = 1'b1;
-    last_activity = 0;
   end
 
   // Serialization first, then the AXI channels in address, data, response
@@ -666,8 +667,9 @@ module tb_top
                    cycle
                    ));
       end
-      if ($isunknown({m_arvalid, m_awvalid, m_wvalid, m_rready, m_bready}) ||
-          $isunknown({pready, pslverr, irq})) begin
+      if ($isunknown(
+              {m_arvalid, m_awvalid, m_wvalid, m_rready, m_bready, pready, pslverr, irq}
+          )) begin
         rule_error("unknown memory or APB output", $sformatf(
                    "unknown memory ARVALID=%b AWVALID=%b WVALID=%b RREADY=%b BREADY=%b, PREADY=%b, PSLVERR=%b or irq=%b at cycle %0d",
                    m_arvalid,
