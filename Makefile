@@ -6,6 +6,7 @@ SHELL := bash
 
 include tools/flow.mk
 include rtl/builds.mk
+include pnr/units.mk
 
 BUILD_DIR       ?= build
 JOBS            ?= $(shell nproc)
@@ -36,7 +37,11 @@ NOT_READY  := $(filter-out $(READY),$(BUILDS))
 not_checked = $(foreach build,$(NOT_READY),\
   echo "NOT CHECKED: $(1) of build $(build), top $($(build)_TOP) is not in $($(build)_LIST) yet";)
 
+.PHONY: help lint test elab model synth pnr mutants formal formal-ci formal-listed coverage
+.PHONY: $(addprefix pnr-,$(PNR_UNITS))
 .PHONY: help lint test elab model synth mutants formal formal-ci formal-listed coverage
+.PHONY: synth-layout equiv equiv-units equiv-routed gatesim
+.PHONY: $(addprefix equiv-unit-,$(PROOF_UNITS)) $(addprefix equiv-routed-,$(PROOF_UNITS))
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 help:
@@ -48,6 +53,11 @@ help:
 	@echo "make formal    SymbiYosys proofs (formal/)"
 	@echo "make model     protocol models (model/)"
 	@echo "make synth     full-size synthesis at the slow corner into $(BUILD_DIR)/synth"
+	@echo "make pnr       layout build, unit by unit, placed and routed into $(BUILD_DIR)/pnr"
+	@echo "make equiv     layout build synthesized and proved equal to its RTL"
+	@echo "make equiv-units   the same proof for each unit synthesized by make pnr"
+	@echo "make equiv-routed  the same proof for each unit routed by make pnr"
+	@echo "make gatesim   layout-build netlist from X through one top-level test"
 	@echo "JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) s per test"
 
 # ============================================================================
@@ -77,8 +87,11 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 # Tests and mutants
 # ============================================================================
 
+# The testbenches take the register header through a generated package, so a
+# package older than the header fails the target.
 test:
-	dv/run_tests.sh
+	dv/top/mnd_regs_pkg.sh --check
+	TEST_CACHE=1 dv/run_tests.sh
 
 mutants:
 	dv/mutants/run.sh
@@ -136,3 +149,146 @@ synth:
 	@mkdir -p $(BUILD_DIR)/synth
 	$(call synth_run,$(full_TOP),$(full_PARAMS),$(full_LIST),$(SYNTH_SDC),$(BUILD_DIR)/synth,$(JOBS)) \
 	  2>&1 | tee $(BUILD_DIR)/synth/synth.log; exit $${PIPESTATUS[0]}
+
+# ============================================================================
+# Layout
+# ============================================================================
+
+# The layout build is placed and routed unit by unit (pnr/units.mk), each unit
+# synthesized alone and taken through the flow with pnr/config.mk and the
+# layout constraints.  A unit is redone when a source, a constraint or a
+# setting is newer than its last run.  A unit's recipe fails only when a step
+# fails, and pnr/summary.py then fails the run on a DRC violation, negative
+# slack or a missing report.
+PNR_CONFIG  := pnr/config.mk
+PNR_THREADS ?= 4
+PNR_INPUTS  := $(filter %.sv,$(file < $(layout_LIST))) $(layout_LIST) $(SYNTH_SDC) \
+               syn/mnd_llc.sdc $(PNR_CONFIG) pnr/corners.tcl pnr/hold.tcl pnr/units.mk \
+               tools/synth.tcl tools/flow.mk
+PNR_DONE    := $(foreach unit,$(PNR_UNITS),$(BUILD_DIR)/pnr/$(unit)/seconds)
+
+pnr: $(PNR_DONE)
+	python3 pnr/summary.py --units $(PNR_UNITS) --tops $(foreach unit,$(PNR_UNITS),$($(unit)_TOP)) \
+	  --build $(BUILD_DIR)/pnr | tee $(BUILD_DIR)/pnr/summary.txt; exit $${PIPESTATUS[0]}
+
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%: $(BUILD_DIR)/pnr/%/seconds
+
+$(PNR_DONE): $(BUILD_DIR)/pnr/%/seconds: $(PNR_INPUTS)
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME must name the flow scripts folder"; exit 1; }
+	@rm -rf $(BUILD_DIR)/pnr/$*
+	@mkdir -p $(BUILD_DIR)/pnr/$*/synth
+	@start=$$(date +%s); \
+	$(call synth_run,$($*_TOP),$($*_PARAMS) stages=$(BUILD_DIR)/pnr/$*/synth/stages reference=$(BUILD_DIR)/pnr/$*/synth/$($*_TOP).ref.v,$(layout_LIST),$(SYNTH_SDC),$(BUILD_DIR)/pnr/$*/synth,$(PNR_THREADS)) \
+	  > $(BUILD_DIR)/pnr/$*/synth/synth.log 2>&1 || { echo "FAIL   pnr $* synthesis, see $(BUILD_DIR)/pnr/$*/synth/synth.log"; exit 1; }; \
+	$(call pnr_run,$(PNR_CONFIG),$($*_TOP),$(BUILD_DIR)/pnr/$*/synth/$($*_TOP).v,$(BUILD_DIR)/pnr/$*,$(PNR_THREADS)) \
+	  > $(BUILD_DIR)/pnr/$*/flow.log 2>&1 || { echo "FAIL   pnr $* layout, see $(BUILD_DIR)/pnr/$*/flow.log"; exit 1; }; \
+	echo $$(($$(date +%s) - start)) > $@; \
+	echo "DONE   pnr $* in $$(cat $@) s"
+# Equivalence and gate-level simulation (outside CI)
+# ============================================================================
+
+# The layout build is synthesized once with the inner stages that guide the
+# proof.  Each proof runs in the layout folder, with its inputs one folder
+# below, and passes only on exit 0, so a difference, no answer within the
+# budget or a refused input fails.
+LAYOUT_DIR      = $(BUILD_DIR)/layout
+LAYOUT_NETLIST  = $(LAYOUT_DIR)/synth/$(layout_TOP).v
+LAYOUT_SOURCES := $(filter %.sv,$(file < $(layout_LIST)))
+EQ_BUDGET      ?= 3600
+GATE_LIST      := dv/top/tb_top_netlist.f
+GATE_TEST      ?= port_order
+GATE_SEED      ?= 1
+GATE_TIMEOUT   ?= 7200
+
+synth-layout: $(LAYOUT_NETLIST)
+
+$(LAYOUT_NETLIST): $(LAYOUT_SOURCES) $(layout_LIST) $(SYNTH_SDC) syn/mnd_llc.sdc tools/synth.tcl
+	@test -n "$(FLOW_HOME)" || { echo "synth-layout: FLOW_HOME must name the flow scripts folder"; exit 1; }
+	@rm -f $@ && mkdir -p $(LAYOUT_DIR)/synth
+	@start=$$(date +%s); \
+	$(call synth_proof_run,$(layout_TOP),$(layout_PARAMS),$(layout_LIST),$(SYNTH_SDC),$(LAYOUT_DIR)/synth,$(EQ_THREADS)) \
+	  > $(LAYOUT_DIR)/synth/synth.log 2>&1; code=$$?; \
+	seconds=$$(($$(date +%s) - start)); \
+	if [[ $$code == 0 && -s $@ ]]; then \
+	  echo "PASS   synthesis of the layout build in $$seconds s"; \
+	else \
+	  echo "FAIL   synthesis of the layout build (exit $$code), see $(LAYOUT_DIR)/synth/synth.log"; \
+	  rm -f $@; exit 1; \
+	fi
+
+# $(1) name, $(2) netlist folder below the layout folder
+define prove_netlist
+	@$(call eq_job,$(LAYOUT_DIR)/eq_$(1).yaml,synth/$(layout_TOP).ref.v,$(2)/$(layout_TOP).v,synth/stages,$(layout_TOP),$(EQ_BUDGET),eq_$(1))
+	@start=$$(date +%s); \
+	$(call eq_run,$(LAYOUT_DIR),eq_$(1).yaml) > eq_$(1).out 2>&1; code=$$?; \
+	seconds=$$(($$(date +%s) - start)); \
+	if [[ $$code == 0 ]]; then \
+	  echo "PASS   $(1) netlist equal to the RTL in $$seconds s"; \
+	else \
+	  echo "FAIL   $(1) netlist against the RTL (exit $$code) in $$seconds s, see $(LAYOUT_DIR)/eq_$(1).out"; \
+	  exit 1; \
+	fi
+endef
+
+equiv: $(LAYOUT_NETLIST)
+	$(call prove_netlist,synth,synth)
+
+# The layout flow synthesizes and routes the layout build unit by unit
+# (PNR_UNITS, with each unit's top and parameters).  Each unit's RTL is
+# written as its reference, and the netlist and the stages of the unit's own
+# synthesis are copied below the unit's proof folder.
+PNR_DIR        ?= $(BUILD_DIR)/pnr
+UNIT_DIR        = $(BUILD_DIR)/equiv
+PROOF_UNITS    ?= $(PNR_UNITS)
+
+# $(1) unit, $(2) synth or routed, $(3) netlist
+define prove_unit
+	@top=$($(1)_TOP); \
+	stages=$(PNR_DIR)/$(1)/synth/stages; \
+	folder=$(UNIT_DIR)/$(1)/$(2); \
+	if [[ -z $$top || ! -f $(3) || ! -d $$stages ]]; then \
+	  echo "FAIL   $(2) $(1) (no top, netlist or stages in $(PNR_DIR)/$(1))"; exit 1; \
+	fi; \
+	rm -rf $$folder && mkdir -p $$folder/in && \
+	cp $(3) $$folder/in/$$top.v && cp -r $$stages $$folder/in/stages && \
+	$(call eq_reference,$$top,$($(1)_PARAMS),$(layout_LIST),$$folder/in/$$top.ref.v) \
+	  > $$folder/reference.log 2>&1 || { echo "FAIL   $(2) $(1) reference, see $$folder/reference.log"; exit 1; }; \
+	$(call eq_job,$$folder/eq.yaml,in/$$top.ref.v,in/$$top.v,in/stages,$$top,$(EQ_BUDGET),eq); \
+	start=$$(date +%s); \
+	$(call eq_run,$$folder,eq.yaml) > eq.out 2>&1; code=$$?; \
+	seconds=$$(($$(date +%s) - start)); \
+	if [[ $$code == 0 ]]; then \
+	  echo "PASS   $(2) $(1) ($$top) equal to the RTL in $$seconds s"; \
+	else \
+	  echo "FAIL   $(2) $(1) ($$top) against the RTL (exit $$code) in $$seconds s, see $$folder/eq.out"; \
+	  exit 1; \
+	fi
+endef
+
+equiv-units: $(addprefix equiv-unit-,$(PROOF_UNITS))
+	@test -n "$(PROOF_UNITS)" || { echo "equiv-units: no unit is listed"; exit 1; }
+
+equiv-routed: $(addprefix equiv-routed-,$(PROOF_UNITS))
+	@test -n "$(PROOF_UNITS)" || { echo "equiv-routed: no unit is listed"; exit 1; }
+
+equiv-unit-%:
+	$(call prove_unit,$*,synth,$(PNR_DIR)/$*/synth/$($*_TOP).v)
+
+equiv-routed-%:
+	$(call prove_unit,$*,routed,$(PNR_DIR)/$*/results/asap7/$($*_TOP)/base/6_final.v)
+
+# One top-level test on the netlist, from X, then the port rules of the
+# testbench, which include known handshake outputs from the first cycle out
+# of reset
+gatesim: $(LAYOUT_NETLIST)
+	@mkdir -p $(LAYOUT_DIR)/gatesim
+	@start=$$(date +%s); \
+	timeout -k 10 $(GATE_TIMEOUT) $(call gate_sim,$(LAYOUT_NETLIST),$(GATE_LIST),tb_top,$(layout_PARAMS),$(GATE_SEED),$(LAYOUT_DIR)/gatesim/status.txt,+TEST=$(GATE_TEST)) \
+	  > $(LAYOUT_DIR)/gatesim/sim.log 2>&1 < /dev/null; code=$$?; \
+	seconds=$$(($$(date +%s) - start)); \
+	if [[ $$code == 0 ]] && grep -qx 'TEST PASSED' $(LAYOUT_DIR)/gatesim/sim.log; then \
+	  echo "PASS   netlist test $(GATE_TEST) in $$seconds s, $$(grep -o 'test ran [0-9]* cycles' $(LAYOUT_DIR)/gatesim/sim.log)"; \
+	else \
+	  echo "FAIL   netlist test $(GATE_TEST) (exit $$code) in $$seconds s, see $(LAYOUT_DIR)/gatesim/sim.log"; \
+	  exit 1; \
+	fi

@@ -1,0 +1,81 @@
+# ============================================================================
+# config.mk : place and route settings for the layout flow
+# ============================================================================
+
+PNR_HOME := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+REPO_DIR := $(abspath $(PNR_HOME)/..)
+
+# ============================================================================
+# Design
+# ============================================================================
+
+# The caller names the block and gives its synthesized netlist.
+export DESIGN_NAME         ?= mnd_llc
+export DESIGN_NICKNAME     ?= $(DESIGN_NAME)
+export PLATFORM             = asap7
+
+export SYNTH_NETLIST_FILES ?= $(error SYNTH_NETLIST_FILES must name the netlist)
+export VERILOG_FILES        = $(SYNTH_NETLIST_FILES)
+export SDC_FILE             = $(REPO_DIR)/syn/mnd_llc.sdc
+
+# ============================================================================
+# Macros
+# ============================================================================
+
+# Every macro the RAM wrappers can choose, so a netlist of any size links.
+MACRO_NAMES := fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 \
+               fakeram7_128x64 fakeram7_256x32 fakeram7_256x34 \
+               fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 \
+               fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+
+export ADDITIONAL_LEFS  = $(foreach name,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(name).lef)
+export ADDITIONAL_LIBS  = $(foreach name,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(name).lib)
+export GDS_ALLOW_EMPTY  = fakeram.* fakeregfile.*
+
+# ============================================================================
+# Corners
+# ============================================================================
+
+# The macros have one Liberty model each, so both corners share it.
+export CORNERS          = WC BC
+export WC_LIB_FILES     = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ============================================================================
+# Floorplan and placement
+# ============================================================================
+
+# Most units are bound by their pins, not their cells, so each die is sized
+# for its pins to take about 40 % of the pin tracks on M4 and M5. A trial of
+# the port adapter at 40 % cell utilization filled every pin track and left
+# router violations where the pins met the power straps.
+UTILIZATION_mnd_slice          = 40
+UTILIZATION_mnd_port_adapter   = 9
+UTILIZATION_mnd_slice_router   = 1.1
+UTILIZATION_mnd_mem_xbar       = 1.6
+UTILIZATION_mnd_mem_port       = 5
+UTILIZATION_mnd_maint_engine   = 20
+UTILIZATION_mnd_regfile        = 10
+
+export CORE_UTILIZATION  = $(UTILIZATION_$(DESIGN_NAME))
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY    ?= 0.55
+export MACRO_PLACE_HALO  = 4 4
+
+# ============================================================================
+# Clock tree and repair
+# ============================================================================
+
+export POST_CTS_TCL      = $(PNR_HOME)/hold.tcl
+
+# ============================================================================
+# Reports
+# ============================================================================
+
+# The static IR drop analysis of the final report is left out. The power
+# grid is the platform's own and is not part of the timing sign-off.
+export PWR_NETS_VOLTAGES =
+export GND_NETS_VOLTAGES =
+
+export POST_FINAL_REPORT_TCL = $(PNR_HOME)/corners.tcl
