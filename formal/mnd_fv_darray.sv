@@ -164,13 +164,13 @@ module mnd_fv_darray
     localparam logic [2:0] KIND_HIT_WRITE = 3'd2;
     localparam logic [2:0] KIND_MERGE_WRITE = 3'd3;
 
-    logic [PLACES-1:0]                               place_valid;
-    logic [PLACES-1:0][$clog2(INFLIGHT_ENTRIES)-1:0] place_entry;
-    logic [$clog2(INFLIGHT_ENTRIES+1)-1:0]           queue_count;
-    logic [$clog2(QUEUE_ROWS)-1:0]                   queue_read;
-    logic [$clog2(QUEUE_ROWS)-1:0]                   queue_write;
-    logic [INFLIGHT_ENTRIES-1:0]                     pending;
-    int unsigned                                     queue_body;
+    logic        [                    PLACES-1:0]                               place_valid;
+    logic        [                    PLACES-1:0][$clog2(INFLIGHT_ENTRIES)-1:0] place_entry;
+    logic        [$clog2(INFLIGHT_ENTRIES+1)-1:0]                               queue_count;
+    logic        [        $clog2(QUEUE_ROWS)-1:0]                               queue_read;
+    logic        [        $clog2(QUEUE_ROWS)-1:0]                               queue_write;
+    logic        [          INFLIGHT_ENTRIES-1:0]                               pending;
+    int unsigned                                                                queue_body;
 
     assign queue_count = u_darray.u_hit_queue.count_q;
     assign queue_read  = u_darray.u_hit_queue.g_body.read_pointer_q;
@@ -180,8 +180,8 @@ module mnd_fv_darray
 
     // Queue rows in use
     for (genvar row = 0; row < QUEUE_ROWS; row++) begin : g_row_place
-      logic [$clog2(QUEUE_ROWS):0] offset;
-      mnd_darray_hit_t             stored;
+      logic            [$clog2(QUEUE_ROWS):0] offset;
+      mnd_darray_hit_t                        stored;
 
       assign offset = (row >= queue_read) ? (row - queue_read) : (row + QUEUE_ROWS - queue_read);
       assign stored = u_darray.u_hit_queue.g_body.body_q[row];
