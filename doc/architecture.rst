@@ -217,9 +217,9 @@ first valid R beat. The cycles are allotted as below.
 =====  ===================  ==================================================
 Cycle  Unit                 Work
 =====  ===================  ==================================================
-0      Port adapter         AR handshake, AR captured
-1      Port adapter         QoS lookup, stamp, split of the first line,
-                            reorder slot reserved, line request registered
+0      Port adapter         AR handshake, QoS lookup and stamp, AR captured
+1      Port adapter         Admission, split of the first line, reorder
+                            slot reserved, line request registered
 2      Router input stage   req handshake, region decode and slice hash,
                             registered
 3      Router crossbar      Arbitration with credits, registered into the
@@ -255,10 +255,12 @@ fill beat reaches RVALID at most 5 cycles after the memory's RVALID.
 4.1 Port adapter
 ----------------
 
-An accepted AR or AW is registered, and in the next cycle its partition is
-looked up in the port's 128-entry QoS map (flops) and the transaction is
-stamped with the partition's active settings, PART_EN and the generation.
-Transactions then wait in small per-class transaction queues. One burst
+The partition of an AR or AW is looked up in the port's 128-entry QoS map
+(flops) at the handshake, and the transaction is registered with the
+partition's active settings, PART_EN and the generation as its stamp. The
+lookup is done before the address register, so admission in the next cycle
+starts from flops. Transactions then wait in small per-class transaction
+queues. One burst
 splitter per channel takes one line per cycle, critical first, and computes
 the transfers of each line with shifts and masks for all burst types and
 sizes. Reads reserve a reorder-buffer slot before issue. Writes collect their W
@@ -283,7 +285,9 @@ previous generation has drained.
 The router has one input stage per port and class (12 at full size). The
 input stage registers the request together with its slice: 16 range compares
 on 28-bit page numbers with a lowest-index pick, or the XOR hash. Doing this
-in the port adapter's second cycle keeps the crossbar cycle short.
+in the port adapter's second cycle keeps the crossbar cycle short. The pinned
+slice of each region is decoded to one-hot from the table registers, so the
+request's path holds only the compares, the pick and a one-hot select.
 
 The request crossbar has one arbiter per slice. It picks among the inputs that
 target the slice and hold a credit for the slice and class, critical first,
@@ -529,7 +533,11 @@ outstanding). It holds the line, set and way, whether it allocates or
 bypasses, the victim's line and dirty bit, a list of up to four merged reads
 in order (port, reorder slot, beats and an after-write flag), the count of
 reads of other partitions merged after a stash of the owner, and a line
-buffer of 512 data bits and 64 byte enables in a 32 x 576 mnd_ram_1r1w.
+buffer. The line buffer keeps merged write bytes as a row of 512 data bits and
+64 byte enables, stored as nine (72,64) SECDED codewords in a 32 x 648
+mnd_ram_1r1w, and the two fill beats in two 32 x 288 banks of four codewords.
+Codeword k of a row covers bits [64k +: 64] of the row and sits at bits
+[72k +: 72], with its check bits in the top eight.
 
 Merges follow the order reads, writes, reads. A write after a read that
 followed a merged write cannot merge, a bypass-read entry takes reads only,
@@ -552,6 +560,23 @@ response, FIXUP_FILL_ERROR invalidates the way, and merged bytes are written
 to memory with their byte enables once the entry's victim-buffer slot is free.
 The wake pulse fires whenever an entry retires or frees.
 
+Fill beats are encoded as they arrive. A merged write reads its row in S5,
+merges its bytes into the corrected row one cycle later and writes the
+encoded row in the cycle after, so decode and encode never share a cycle.
+The first write into an MSHR that holds no written bytes starts from an empty
+row instead, as an allocation does, and ignores what it read. A
+row read while its merge or its write is in flight is forwarded from these
+stages. A double-error word that the write does not cover keeps its data and
+is written with two check bits inverted, so it stays uncorrectable. The
+shared read port corrects the row in the cycle after the read, ahead of the
+registers of the delivery, the fill write and the send to memory. Only one
+row is read per cycle, so the read-outs share one error source of the slice.
+A fill write that finds an uncorrectable word is dropped and
+marks the fill failed, so the entry takes the fill-error path. The send to
+memory passes the row's error flags to the write-back unit, which poisons the
+line when the row leaves. The direct delivery of memory beats does not pass
+through the buffer, so the unloaded miss latency is unchanged.
+
 5.8 Write-back
 --------------
 
@@ -572,8 +597,9 @@ poisoned fill are answered SLVERR, so the MSHR file handles it as a failed
 fill. A whole-line write seen in S5 clears the line's entry, and also marks a
 waiting write-back of that line so that it makes no entry.
 
-Error events of a slice come from seven sources (tag check, two data-array
-pairs, fill responses, write responses, written data and poison entries).
+Error events of a slice come from eight sources (tag check, two data-array
+pairs, fill responses, write responses, written data, poison entries and the
+MSHR line buffer).
 mnd_err_merge registers the first record for the error log together with the
 number of corrected and uncorrectable events of each partition, the kinds
 seen and a several-flag, so the register file counts every event.
@@ -613,6 +639,11 @@ active set and pulses epoch_pulse. A change that affects admission sets a
 pending generation flip, which happens once the ports report no transaction
 of the previous generation outstanding. Counter increments from all slices are
 registered once and summed, so several slices can count in one cycle.
+An APB read is decoded in the setup phase, where each of the six register
+groups (global, partition, QoS map, region, counter, poison) registers its
+own read value and the decode registers which group answers. The access
+phase only selects that group's value onto PRDATA, so transfers keep zero
+wait states.
 
 The maintenance engine (mnd_maint_engine) sits beside the register file and
 runs one operation at a time: a software clean or invalidate, the clean step
@@ -688,10 +719,16 @@ users forward around it. The arrays and their macros are listed below.
      - 4 fakeram7_256x256 per bank (512 rows)
    * - MSHR line buffer
      - slice
-     - 32 x 576
+     - 32 x 648
      - 1R1W
-     - 9 fakeregfile_64x64
-     - 9 fakeregfile_64x64
+     - 15 fakeregfile_32x46
+     - 15 fakeregfile_32x46
+   * - MSHR fill bank (2)
+     - slice
+     - 32 x 288
+     - 1R1W
+     - 7 fakeregfile_32x46 per bank
+     - 7 fakeregfile_32x46 per bank
    * - Victim buffer
      - slice
      - 32 x 648
@@ -705,8 +742,8 @@ users forward around it. The arrays and their macros are listed below.
      - 5 fakeregfile_128x64
      - 5 fakeregfile_128x64
 
-A slice uses 144 macros at full size and 54 in the layout build. With the
-reorder buffers, the full build has 1,172 macros and the layout build 128.
+A slice uses 164 macros at full size and 74 in the layout build. With the
+reorder buffers, the full build has 1,332 macros and the layout build 168.
 Queues, the in-flight table, the poison table and the QoS maps are flops.
 
 9 Budgets

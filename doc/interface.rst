@@ -957,7 +957,8 @@ ERR_UNCORR      Uncorrectable errors (kinds DATA_UNCORR_CLEAN,
 
 Error counts go to the partition recorded with the error. For a data error
 this is the owner of the line concerned, also when it is found on a victim or
-in the victim buffer. A tag or state error is recorded for the partition of the
+in the victim buffer. For an error in an MSHR line buffer it is the partition
+of the request that allocated the MSHR. A tag or state error is recorded for the partition of the
 operation that found it, since the owner field is part of the damaged entry.
 Every error event is counted, including several events of one slice in one
 cycle, so ERR_CORR and ERR_UNCORR equal the number of events of their kinds
@@ -988,6 +989,9 @@ Kind   Name                 Event
                             no-allocate write
 10     MERGE_LOST           Memory error on a fill-error write
 =====  ===================  ==================================================
+
+An error found in an MSHR line buffer is logged with the MSHR's line, set and
+way. The way is not defined for an MSHR that does not allocate.
 
 8.3 Poison table
 ----------------
@@ -1128,6 +1132,44 @@ errors are counted (section 8.1).
    * - Double-bit error in a victim-buffer word
      - Handled as uncorrectable dirty data leaving the array: the row is
        written as read and the line is poisoned.
+     - ERR_UNCORR
+   * - Single-bit error in an MSHR line-buffer word (fill data or merged
+       write bytes)
+     - Corrected on every read-out that uses the word, which reports
+       DATA_CORR: the delivery of a beat to a waiting read, the fill write
+       into the data array, and the read of the row for a merging partial
+       store, which rewrites the row with fresh check bits. A row sent to
+       memory reports the error when it leaves the victim buffer. A read-out
+       reports one event however many words it corrects, and only the
+       uncorrectable one if it also finds an uncorrectable word.
+     - None
+   * - Double-bit error in an MSHR fill word (clean data)
+     - A read that takes the beat from the buffer gets SLVERR on that
+       transfer and is not refetched, unlike a read of a clean line in the
+       data array. DATA_UNCORR_CLEAN is reported. A read takes the beat from
+       the buffer when the beat is already there as the read merges, or when
+       it is not the first read waiting for the beat. The first one normally
+       takes it directly from memory. If the fill write into the data array
+       finds the word, the line is not allocated and the MSHR completes as
+       if memory had answered SLVERR: the way is invalidated, merged write
+       bytes are written to memory with their byte enables, and later reads
+       miss and fetch the line again. No FILL_RESP is logged. A fill word
+       whose bytes are all overwritten by merged writes is not used and not
+       reported.
+     - None
+   * - Double-bit error in an MSHR merged-write word (dirty data)
+     - A read merged after a write gets SLVERR on the transfers of that beat,
+       or of both beats if the word holds the byte enables, and
+       DATA_UNCORR_DIRTY is reported. A later partial store keeps the word
+       uncorrectable and its bytes in that word are lost, unless it covers
+       the whole word (all 64 bytes for the byte-enable word). Either way the
+       store reports DATA_UNCORR_DIRTY. When the fill is written, the line is
+       not allocated. The row, data and byte enables alike, is written to
+       memory as read and poisoned, as uncorrectable dirty data leaving the
+       array is. A no-allocate write's row is handled
+       the same way. The row of an allocating MSHR is used only once a write
+       has merged into it, and the first write starts from an empty row, so
+       an error in the row before then has no effect.
      - ERR_UNCORR
    * - Memory SLVERR or DECERR on a fill read
      - Waiting reads get that response on the transfers that use the failed

@@ -30,8 +30,10 @@ elab_check = gatesyn lint --rules chip --no-latches --top $(1) \
 # build apart from a run that failed a check.  The runner starts one test per
 # core, so each run keeps to one thread: the default of one thread per core for
 # build and run oversubscribes the machine and costs about a third more CPU.
+# The first error or failed assertion ends the run, with status "stopped", so a
+# failing test does not run on to its time-out.
 SIM             := poppy sim
-SIM_FLAGS       := --threads 1 --build-threads 1
+SIM_FLAGS       := --threads 1 --build-threads 1 --stop-after-errors 1
 SIM_LIST_OPT    := -f
 SIM_TOP_OPT     := --top
 SIM_SEED_OPT    := --seed
@@ -39,8 +41,13 @@ SIM_STATUS_OPT  := --status-ended --status
 SIM_REFUSED     := refused
 SIM_RANDOM_INIT := --two-state=random:@SEED@ --two-state-module @MODULE@
 
+# Compiled designs are kept in the cache folder and reused by runs of the same
+# sources and options, whatever their seed and plusargs. Runs with DPI-C code
+# or a two-state part are compiled anew each time, and say nothing of it.
+SIM_CACHE_OPT   := --cache
+
 export SIM SIM_FLAGS SIM_LIST_OPT SIM_TOP_OPT SIM_SEED_OPT
-export SIM_STATUS_OPT SIM_REFUSED SIM_RANDOM_INIT
+export SIM_STATUS_OPT SIM_REFUSED SIM_RANDOM_INIT SIM_CACHE_OPT
 
 # ============================================================================
 # Synthesis

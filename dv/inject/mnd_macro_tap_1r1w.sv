@@ -11,6 +11,16 @@ module mnd_macro_tap_1r1w
 
   localparam int unsigned ROW_W = $clog2(DEPTH);
 
+`ifdef VERILATOR
+  export "DPI-C" function mnd_macro_access_1r1w;
+
+  function automatic void mnd_macro_access_1r1w(input int unsigned row, input macro_row_t mask,
+                                                 input int peek, output macro_row_t value);
+    value = '0;
+    if (peek != 0) value = macro_row_t'(mnd_model_sram_1r1w.peek_row(ROW_W'(row)));
+    else mnd_model_sram_1r1w.flip_bits(ROW_W'(row), mask[WIDTH-1:0]);
+  endfunction
+`else
   class tap_handle extends mnd_macro_handle;
     function void flip(int unsigned row, macro_row_t mask);
       mnd_model_sram_1r1w.flip_bits(ROW_W'(row), mask[WIDTH-1:0]);
@@ -20,16 +30,27 @@ module mnd_macro_tap_1r1w
       return macro_row_t'(mnd_model_sram_1r1w.peek_row(ROW_W'(row)));
     endfunction
   endclass
+`endif
 
   // The tap sits in the core, which sits in the macro wrapper
+  localparam string SCOPE_SUFFIX = ".tap_scope";
   localparam string TAP_SUFFIX = ".u_core.u_tap";
 
+  function automatic string tap_scope();
+    return $sformatf("%m");
+  endfunction
+
   initial begin
+    automatic string scope = tap_scope();
+`ifdef VERILATOR
+    automatic mnd_dpi_handle handle = new(scope.substr(0, scope.len() - 1 - SCOPE_SUFFIX.len()),
+                                          TAP_1R1W);
+`else
     automatic tap_handle handle = new();
-    automatic string path = $sformatf("%m");
+`endif
     handle.depth = DEPTH;
     handle.width = WIDTH;
-    handle.path  = path.substr(0, find_text(path, TAP_SUFFIX) - 1);
+    handle.path  = scope.substr(0, find_text(scope, TAP_SUFFIX) - 1);
     register(handle);
   end
 
