@@ -100,7 +100,11 @@ endtask
 mnd_err_sum_t error_sum[NUM_SLICES];
 
 for (genvar s = 0; s < NUM_SLICES; s++) begin : error_sum_gen
+`ifdef MND_NETLIST
+  assign error_sum[s] = '0;
+`else
   assign error_sum[s] = dut.slice_evt[s].err_sum;
+`endif
 end
 
 localparam logic [ERR_KINDS-1:0] COUNTED_KINDS = (ERR_KINDS'(1) << ERR_DATA_CORR) |
