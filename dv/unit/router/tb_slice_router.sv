@@ -671,6 +671,18 @@ module tb_slice_router #(
         $fatal(1, "%s: not idle after %0d cycles", name, PHASE_TIMEOUT);
     end
     repeat (4) @(posedge clk);
+
+    // Every beat and ack the slices handed over has reached its port
+    for (int l = 0; l < LANES; l++) begin
+      if (rbeat_taken[l].size() != 0) begin
+        fail($sformatf("%s: %0d read beats of lane %0d never reached a port", name,
+                       rbeat_taken[l].size(), l));
+      end
+      if (wack_taken[l].size() != 0) begin
+        fail($sformatf("%s: %0d acks of lane %0d never reached a port", name, wack_taken[l].size(),
+                       l));
+      end
+    end
     $display("[%0d] %s done: %0d grants, %0d read beats, %0d acks", cycle, name, model_grants,
              rbeats_checked, wacks_checked);
   endtask
