@@ -285,6 +285,122 @@ task automatic test_ecc_clean_store_race();
 endtask
 
 // ============================================================================
+// Owner and protection of a line refilled by a refetch
+// ============================================================================
+
+// Partitions 1 and 4 both allocate in way 0 only. One of them brings the line
+// in with partitioning off, and partition 4 refetches it with partitioning
+// on. The refilled line then belongs to partition 4 and is unprotected, so a
+// miss of partition 1 in that set must bypass, and one of partition 4 must
+// evict it.
+localparam int REFETCH_PART = ONE_WAY_PART;
+localparam int SECOND_ONE_WAY_PART = 1;
+
+task automatic clear_bypass_overflow();
+  for (int p = 0; p < NUM_PARTS; p++) begin
+    apb_write(mnd_cnt_reg(p, regs("MND_CNT_BYPASS")), 0);
+    apb_write(mnd_cnt_reg(p, regs("MND_CNT_PROT_OVERFLOW")), 0);
+  end
+endtask
+
+task automatic check_bypass_overflow(string where, int part, int unsigned bypasses);
+  int unsigned value;
+  for (int p = 0; p < NUM_PARTS; p++) begin
+    int unsigned expected = p == part ? bypasses : 0;
+    apb_read(mnd_cnt_reg(p, regs("MND_CNT_BYPASS")), value);
+    require(value == expected, $sformatf(
+            "%s: partition %0d BYPASS %0d, expected %0d", where, p, value, expected));
+    apb_read(mnd_cnt_reg(p, regs("MND_CNT_PROT_OVERFLOW")), value);
+    require(value == 0 && model.lines.overflow_high[p] == 0, $sformatf(
+            "%s: partition %0d PROT_OVERFLOW %0d with no stash", where, p, value));
+  end
+endtask
+
+// One line request on its own, whose record must have the given outcome
+task automatic request_with_outcome(bit write, line_addr_t line, int partition,
+                                    mnd_ser_outcome_e expected, string where);
+  int unsigned recorded = model.outcome_count(write, expected);
+  if (write) write_line_now(2, line, partition, 10);
+  else read_line_now(2, line, partition, RESP_OKAY, where, 11);
+  require(model.outcome_count(write, expected) == recorded + 1, $sformatf(
+          "%s: %s of line %09h by partition %0d was not recorded as %s", where,
+          write ? "write" : "read", line, partition, expected.name()));
+endtask
+
+task automatic test_ecc_refetch_owner(bit other_allocator);
+  int unsigned way_mask[NUM_PARTS];
+  int unsigned policy[NUM_PARTS];
+  int          allocator = other_allocator ? SECOND_ONE_WAY_PART : REFETCH_PART;
+  int          outsider = other_allocator ? REFETCH_PART : SECOND_ONE_WAY_PART;
+  string       name = other_allocator ? "refetch_owner" : "refetch_evict";
+  ecc_setup();
+  way_mask[SECOND_ONE_WAY_PART] = 16'h0001;
+  policy[SECOND_ONE_WAY_PART] = policy_word(1, 1, regs("MND_CLASS_CRITICAL"));
+  set_partitions(1 << SECOND_ONE_WAY_PART, way_mask, policy);
+  wait_settled();
+
+  for (int round = 0; round < 4; round++) begin
+    line_addr_t  lines[$];
+    line_addr_t  refetched;
+    line_addr_t  other;
+    line_addr_t  newer;
+    int          slice = round % NUM_SLICES;
+    bit          write_newer = round >= 2;
+    string       where = $sformatf("%s round %0d", name, round);
+    int unsigned memory_reads;
+    fresh_set_lines(slice, 9 + 11 * round, 3, lines);
+    refetched = lines[0];
+    other     = lines[1];
+    newer     = lines[2];
+
+    // Way 0 filled with partitioning off
+    set_part_en(1'b0);
+    request_with_outcome(1'b0, refetched, allocator, SER_MISS_ALLOC, {where, " fill"});
+    require(model.cached_way(refetched) == 0, $sformatf(
+            "%s: line %09h of a one-way partition sits in way %0d", where, refetched,
+            model.cached_way(refetched)));
+
+    // The other partition bypasses, so the owner rule is in force
+    set_part_en(1'b1);
+    request_with_outcome(1'b0, other_allocator ? newer : other, outsider, SER_BYPASS,
+                         {where, " before the refetch"});
+    clear_bypass_overflow();
+
+    // Refetch by partition 4
+    inject_double(refetched, 0, round % BEATS, (round + 3) % WORDS_PER_BEAT);
+    memory_reads = memory_reads_of(refetched);
+    request_with_outcome(1'b0, refetched, REFETCH_PART, SER_HIT, {where, " refetch"});
+    settle();
+    require(memory_reads_of(refetched) == memory_reads + 1, $sformatf(
+            "%s: %0d memory reads of the line, one refetch expected", where,
+            memory_reads_of(refetched) - memory_reads));
+    check_err_state({where, " after the refetch"});
+
+    // Partition 1 may not evict it
+    request_with_outcome(1'b0, other, SECOND_ONE_WAY_PART, SER_BYPASS,
+                         {where, " miss of partition 1"});
+    request_with_outcome(1'b0, refetched, REFETCH_PART, SER_HIT, {where, " still held"});
+    require(memory_reads_of(refetched) == memory_reads + 1, $sformatf(
+            "%s: line %09h was read from memory again after a miss of partition %0d", where,
+            refetched, SECOND_ONE_WAY_PART));
+
+    // Partition 4 evicts it, since it is not protected
+    request_with_outcome(write_newer, newer, REFETCH_PART, SER_MISS_ALLOC, {where, " new line"});
+    require(model.way_of(slice, newer) == 0, $sformatf(
+            "%s: line %09h allocated in way %0d", where, newer, model.way_of(slice, newer)));
+    request_with_outcome(1'b0, newer, REFETCH_PART, SER_HIT, {where, " new line reread"});
+    request_with_outcome(1'b0, refetched, REFETCH_PART, SER_MISS_ALLOC, {where, " evicted line"});
+    require(memory_reads_of(refetched) == memory_reads + 2, $sformatf(
+            "%s: evicted line %09h was not read from memory", where, refetched));
+    settle();
+    check_bypass_overflow(where, SECOND_ONE_WAY_PART, 1);
+    check_err_state(where);
+    clear_err_state();
+  end
+  set_part_en(1'b0);
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 
@@ -293,6 +409,8 @@ task automatic run_ecc_race_case(string name, output bit known);
   case (name)
     "ecc_refetch_race":     test_ecc_refetch_race();
     "ecc_clean_store_race": test_ecc_clean_store_race();
+    "ecc_refetch_evict":    test_ecc_refetch_owner(1'b0);
+    "ecc_refetch_owner":    test_ecc_refetch_owner(1'b1);
     default:                run_ecc_count_case(name, known);
   endcase
 endtask
