@@ -1082,9 +1082,9 @@ errors are counted (section 8.1).
        gives the way to an MSHR with the fill pending, so every later request
        of the line merges into the refetch or waits for it. The fix-up waits
        in the replay queue while no MSHR is free. DATA_UNCORR_CLEAN is
-       reported. The line filled by the refetch is owned by the partition of
-       the refetched request and is neither stashed nor protected, as after
-       an ordinary read miss. An error only in a beat that the read does not
+       reported. The line filled by the refetch keeps the owner partition
+       it had, so a repair never moves a line between partitions, and it is
+       neither stashed nor protected. An error only in a beat that the read does not
        request is reported and the read is answered OKAY.
      - None
    * - Double-bit error in a data word of a clean line, partial store hit
