@@ -290,9 +290,9 @@ endtask
 
 // Partitions 1 and 4 both allocate in way 0 only. One of them brings the line
 // in with partitioning off, and partition 4 refetches it with partitioning
-// on. The refilled line then belongs to partition 4 and is unprotected, so a
-// miss of partition 1 in that set must bypass, and one of partition 4 must
-// evict it.
+// on. The refilled line keeps the partition that allocated it and is
+// unprotected, so a miss of the other partition in that set must bypass, and
+// one of the allocating partition must evict it.
 localparam int REFETCH_PART = ONE_WAY_PART;
 localparam int SECOND_ONE_WAY_PART = 1;
 
@@ -376,24 +376,24 @@ task automatic test_ecc_refetch_owner(bit other_allocator);
             memory_reads_of(refetched) - memory_reads));
     check_err_state({where, " after the refetch"});
 
-    // Partition 1 may not evict it
-    request_with_outcome(1'b0, other, SECOND_ONE_WAY_PART, SER_BYPASS,
-                         {where, " miss of partition 1"});
+    // The other partition may not evict it
+    request_with_outcome(1'b0, other, outsider, SER_BYPASS,
+                         {where, $sformatf(" miss of partition %0d", outsider)});
     request_with_outcome(1'b0, refetched, REFETCH_PART, SER_HIT, {where, " still held"});
     require(memory_reads_of(refetched) == memory_reads + 1, $sformatf(
             "%s: line %09h was read from memory again after a miss of partition %0d", where,
-            refetched, SECOND_ONE_WAY_PART));
+            refetched, outsider));
 
-    // Partition 4 evicts it, since it is not protected
-    request_with_outcome(write_newer, newer, REFETCH_PART, SER_MISS_ALLOC, {where, " new line"});
+    // The allocating partition evicts it, since it is not protected
+    request_with_outcome(write_newer, newer, allocator, SER_MISS_ALLOC, {where, " new line"});
     require(model.way_of(slice, newer) == 0, $sformatf(
             "%s: line %09h allocated in way %0d", where, newer, model.way_of(slice, newer)));
-    request_with_outcome(1'b0, newer, REFETCH_PART, SER_HIT, {where, " new line reread"});
-    request_with_outcome(1'b0, refetched, REFETCH_PART, SER_MISS_ALLOC, {where, " evicted line"});
+    request_with_outcome(1'b0, newer, allocator, SER_HIT, {where, " new line reread"});
+    request_with_outcome(1'b0, refetched, allocator, SER_MISS_ALLOC, {where, " evicted line"});
     require(memory_reads_of(refetched) == memory_reads + 2, $sformatf(
             "%s: evicted line %09h was not read from memory", where, refetched));
     settle();
-    check_bypass_overflow(where, SECOND_ONE_WAY_PART, 1);
+    check_bypass_overflow(where, outsider, 1);
     check_err_state(where);
     clear_err_state();
   end
