@@ -44,6 +44,7 @@ data_fault_t  data_faults       [ line_addr_t];
 tag_fault_t   tag_faults        [int unsigned] [$];
 line_addr_t   poison_tables     [  MAX_SLICES] [$];
 bit           data_unknown      [ line_addr_t];
+int           refetch_owner     [ line_addr_t];
 logic [BEATS-1:0] buffer_error_beats[line_addr_t];
 bit           scrub_due         [ line_addr_t];
 int unsigned  scrub_records     [ line_addr_t];
@@ -64,6 +65,7 @@ function void ecc_reset();
   tag_faults.delete();
   foreach (poison_tables[s]) poison_tables[s].delete();
   data_unknown.delete();
+  refetch_owner.delete();
   buffer_error_beats.delete();
   scrub_due.delete();
   scrub_records.delete();
@@ -371,6 +373,7 @@ function void hit_data_fault(int slice, int key, mnd_ser_t rec, mnd_model_visit 
     // A clean line is invalidated and the request refetches it
     log_event(ERR_DATA_UNCORR_CLEAN, slice, copy.owner, rec.line, set, way, cycle);
     data_faults.delete(rec.line);
+    refetch_owner[rec.line] = copy.owner;
     cached.delete(key);
   end
 endfunction
@@ -413,9 +416,11 @@ function void ecc_request(int slice, mnd_ser_t rec, mnd_model_visit visit, longi
       if (key < 0) begin
         // Brought back by a refetch that no request record shows
         cached_line_t copy;
+        // The refilled line keeps the owner it had before the error
         copy.line  = rec.line;
-        copy.owner = int'(rec.part);
+        copy.owner = refetch_owner.exists(rec.line) ? refetch_owner[rec.line] : int'(rec.part);
         copy.dirty = 1'b0;
+        refetch_owner.delete(rec.line);
         key = cache_key(slice, set, int'(rec.way));
         evict(slice, set, int'(rec.way), rec.line, cycle);
         cached[int'(key)] = copy;
@@ -431,6 +436,7 @@ function void ecc_request(int slice, mnd_ser_t rec, mnd_model_visit visit, longi
       copy.dirty = rec.write;
       cached[cache_key(slice, set, int'(rec.way))] = copy;
       data_faults.delete(rec.line);
+      refetch_owner.delete(rec.line);
     end
     SER_MISS_MERGE: begin
       if (rec.write && key >= 0) cached[int'(key)].dirty = 1'b1;

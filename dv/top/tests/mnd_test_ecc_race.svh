@@ -383,6 +383,12 @@ task automatic test_ecc_refetch_owner(bit other_allocator);
     require(memory_reads_of(refetched) == memory_reads + 1, $sformatf(
             "%s: line %09h was read from memory again after a miss of partition %0d", where,
             refetched, outsider));
+    clear_err_state();
+
+    // A corrected error counts for the owner, not the reader
+    inject_single(refetched, 0, (round + 1) % BEATS, round % WORDS_PER_BEAT, 5);
+    request_with_outcome(1'b0, refetched, REFETCH_PART, SER_HIT, {where, " corrected error"});
+    check_err_state({where, " corrected error"});
 
     // The allocating partition evicts it, since it is not protected
     request_with_outcome(write_newer, newer, allocator, SER_MISS_ALLOC, {where, " new line"});
