@@ -327,6 +327,79 @@ task automatic request_with_outcome(bit write, line_addr_t line, int partition,
           write ? "write" : "read", line, partition, expected.name()));
 endtask
 
+function automatic int unsigned memory_writes_of(line_addr_t line);
+  mnd_mem_state memory = get_memory(model.memory_port_of(line));
+  return memory.writes_seen.exists(line) ? memory.writes_seen[line] : 0;
+endfunction
+
+// A partial store of the owner refetches its clean line. The refilled line is
+// dirty with the store's bytes over the memory's data, and being neither
+// stashed nor protected it is evicted by the owner's next miss in the set.
+// The store has no stash hint, because the refetch rows do not say what one
+// would do to the refilled line.
+task automatic store_refetch_round(int round);
+  line_addr_t  lines[$];
+  line_addr_t  refetched;
+  line_addr_t  newer;
+  mnd_axi_txn  store;
+  int          slice = round % NUM_SLICES;
+  int          beat = round % BEATS;
+  int          store_beat = round % 2 == 0 ? beat : 1 - beat;
+  string       where = $sformatf("refetch_evict store round %0d (store in %s beat)", round,
+                                 store_beat == beat ? "the damaged" : "the other");
+  int unsigned memory_reads;
+  int unsigned memory_writes;
+  int unsigned store_hits;
+  fresh_set_lines(slice, 13 + 7 * round, 2, lines);
+  refetched = lines[0];
+  newer     = lines[1];
+
+  // Clean line in the owner's only way
+  request_with_outcome(1'b0, refetched, REFETCH_PART, SER_MISS_ALLOC, {where, " fill"});
+  require(model.cached_way(refetched) == 0, $sformatf(
+          "%s: line %09h of a one-way partition sits in way %0d", where, refetched,
+          model.cached_way(refetched)));
+  clear_bypass_overflow();
+
+  // Partial store from the ISP port
+  inject_double(refetched, 0, beat, (round + 2) % WORDS_PER_BEAT);
+  memory_reads  = memory_reads_of(refetched);
+  memory_writes = memory_writes_of(refetched);
+  store_hits    = model.outcome_count(1'b1, SER_HIT);
+  store = make_store(addr_of(refetched) + addr_t'(store_beat * BEAT_BYTES + 8 * (round % 4) + 4),
+                     2, 12, REFETCH_PART);
+  send(0, store);
+  wait_txn(store);
+  settle(60);
+  require(store.bresp == RESP_OKAY, $sformatf("%s: store BRESP %0d", where, store.bresp));
+  require(model.outcome_count(1'b1, SER_HIT) == store_hits + 1, $sformatf(
+          "%s: store was not recorded as SER_HIT", where));
+  require(memory_reads_of(refetched) == memory_reads + 1, $sformatf(
+          "%s: %0d memory reads of the line, one refetch expected", where,
+          memory_reads_of(refetched) - memory_reads));
+  require(memory_writes_of(refetched) == memory_writes, $sformatf(
+          "%s: line %09h written to memory by the refetch", where, refetched));
+
+  // The owner's next line evicts it with the merged data
+  request_with_outcome(1'b0, newer, REFETCH_PART, SER_MISS_ALLOC, {where, " new line"});
+  require(model.way_of(slice, newer) == 0, $sformatf(
+          "%s: line %09h allocated in way %0d", where, newer, model.way_of(slice, newer)));
+  settle(60);
+  require(memory_writes_of(refetched) == memory_writes + 1, $sformatf(
+          "%s: %0d write-backs of the refetched dirty line, one expected", where,
+          memory_writes_of(refetched) - memory_writes));
+
+  // Reread from memory
+  request_with_outcome(1'b0, refetched, REFETCH_PART, SER_MISS_ALLOC, {where, " evicted line"});
+  require(memory_reads_of(refetched) == memory_reads + 2, $sformatf(
+          "%s: evicted line %09h was not read from memory", where, refetched));
+  require(model.poison_tables[model.slice_of(refetched)].size() == 0, $sformatf(
+          "%s: model poisoned a clean line", where));
+  check_err_state(where);
+  check_bypass_overflow(where, REFETCH_PART, 0);
+  clear_err_state();
+endtask
+
 task automatic test_ecc_refetch_owner(bit other_allocator);
   int unsigned way_mask[NUM_PARTS];
   int unsigned policy[NUM_PARTS];
@@ -402,6 +475,11 @@ task automatic test_ecc_refetch_owner(bit other_allocator);
     check_bypass_overflow(where, outsider, 1);
     check_err_state(where);
     clear_err_state();
+  end
+
+  // Refetch by a partial store
+  if (!other_allocator) begin
+    for (int round = 0; round < 2; round++) store_refetch_round(round);
   end
   set_part_en(1'b0);
 endtask
