@@ -1099,7 +1099,9 @@ errors are counted (section 8.1).
        not touch, and an uncorrectable word in any of them turns the store into
        this refetch, also when the store covers the word. A single-bit error
        found in a beat that the store does not touch is not reported and is
-       left to the next read, which corrects it and asks for a scrub.
+       left to the next read, which corrects it and asks for a scrub. A
+       store refetch drops the store's stash hint, so its line is neither
+       stashed nor protected either.
        DATA_UNCORR_CLEAN is reported once, by the store that finds the word.
      - None
    * - Double-bit error in a data word of a dirty line, read hit
