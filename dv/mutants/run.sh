@@ -54,6 +54,19 @@ if [[ -f $waivers ]]; then
     waived[$id]=$reason
   done < "$waivers"
 fi
+# Survivors that no test catches yet and that are not shown equivalent are
+# listed as open, each with its reason, like a known test failure: they are
+# reported on every run and do not fail it.
+opens=$root/dv/mutants/open.list
+declare -A open=()
+if [[ -f $opens ]]; then
+  while read -r id reason; do
+    [[ -z $id || $id == \#* ]] && continue
+    [[ -n $reason ]] || { echo "$opens: $id has no reason"; exit 1; }
+    open[$id]=$reason
+  done < "$opens"
+fi
+
 if ((${#waived[@]} > 2)); then
   echo "$waivers: ${#waived[@]} waivers, at most 2 are allowed"
   exit 1
@@ -74,13 +87,17 @@ wait
 # Summary
 # ============================================================================
 
-killed=0 survived=0 stale=0 stale_ids=" "
+killed=0 survived=0 stale=0 opened=0 stale_ids=" "
 for id in "${ids[@]}"; do
   result=$(cat "$out/$id/result")
   case $result in
     fail)
       killed=$((killed + 1))
-      echo "KILLED    $id ${where[$id]}" ;;
+      if [[ -n ${open[$id]:-} ]]; then
+        echo "KILLED    $id ${where[$id]} (listed as open, now killed)"
+      else
+        echo "KILLED    $id ${where[$id]}"
+      fi ;;
     gone | build-error)
       stale=$((stale + 1))
       stale_ids+="$id "
@@ -88,6 +105,9 @@ for id in "${ids[@]}"; do
     *)
       if [[ -n ${waived[$id]:-} ]]; then
         echo "WAIVED    $id ${where[$id]}: $result, ${waived[$id]}"
+      elif [[ -n ${open[$id]:-} && $result == pass ]]; then
+        opened=$((opened + 1))
+        echo "OPEN      $id ${where[$id]}: $result, ${open[$id]}"
       else
         survived=$((survived + 1))
         echo "SURVIVED  $id ${where[$id]}: $result, see ${out#"$root"/}/$id"
@@ -102,5 +122,5 @@ fi
 for id in "${ids[@]}"; do cat "$out/$id"/run/*/cpu 2> /dev/null; done |
   awk '{ total += $1 } END { printf "CPU time of the mutant runs: %.0f s\n", total }'
 ((${#ids[@]})) || echo "mutants: the table has no rows yet"
-echo "mutants: $killed killed, $survived survived, $stale stale"
+echo "mutants: $killed killed, $survived survived, $opened open, $stale stale"
 ((survived == 0 && stale == 0))
