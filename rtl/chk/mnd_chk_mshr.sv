@@ -69,19 +69,14 @@ module mnd_chk_mshr
     input logic                      buffer_err_valid
 );
 
-  // An unknown reset counts as asserted, because the reset stages start
-  // unknown in a four-state run. The two edges after a reset are left out
-  // too, so that no property compares the reset state with values from
-  // before a one-cycle reset, whether the simulator reads the disable
-  // condition before or after the register updates of an edge.
-  logic       reset;
-  logic [1:0] reset_q;
+  // Reset and the two edges after it
+  logic reset;
 
-  always_ff @(posedge clk) begin
-    reset_q <= {reset_q[0], rst_n !== 1'b1};
-  end
-
-  assign reset = (rst_n !== 1'b1) | (|reset_q);
+  mnd_chk_reset_window u_reset_window (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .reset(reset)
+  );
 
   localparam int unsigned COUNT_W = $clog2(FREE_BOUND + 1);
 

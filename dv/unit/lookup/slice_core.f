@@ -45,6 +45,7 @@ rtl/slice/mnd_lookup_s4.sv
 rtl/slice/mnd_lookup_pipe.sv
 rtl/slice/mnd_data_bank.sv
 rtl/slice/mnd_data_array.sv
+rtl/chk/mnd_chk_reset_window.sv
 rtl/chk/mnd_chk_valid_ready.sv
 rtl/chk/mnd_chk_fifo.sv
 rtl/chk/mnd_chk_onehot.sv

@@ -19,6 +19,7 @@ rtl/front/mnd_pa_rob.sv
 rtl/front/mnd_pa_read.sv
 rtl/front/mnd_pa_write.sv
 rtl/front/mnd_port_adapter.sv
+rtl/chk/mnd_chk_reset_window.sv
 rtl/chk/mnd_chk_valid_ready.sv
 rtl/chk/mnd_chk_fifo.sv
 rtl/chk/mnd_chk_onehot.sv

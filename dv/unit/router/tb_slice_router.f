@@ -12,6 +12,7 @@ rtl/front/mnd_router_input.sv
 rtl/front/mnd_router_xbar.sv
 rtl/front/mnd_router_rsp.sv
 rtl/front/mnd_slice_router.sv
+rtl/chk/mnd_chk_reset_window.sv
 rtl/chk/mnd_chk_valid_ready.sv
 rtl/chk/mnd_chk_fifo.sv
 rtl/chk/mnd_chk_onehot.sv

@@ -7,6 +7,7 @@ rtl/common/mnd_prio_enc.sv
 rtl/common/mnd_fifo.sv
 rtl/common/mnd_rr_arb.sv
 rtl/slice/mnd_slice_rsp.sv
+rtl/chk/mnd_chk_reset_window.sv
 rtl/chk/mnd_chk_valid_ready.sv
 rtl/chk/mnd_chk_fifo.sv
 rtl/chk/mnd_chk_onehot.sv
