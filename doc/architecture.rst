@@ -99,7 +99,8 @@ size.
    * - MSHR file
      - mnd_mshr_file
      - 8
-     - 32 miss entries with merging, line buffers, fill forwarding
+     - 32 miss entries with merging, line buffers, fill forwarding,
+       write-back-only entries for victims and cleans
    * - Aging sweep
      - mnd_stash_sweep
      - 8
@@ -108,8 +109,8 @@ size.
    * - Write-back
      - mnd_writeback
      - 8
-     - Victim buffer, write-back and no-allocate writes, per-line memory order,
-       poison table
+     - Victim buffer, write-back and no-allocate writes, table of lines
+       awaiting B, per-line memory order, poison table
    * - Slice response
      - mnd_slice_rsp
      - 8
@@ -337,9 +338,11 @@ A request is issued only when mnd_rsp_credit_if shows space in its port's
 response queue (rd_space for a read, wr_space for a write), and it takes that
 space. The pipeline gives the space back when the request is replayed, parked
 or turned into a miss. Parked requests wait for the MSHR file's wake pulse and
-are then re-issued oldest first. While any request is parked for an MSHR,
-newer requests that need one park too, so a freed MSHR always goes to the
-oldest waiter. The replay and park queues are sized, and issue is held when
+are then re-issued oldest first. While any request or maintenance visit is
+parked for an MSHR, newer operations that need one park too, so a freed MSHR
+always goes to the oldest waiter. A visit that needs an MSHR for its
+write-back is one of these waiters and keeps its age like a request. The
+replay and park queues are sized, and issue is held when
 they could not take all operations in S1 to S4, so that at most 32
 operations wait in a slice at once. A request that arrives while all queues
 are empty and nothing older is eligible enters S1 in its arrival cycle.
@@ -371,20 +374,39 @@ the earlier one in order. Each operation that leaves S4 without replay or
 park is recorded on mnd_ser_if.
 
 S5 never refuses an operation. It dispatches a read hit to the data array as
-a read and a write hit as a write. A miss goes to the MSHR file as
-MSHR_ALLOC_FILL, MSHR_ALLOC_NOFILL (full-line write allocation),
-MSHR_BYPASS_READ, MSHR_BYPASS_WRITE or MSHR_MERGE. A fill-done fix-up
-validates the way, clears pending, sets dirty if writes were merged and sends
-MSHR_RETIRE. Each write that leaves S4 is acknowledged on mnd_wack_if, with
-space reserved by the scheduler. A victim is replaced at once, since its tag
-entry takes the new line with pending set, and the victim's line and dirty
-bit go with the MSHR command.
+a read and a write hit as a write. A miss that needs the memory's data goes to
+the MSHR file as MSHR_ALLOC_FILL, MSHR_BYPASS_READ, MSHR_BYPASS_WRITE or
+MSHR_MERGE. A fill-done fix-up validates the way, clears pending, sets dirty
+if writes were merged, applies the reader count of reads merged after a
+partial stash and sends MSHR_RETIRE. Each write that leaves S4 is
+acknowledged on mnd_wack_if, with space reserved by the scheduler. The victim
+of a fill is replaced at once, since its tag entry takes the new line with
+pending set, and the victim's line and dirty bit go with the MSHR command.
+
+A write that covers the whole line and allocates (a full-line stash, or a
+full-line write miss with WRITE_ALLOC) needs no fill and is finished in its
+own lookup. S5 writes the way's final entry (valid, dirty, owner, RRPV 2, and
+for a stash prot, readers and age 0), enters the way in the in-flight table
+as for a write hit, and sends one replace operation to the data array. The
+replace operation reads a dirty victim into a victim-buffer entry and then
+writes the new line from the request's write data. A dirty victim takes an
+MSHR that holds only its write-back (MSHR_WRITEBACK), allocated retired like
+an MSHR_CLEAN entry so that it matches no request, and the write-back unit
+records the victim's line in S5, before its data is read out, because a read
+of that line can reach S5 as a miss one to three cycles later. A clean or invalid victim needs no MSHR. S4
+parks the allocation when its victim is dirty and no MSHR is free, and
+replays it when no in-flight entry is free, as for a hit. Requests to the new
+line replay against the in-flight entry until the array write is done, and
+the way is never a victim meanwhile, so no fill-done fix-up and no second
+lookup are needed. Requests to the victim's line miss and allocate as usual,
+and their fill reads wait for the victim's write-back (section 5.8).
 
 Each hit, read or write, takes one of 8 in-flight table entries from S5 until
 the data array reports the operation done. A maintenance write-back takes an
 entry too, and holds it until the data array has read the line out for the
 write-back unit. At most two entries are held that way, so hits always keep
-six. A line in the table is replayed
+six. A no-fill allocation uses one of the hits' entries and holds it until
+its new line is written. A line in the table is replayed
 in S4 and is never a victim, which keeps a read-modify-write or a clean-line
 refetch from being overtaken.
 
@@ -457,10 +479,12 @@ the partition's protected ways is taken in S3 on the row that S3 compared
 and registered as two flags (below the cap, at most the cap), so S4 only
 selects between them. When S5 writes the set of the operation in S4, S4
 counts again on the S5 row, which comes from flops. A hit by a read of
-another partition decrements readers in S5. Reads merged into a stash's fill
-are counted in the MSHR entry (the reads of other partitions merged after
-the owner's last stash) and the fill-done fix-up carries the count, so the
-decrement is applied in the fix-up's own row write and costs no lookup.
+another partition decrements readers in S5. A full-line stash writes its
+count in its own S5 row write, and the reads behind it replay until its line
+is written and then hit. Reads merged into a partial stash's fill are counted
+in the MSHR entry (the reads of other partitions merged after the owner's
+last stash) and the fill-done fix-up carries the count, so the decrement is
+applied in the fix-up's own row write and costs no lookup.
 
 5.5 Aging sweep
 ---------------
@@ -510,6 +534,13 @@ in-flight entry and is executed as a read-modify-write of both beats with no
 bytes of its own. Victim reads report no event here. Their flags travel with
 the victim to the write-back unit.
 
+A replace operation of a no-fill allocation goes through the hit queue like a
+write hit. With a dirty victim it reads the line out of its way into the
+victim buffer in the first cycle and writes the new line in the next, so it
+holds its pair for two cycles, and otherwise it is a line write of one cycle.
+The victim's flags go to the write-back unit as for any victim read, and
+done_valid releases the in-flight entry after the write.
+
 A clean-line hit read whose requested beats hold an uncorrectable word sends
 no beat and keeps its in-flight entry. A store to a clean line whose read
 beats hold one drops its merge write and keeps its entry in the same way. The
@@ -520,16 +551,20 @@ MSHR_REFETCH and releases the entry. For a read the command carries the read's
 target and the read's response space goes back. For a store it carries the
 store's bytes as a merged write, so the MSHR's line buffer holds them under
 the fill and its fill-done fix-up sets dirty. The targets and the bytes are
-kept per in-flight entry in mnd_refetch_targets, the bytes in an 8 x 576
-mnd_ram_1r1w written by partial stores of clean lines only. The refetch then
-completes as a fill into the same way.
+kept in mnd_refetch_targets, the targets per in-flight entry and the bytes
+in two rows of 576 flops that only partial stores of clean lines take. A row
+frees when its store completes or its refetch fix-up passes S5. A partial
+store to a clean line that finds both rows taken waits at the head of the hit
+queue until one frees, which holds back the hits behind it for a few cycles
+on an error path that is rarely taken. The refetch then completes as a fill
+into the same way.
 
 5.7 MSHR file
 -------------
 
 The MSHR file has 32 entries. An entry is FREE, ACTIVE (it matches its line),
-or RETIRED (the line is back in the tags and only its write-back is
-outstanding). It holds the line, set and way, whether it allocates or
+or RETIRED (the line is back in the tags and only its write-back is still
+in the victim buffer). It holds the line, set and way, whether it allocates or
 bypasses, the victim's line and dirty bit, a list of up to four merged reads
 in order (port, reorder slot, beats and an after-write flag), the count of
 reads of other partitions merged after a stash of the owner, and a line
@@ -551,14 +586,18 @@ Memory R beats fill the line buffer, keeping bytes already written by merged
 writes. Waiting reads get their beats as they arrive, and reads after a merged
 write wait for the beat so that they see the merged bytes. An allocating entry
 then waits until its victim has been read out, writes the whole line into
-its way and injects FIXUP_FILL_DONE. S5 answers with MSHR_RETIRE. A full-line
-write allocation skips the fill read. An MSHR_CLEAN entry is allocated
-RETIRED, so it matches no request. It reads the cleaned way out as a dirty
-victim and frees at the write-back's B. A bypass-read entry frees after its
-last beat is delivered. On a fill error, waiting reads get the memory's
-response, FIXUP_FILL_ERROR invalidates the way, and merged bytes are written
-to memory with their byte enables once the entry's victim-buffer slot is free.
-The wake pulse fires whenever an entry retires or frees.
+its way and injects FIXUP_FILL_DONE. S5 answers with MSHR_RETIRE. An entry
+that holds only a write-back, for a clean (MSHR_CLEAN) or for the dirty victim
+of a no-fill allocation (MSHR_WRITEBACK), is allocated RETIRED, so it matches
+no request, and it does no fill. The victim of an MSHR_WRITEBACK entry arrives
+from the replace operation tagged with the entry, so the entry issues no
+victim read of its own. A bypass-read entry
+frees after its last beat is delivered. On a fill error, waiting reads get
+the memory's response, FIXUP_FILL_ERROR invalidates the way, and merged bytes
+are written to memory with their byte enables once the entry's
+victim-buffer slot is free. An entry whose memory write has been issued frees
+when the write's last W beat has left the slice, and not at its B (section
+5.8). The wake pulse fires whenever an entry retires or frees.
 
 Fill beats are encoded as they arrive. A merged write reads its row in S5,
 merges its bytes into the corrected row one cycle later and writes the
@@ -571,6 +610,9 @@ is written with two check bits inverted, so it stays uncorrectable. The
 shared read port corrects the row in the cycle after the read, ahead of the
 registers of the delivery, the fill write and the send to memory. Only one
 row is read per cycle, so the read-outs share one error source of the slice.
+A row or fill beat in which the read port corrects a word is written back
+corrected through the write port, and only the read-out that found the error
+reports it, so one upset is counted once.
 A fill write that finds an uncorrectable word is dropped and
 marks the fill failed, so the entry takes the fill-error path. The send to
 memory passes the row's error flags to the write-back unit, which poisons the
@@ -581,21 +623,42 @@ through the buffer, so the unloaded miss latency is unchanged.
 --------------
 
 The victim buffer has one entry per MSHR (mnd_ram_1r1w of 32 x 648). It holds
-a dirty victim, or the data and byte enables of a no-allocate write, as nine
-64-bit words with (72,64) SECDED, so a write-back never waits for a buffer and
-never blocks a fill. The row is corrected as it is read out for the AW. An MSHR
-frees only when both its fill and its write-back are done, and a bypass
-write's MSHR frees on its B. A memory operation of a line waits for the B
-of all earlier memory writes of the line from the slice. The slice uses
-the MSHR index as its memory ID, one read and one write at a time per MSHR.
+a dirty victim, or the data and byte enables of a no-allocate write or a
+fill-error write, as nine 64-bit words with (72,64) SECDED, so a write-back
+never waits for a buffer and never blocks a fill. The row is corrected as it
+is read out for the AW. The write-back unit records the line of each write in
+S5, when its MSHR is allocated, so later memory operations of the line see it
+before its data is in the buffer.
+
+Each write takes a slot of the slice's table of lines awaiting B when its AW
+is issued, and the slot index is its memory ID. The table has 32 slots of a
+line address, a poison flag and a valid bit, in flops. When the write's last
+W beat has left the slice, its victim-buffer entry frees, and so does its
+MSHR once the MSHR has no fill outstanding. The slot frees at the write's B.
+A write that finds no free slot stays in its victim-buffer entry until a slot
+frees, which cannot deadlock because every outstanding write gets its B. Fills
+use MSHR IDs and need no slot, so a full table never blocks a fill.
+
+Memory operations of one line keep the order of their creation. A fill read,
+and a write, of a line waits until every earlier write of that line, in a
+victim-buffer entry or in the table, has had its B, and writes of one line
+are issued oldest first. At most one write of a line is therefore
+outstanding at the memory, and a line holds at most one slot.
+
 The write-back unit also holds the slice's poison table of four lines
 (mnd_poison_table), which S4 checks for each request. A line enters it when
 its row leaves for memory with an uncorrectable word, found either by the
-array read of the victim or by the buffer read-out. Each fill read is checked
-against the table one cycle after its address is loaded, and the R beats of a
-poisoned fill are answered SLVERR, so the MSHR file handles it as a failed
-fill. A whole-line write seen in S5 clears the line's entry, and also marks a
-waiting write-back of that line so that it makes no entry.
+array read of the victim or by the buffer read-out. The write keeps the
+same poison flag in its victim-buffer entry and its table slot. A fill read
+takes the poison flag of the newest earlier write of its line, also when the
+error is found after the fill was created, which happens when a read of a
+victim's line is serialized before the victim is read out. A fill whose flag
+is set, or whose line is in the poison table when its R beats return, has
+its beats answered SLVERR, so the MSHR file handles it as a failed fill and
+does not allocate. A whole-line write seen in S5 clears the line's entry, and
+also marks a waiting write of that line so that it makes no entry. That write
+keeps its own flag for the fills that already wait for it, since they were
+serialized before the whole-line write.
 
 Error events of a slice come from eight sources (tag check, two data-array
 pairs, fill responses, write responses, written data, poison entries and the
@@ -618,7 +681,8 @@ is bypassed on the hit path.
 The memory crossbar connects the NUM_SLICES mnd_mem_if masters to the
 NUM_MEM_PORTS memory ports by the memory-port function of each line. It
 arbitrates round robin per memory port, separately on AR and AW, and prefixes
-the slice index to the MSHR index to form the 8-bit AXI ID. R and B are routed
+the slice index to the MSHR index of a read, or to the write slot of a write,
+to form the 8-bit AXI ID. R and B are routed
 back by the slice bits of the ID. The memory port turns a line-level AR into a
 two-beat INCR read and a line-level AW into a two-beat INCR write with WSTRB
 from the byte enables. R and B each pass through one register per memory
@@ -668,14 +732,18 @@ result that asks for another visit of the set (further dirty lines) keeps its
 token and goes to a revisit queue, which is served ahead of new sets and
 never overflows because each token covers at most one entry.
 
-When every token has come back, the walker copies the MSHR busy vector and
-waits until each of those entries has been free once. Every memory write of
-the slice belongs to an MSHR that frees only after the write's B, so this
-covers the walk's own write-backs and every write of a selected line queued
-before the walk, including lines no longer in the array (rule R12 of the
-protocol models). Entries that become busy later are not waited for, so the
-wait is bounded by one MSHR lifetime under any load. The walker then pulses
-done.
+When every token has come back, the walker takes a snapshot of the
+occupied victim-buffer entries and table slots and waits until each of those
+writes has had its B. A write that moves from its victim-buffer entry into a
+slot after the snapshot is followed into its slot. Every memory write of the
+slice passes through a victim-buffer entry and a slot, so this covers the
+walk's own write-backs and every write of a selected line queued before the
+walk, including lines no longer in the array (rule R12 of the protocol
+models). Writes created later are not waited for, so the wait is bounded by
+the time to write out 32 buffer entries and 32 slots, and a walk under a
+stash stream ends. The walker then pulses done. Waiting for busy MSHRs is no
+longer enough, because an MSHR frees before its write's B, and waiting for
+the table to empty would not end while new write-backs keep arriving.
 
 8 RAMs
 ======
@@ -786,8 +854,41 @@ fills and victim reads fit beside the hits.
 A miss holds its MSHR for about 58 cycles of DRAM latency and about 16 cycles
 inside the block. The 32 MSHRs of a slice therefore sustain about 0.43 misses
 per cycle, against 0.25 line requests per cycle per slice at full port load
-if every request missed. Write misses with dirty victims also hold their MSHR
-until the write-back's B, so a full read and write miss load needs about 37
-MSHRs. That load is throughput-limited, and misses park while hits keep their
-slots. The 60% load point needs about 22. The 64-line reorder buffer covers
-one port's half line per cycle over a 128-cycle miss.
+if every request missed. A dirty victim adds only its read-out and the send
+of its two W beats to the life of its MSHR, because the MSHR frees at the
+last W beat and the wait for B is held by a table slot instead. Counting about
+12 cycles from S5 to the last W beat, a full read and write miss load with
+dirty victims needs about 22 MSHRs, and the 60% load point about 13. The 32
+table slots cover 64 cycles of
+B latency at one write-back every other cycle. Should the MSHRs run out
+under an unusual load, misses park while hits keep their slots. The 64-line
+reorder buffer covers one port's half line per cycle over a 128-cycle miss.
+
+9.4 Stash stream into a pinned slice
+------------------------------------
+
+A region pinned to one slice must take the ISP port's 0.5 line per cycle of
+full-line stashes with dirty victims while the NPU reads each line behind.
+The slice then needs the resources below, the first three counted per two
+cycles and the last two as entries held at once.
+
+=====================  ===================================  =========  =====
+Resource               Use                                  Needed     Limit
+=====================  ===================================  =========  =====
+Lookup slots           One stash and one NPU read           2          2
+Bank-pair operations   One victim read, one stash write,    3          4
+                       one NPU read
+Memory writes          One write-back                       1          n/a
+MSHRs                  Write-back only, about 12 cycles     about 6    32
+                       each from S5 to the last W beat
+Table slots            About 61 cycles each from the last   about 31   32
+                       W beat to B at the DRAM model's 58
+=====================  ===================================  =========  =====
+
+The write-backs spread over the four memory ports by the address function.
+With the NPU reading right behind, the lookup slots are fully used, so every
+aging-sweep visit, scrub and replay in that window takes a slot from the
+stream and no margin is left. The table slots are nearly all used at the
+DRAM model's latency. A write-back that finds no slot keeps its MSHR until
+one frees, which the MSHRs cover. top_stash_rate measures both phases,
+the stash stream alone and with the NPU reading.

@@ -202,7 +202,7 @@ The memory ports carry no USER signals.
 ============  =========  =====  ==============================================
 Signal        Direction  Width  Use
 ============  =========  =====  ==============================================
-m_awid        out        8      {slice, MSHR} (section 4.2)
+m_awid        out        8      {slice, write slot} (section 4.2)
 m_awaddr      out        40     Line aligned
 m_awlen       out        8      Always 1
 m_awsize      out        3      Always 5
@@ -396,9 +396,11 @@ byte enable set is still sent, with WSTRB zero.
 4.2 IDs
 -------
 
-The AXI ID of a memory operation is {slice index, MSHR index}, with the
-slice in bits [7:5] and the MSHR in bits [4:0]. Bits that a build does not use
-are zero. At any time each ID has at most one read and at most one write
+The AXI ID of a fill read is {slice index, MSHR index}, and that of a write
+is {slice index, write slot}, with the slice in bits [7:5] and the MSHR or
+slot in bits [4:0]. A write takes one of the slice's 32 write slots when its
+AW is issued and gives it back at its B. Bits that a build does not use are
+zero. At any time each ID has at most one read and at most one write
 outstanding on each memory port. The memory may return R and B in any order
 across IDs and may interleave the R beats of different IDs. Each memory port
 has one register for R and one for B. RREADY (BREADY) is high out of reset
@@ -415,9 +417,15 @@ backpressure, and write data never waits behind read traffic.
 
 Every memory operation of a line (fill read, write-back, no-allocate write,
 fill-error write) is issued only after all earlier memory writes of the same
-line have received their B. Together with the fixed memory-port function, this
-keeps two writes of one line from being in flight at once. The memory may
-therefore commit writes of different IDs in any order.
+line have received their B, and the writes of one line are issued in the
+order in which the slice created them. Together with the fixed memory-port
+function, this keeps two writes of one line from being in flight at once. The
+memory may therefore commit writes of different IDs in any order.
+
+A slice has at most 32 fill reads and 32 writes outstanding. A write frees
+its MSHR and victim-buffer entry inside the slice when its last W beat has
+been sent, and the slice keeps its line in the write slot until the B, so the
+operations that follow it on that line still wait for the B.
 
 4.4 Memory responses
 --------------------
@@ -483,6 +491,29 @@ or one resource, or states that the order is free.
        write-back B, so it returns the written-back data. If it is serialized
        before the miss, it hits the old copy, and the way is not replaced
        until that hit's array access has completed.
+   * - Requests against a full-line allocation
+     - A write that covers the whole line and allocates is serialized as
+       SER_MISS_ALLOC and is complete at that point. A read, partial write or
+       full-line write of the line that reaches S4 before the line has been
+       written into the data array waits and is serialized after it. A read
+       returns the allocation's data, and writes are applied over it in
+       order. A request to the evicted line is served as described for the
+       evicted line of a fill.
+   * - Evicted line against its write-back awaiting B
+     - A miss to a line whose write-back has left the slice but has no B yet
+       allocates as usual. Its fill read is issued after that B and returns
+       the written-back data.
+   * - Two writes of one line
+     - Writes of one line go to memory in the order in which the slice
+       created them, each after the B of the one before, also when a line
+       is written back, allocated again by a full-line write and written back
+       again while the first write still waits for a write slot or for its B.
+       Memory then holds the newest data.
+   * - Read of an evicted line with an uncorrectable word
+     - A read of the line serialized after the eviction, but before the
+       victim's read-out finds the uncorrectable word, answers SLVERR and does
+       not allocate the line. So does every later read until a full-line
+       write (section 8.3).
    * - Secondary miss merging
      - Requests that meet the MSHR of their line merge in serialization
        order. Reads merged before the first merged write get the fill data.
@@ -510,7 +541,8 @@ or one resource, or states that the order is free.
        it, and a later write makes the line dirty again. Requests to a line
        whose write-back has not yet been read out of the data array wait for
        it. An operation that meets a selected line with a fill or a hit in
-       progress waits for it. Section 7.3 gives the completion guarantee.
+       progress waits for it. Section 7.3 gives the completion guarantee,
+       which holds under any traffic, a stash stream included.
    * - Uncorrectable error on a clean line against younger requests
      - The read or partial store that finds the error is turned into a
        refetch in its own place in the order. Younger requests to the line
@@ -698,7 +730,9 @@ partition is no-allocate. Hits are served from the cache under all policies,
 and a write hit makes the line dirty.
 
 An allocating read miss, or a partial write miss, fetches the line from memory
-(a fill). A write that covers the whole line allocates without a fill. A miss
+(a fill). A write that covers the whole line allocates without a fill and is
+complete when it is serialized. Requests to its line that follow wait until
+the line has been written into the data array. A miss
 that does not allocate is a bypass. A bypass read returns the memory's data
 without allocating. A bypass write is acknowledged when serialized and is
 written to memory with its byte enables. A miss that should allocate becomes a
@@ -744,11 +778,13 @@ another partition leaves the line unprotected.
 
 Each read from a partition other than the owner that is serialized after the
 stash decrements the count. A read hit counts when it is serialized, except
-a read of a poisoned line, which answers SLVERR (section 8.3). Reads
-merged into the stash's fill count when the fill completes, at the fill-done
-fix-up (OP_FIXUP record of the line's slice). Reads merged before the stash,
-and reads of the owner partition, do not count. Protection ends when the
-count reaches 0.
+a read of a poisoned line, which answers SLVERR (section 8.3). A full-line
+stash takes its count when it is serialized, and the reads that follow it
+wait until its line is written and then count as hits. Reads merged into a
+partial stash's fill count when the fill completes, at the fill-done fix-up
+(OP_FIXUP record of the line's slice). Reads merged before the stash, and
+reads of the owner partition, do not count. Protection ends when the count
+reaches 0.
 
 A protected line is never chosen as a victim. Each partition may hold at
 most PROT_CAP protected lines in a set, with values above 8 acting as 8, and
@@ -916,11 +952,16 @@ per visited set, and about two cycles per set without traffic.
 7.3 Completion
 --------------
 
-A walk ends when every visit has left S5 and every MSHR that was in use at
-that point has freed. This covers the walk's own write-backs, which hold an
-MSHR until their B, and every memory write of a selected line queued before
-the walk, including writes of lines that are no longer in the array. The
-operation completes when the walks of all slices concerned have ended.
+A walk ends when every visit has left S5 and every memory write that the
+slice held at that point, waiting to be sent or waiting for its B, has
+received its B. This covers the walk's own write-backs and every memory
+write of a selected line queued before the walk, including writes of lines
+that are no longer in the array. Writes created after that point are not
+waited for, so a walk ends under any traffic, a stash stream into the slice
+included. The operation completes when the walks of all slices concerned
+have ended. The clean step of a remap is such a walk, so the new mapping
+goes live only after every write-back of the clean step has its B, and a
+read through the new mapping returns the written-back data.
 
 When MAINT_BUSY falls, the following holds for each selected line. After
 CLEAN or CLEAN_INV, all writes to the line that were serialized before the
@@ -1008,15 +1049,18 @@ the line in the table at its serialization point has the outcome SER_POISONED
 and counts as MISS. If the line is cached (a cleaned line), the hit answers
 SLVERR. Otherwise the read is served as a miss whose fill answers SLVERR, so
 the line is never allocated from memory while it is poisoned. The fill read of a
-line always waits for the write-back of that line and is checked against the
-table when it is issued, so a read serialized after the eviction but before
-the entry also returns SLVERR. A fill answered SLVERR by the table is not a
-memory error and reports no FILL_RESP.
+line always waits for the write-back of that line, and it answers SLVERR when
+the newest earlier write of its line was poisoned or the line is in the table
+when the fill returns. A read serialized after the eviction but before the
+entry, even before the victim has been read out, therefore also returns
+SLVERR, and so does such a read when the table is full. A fill answered
+SLVERR for poison is not a memory error and reports no FILL_RESP.
 
 A write that covers the whole line clears the entry in its serialization
 cycle, whether it hits, allocates, merges or bypasses, and reads serialized
 after it return its data. If such a write is serialized while the poisoned
-write-back of its line is still waiting, no entry is made for that write-back.
+write-back of its line is still waiting, no entry is made for that write-back,
+and reads serialized before the whole-line write still answer SLVERR.
 Partial writes are performed and leave the entry. A partial write of a line
 that is not cached is served as a miss whose fill answers SLVERR, so its bytes
 are written to memory with their byte enables as for a failed fill (section
@@ -1139,13 +1183,13 @@ errors are counted (section 8.1).
      - ERR_UNCORR
    * - Single-bit error in an MSHR line-buffer word (fill data or merged
        write bytes)
-     - Corrected on every read-out that uses the word, which reports
-       DATA_CORR: the delivery of a beat to a waiting read, the fill write
-       into the data array, and the read of the row for a merging partial
-       store, which rewrites the row with fresh check bits. A row sent to
-       memory reports the error when it leaves the victim buffer. A read-out
-       reports one event however many words it corrects, and only the
-       uncorrectable one if it also finds an uncorrectable word.
+     - Corrected by the first read-out that uses the word (the delivery of
+       a beat to a waiting read, the fill write into the data array, the
+       read of the row for a merging partial store, or the send to memory),
+       which reports DATA_CORR and writes the corrected row or beat back, so
+       one upset is reported once. A read-out reports one event however many
+       words it corrects, and only the uncorrectable one if it also finds an
+       uncorrectable word.
      - None
    * - Double-bit error in an MSHR fill word (clean data)
      - A read that takes the beat from the buffer gets SLVERR on that
@@ -1535,6 +1579,21 @@ counts as a hit when no memory read of that line is issued between the
 stash's serialization and the read's. At least 98% of the NPU's reads of
 stashed lines must hit.
 
+12.8 Stash line rate
+--------------------
+
+Partitioning is on. The ISP partition (STASH_EN set, MAX_AGE 15) writes a
+stream of full-line stash writes with a reader count of 1 to a region pinned
+to one slice, and its ways of that slice are first filled with dirty lines,
+so every stash evicts a dirty victim. The ISP offers one W beat per cycle.
+The rate is the number of the stream's stash records in the slice divided by
+the cycles of a window that leaves out the start and the end of the stream.
+It must be at least 0.5 line per cycle, and the block must not hold back the
+ISP's W channel in the window. The rate is measured twice,
+with the stream alone, and with the NPU partition reading each stashed line
+once, in order, shortly behind the ISP, when the slice serializes about one
+operation per cycle.
+
 12.7 Completion bound
 ---------------------
 
@@ -1561,22 +1620,28 @@ R       Transfer of a response to its port (2 x 64 lines + 8)     136
 
 A memory operation waits at its memory port behind at most every other MSHR of
 the block, each holding a channel for at most two handshakes of B + 1 cycles,
-and then takes at most L cycles. The per-line rule of section 4.3 adds at most
-one earlier write of the same line. An MSHR is held for at most one fill and
-one write-back, each including that wait, plus a fill-error write and two
-injected fix-up operations. A request waits in its slice for the requests to
+and then takes at most L cycles (T_mem). A write also waits for a write slot,
+which frees within T_mem. The per-line rule of section 4.3 adds the earlier
+writes of the same line, at most M of them, one per victim-buffer entry, each
+taking a slot wait and T_mem (T_line). Such a chain needs the line to be
+written back, allocated again by a full-line write and written back again
+while its older writes wait, so it does not arise in normal traffic. An MSHR
+is held for at most one fill, one write-back up to its last W beat and a
+fill-error write, each including that wait, plus two injected fix-up
+operations. A request waits in its slice for the requests to
 its line ahead of it (at most P), for the MSHR of its line to retire, for a
 free MSHR (at most 31 older waiters, so one MSHR lifetime), and for at most
 one refetch after an uncorrectable error. It then needs its own fill and the
 response transfer::
 
     T_mem  = 2 * S * M * (B + 1) + L
-    T_mshr = 4 * T_mem + 2 * (W + 5) + 2 * H
-    T_req  = P * (W + 5 + H) + 3 * T_mshr + 2 * T_mem + H + R
+    T_line = 2 * M * T_mem
+    T_mshr = 2 * T_line + 5 * T_mem + 2 * (W + 5) + 2 * H
+    T_req  = P * (W + 5 + H) + 3 * T_mshr + T_line + T_mem + H + R
 
-    full size:     T_req = 10862 + 14 * L + 7168 * B
-    layout build:  T_req =  5486 + 14 * L + 1792 * B
-    single build:  T_req =  4590 + 14 * L +  896 * B
+    full size:     T_req = 241262 + 464 * L + 237568 * B
+    layout build:  T_req =  63086 + 464 * L +  59392 * B
+    single build:  T_req =  33390 + 464 * L +  29696 * B
 
 A transaction completes within (A + N + 1) * T_req cycles of its AR handshake,
 or for a write of the later of its AW handshake and its last W handshake.
