@@ -12,6 +12,9 @@ and resets in mid-operation, mode changes), recomputed its budgets, and kept
 only faults that a case could show. A second reading of the corrected plan
 found six more. All fixes below are part of the design. Later work that
 changes the architecture is reviewed in the same way and adds its rows here.
+Rows 28 to 31 come from the review of the allocation path, in which a
+full-line allocation completes in its own lookup and a write-back frees its
+MSHR at its last W beat.
 
 2 Findings
 ==========
@@ -261,3 +264,51 @@ and the test or run that covers it.
      - The word keeps its data as read and is written with two check bits
        inverted, unless the store covers the whole word.
      - mshr_buffer_ecc
+   * - 28
+     - A dirty victim with a double-bit error that nothing has read yet is
+       replaced by a full-line allocation. A read of the victim's line is
+       serialized as a miss before the read-out finds the error, its fill
+       waits for the write-back's B, and it then returns the bad data from
+       memory with OKAY.
+     - Silent data corruption
+     - A write keeps its poison flag until its B. A fill takes the flag of
+       the newest earlier write of its line, and a fill with the flag set,
+       or whose line is in the poison table when it returns, answers SLVERR
+       and does not allocate.
+     - top_alloc_poison_victim (read of the victim line 0 to 3 cycles
+       behind the allocation)
+   * - 29
+     - With the table of lines awaiting B full, write-back 1 of a line stays
+       in its victim-buffer entry. The line is allocated again by a
+       full-line write without a fill and written back again, write-back 2
+       goes out under another ID, and the memory completes it first, so the
+       older data is left in memory.
+     - Lost write
+     - A memory read or write of a line waits for every earlier write of the
+       line, in a victim-buffer entry or in the table, and the writes of one
+       line are issued oldest first.
+     - top_alloc_wb_order (back to back, with the table full and with the
+       memory W channel held back)
+   * - 30
+     - MSHRs now free at the last W beat, so a walk that waits only for the
+       busy MSHRs ends, and a remap goes live, while its write-backs still
+       wait for B. A read through the new mapping then reaches memory ahead
+       of the write. Waiting for the table to empty instead never ends under
+       a stash stream.
+     - Stale data after remap, walk hang
+     - At its drain point a walk takes a snapshot of the occupied
+       victim-buffer entries and table slots and ends when each of those
+       writes has had its B.
+     - top_alloc_remap_b (remap with B held back, then a read through the
+       new mapping), top_alloc_clean_stream (clean by range under an ISP
+       stash stream ends)
+   * - 31
+     - The pinned stash stream with the NPU reading behind uses every lookup
+       slot of the slice, so aging-sweep visits, scrubs and replays push it
+       below 0.5 line per cycle. The memory-port W channel is not a limit,
+       because the write-backs spread over the four ports by the address
+       function.
+     - Throughput margin
+     - None. The budget is stated (Microarchitecture section 9.4), and the
+       rate is measured with the stream alone and with the NPU reading.
+     - top_stash_rate (both phases)
