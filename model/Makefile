@@ -62,7 +62,8 @@ $(MODEL_RUNS): run-%: $(BUILD_DIR)/%
 # check fail with the listed message.
 
 FAULTS := msg-fill-order msg-write-order msg-merge-order msg-clean-miss \
-          msg-error-read-out pipe-forward-s1 pipe-s4-line pipe-s4-mshr \
+          msg-error-read-out msg-walk-mshr msg-fill-poison msg-fill-slots \
+          msg-replace-busy pipe-forward-s1 pipe-s4-line pipe-s4-mshr \
           pipe-s4-hit pipe-close pipe-park-wake
 
 fault.msg-fill-order.model     := mnd_slice_msg
@@ -71,19 +72,35 @@ fault.msg-fill-order.error     := read returned data other than the last write b
 
 fault.msg-write-order.model    := mnd_slice_msg
 fault.msg-write-order.sed      := /rule "write-back issue"/,/==>/s@& order_head(.*@\& true@
-fault.msg-write-order.error    := no two writes of one line outstanding at memory
+fault.msg-write-order.error    := clean completed while memory held stale data
 
 fault.msg-merge-order.model    := mnd_slice_msg
 fault.msg-merge-order.sed      := /^function can_merge/,/^end;/s@ & mshrs.m..phase != P_LATE_READS@@
 fault.msg-merge-order.error    := read returned data other than the last write before it
 
 fault.msg-clean-miss.model     := mnd_slice_msg
-fault.msg-clean-miss.sed       := s@if write_order.line..count > 0 then@if false then@
+fault.msg-clean-miss.sed       := /^procedure start_drain/,/^end;/s@:= exists l@:= false \& exists l@
 fault.msg-clean-miss.error     := clean completed while memory held stale data
 
 fault.msg-error-read-out.model := mnd_slice_msg
 fault.msg-error-read-out.sed   := /rule "fill error fix-up"/,/==>/s@& mshrs.m..victim != V_READ@\& true@
 fault.msg-error-read-out.error := victim is fill pending or still being read out
+
+fault.msg-walk-mshr.model      := mnd_slice_msg
+fault.msg-walk-mshr.sed        := /^procedure start_drain/,/^end;/s@:= exists l@:= x < MSHR_COUNT \& exists l@
+fault.msg-walk-mshr.error      := clean completed while memory held stale data
+
+fault.msg-fill-poison.model    := mnd_slice_msg
+fault.msg-fill-poison.sed      := s@fill_poison := last_write_poison.*;@fill_poison := false;@
+fault.msg-fill-poison.error    := read of a lost line answered OKAY
+
+fault.msg-fill-slots.model     := mnd_slice_msg
+fault.msg-fill-slots.sed       := /rule "fill issue"/,/==>/s@& write_order.*count = 0@\& !exists s : wslot_t do write_messages[s].valid \& write_messages[s].line = mshrs[m].line end@
+fault.msg-fill-slots.error     := read returned data other than the last write before it
+
+fault.msg-replace-busy.model   := mnd_slice_msg
+fault.msg-replace-busy.sed     := /^function array_busy/,/^end;/s@ | requests.r..status = R_REPLACING@@
+fault.msg-replace-busy.error   := victim is fill pending or still being read out
 
 fault.pipe-forward-s1.model    := mnd_lookup_pipe
 fault.pipe-forward-s1.sed      := /forward the written row/,/read := row;/s@read := row;@read := read;@

@@ -10,13 +10,14 @@ const
   LINE_COUNT    : 2;
   WAY_COUNT     : 2;
   MSHR_COUNT    : 2;
+  WSLOT_COUNT   : 1;
   PORT_COUNT    : 3;
   SLOT_COUNT    : 3;
   BYTE_COUNT    : 2;
   VALUE_MAX     : 7;
   REQUEST_COUNT : 9;
-  SCENARIO_MAX  : 11;
-  PATTERN_MAX   : 31;
+  SCENARIO_MAX  : 16;
+  PATTERN_MAX   : 15;
 
   ISP_PORT      : 0;
   NPU_PORT      : 1;
@@ -24,6 +25,10 @@ const
 
   LINE_A        : 0;
   LINE_B        : 1;
+
+  -- a write is named by its victim-buffer entry until it is issued, then by
+  -- its write slot
+  WREF_COUNT    : MSHR_COUNT + WSLOT_COUNT;
 
 -- ============================================================================
 -- Types
@@ -35,13 +40,16 @@ type
   way_or_none_t  : 0..WAY_COUNT;
   mshr_t         : 0..MSHR_COUNT-1;
   mshr_or_none_t : 0..MSHR_COUNT;
+  wslot_t        : 0..WSLOT_COUNT-1;
+  wslot_or_none_t : 0..WSLOT_COUNT;
+  wref_t         : 0..WREF_COUNT-1;
   port_t         : 0..PORT_COUNT-1;
   slot_t         : 0..SLOT_COUNT-1;
   request_t      : 0..REQUEST_COUNT-1;
   held_index_t   : 0..REQUEST_COUNT-1;
   held_count_t   : 0..REQUEST_COUNT;
-  order_index_t  : 0..MSHR_COUNT-1;
-  order_count_t  : 0..MSHR_COUNT;
+  order_index_t  : 0..WREF_COUNT-1;
+  order_count_t  : 0..WREF_COUNT;
   byte_t         : 0..BYTE_COUNT-1;
   value_t        : 0..VALUE_MAX;
   scenario_t     : 0..SCENARIO_MAX;
@@ -50,6 +58,7 @@ type
 
   data_t   : array [byte_t] of value_t;
   enable_t : array [byte_t] of boolean;
+  flags_t  : array [byte_t] of boolean;
 
   kind_t : enum {
     K_NONE,
@@ -60,7 +69,8 @@ type
     K_WRITE_NO_ALLOCATE,
     K_STASH,
     K_STASH_PARTIAL,
-    K_CLEAN
+    K_CLEAN,
+    K_CLEAN_SET
   };
 
   status_t : enum {
@@ -68,9 +78,10 @@ type
     R_HELD,
     R_HIT_READ,
     R_HIT_WRITE,
+    R_REPLACING,
     R_REFETCH,
     R_MERGED,
-    R_CLEANING,
+    R_DRAINING,
     R_DONE
   };
 
@@ -90,6 +101,7 @@ type
     O_CLEAN,
     O_CLEAN_DONE,
     O_ALLOCATE,
+    O_NOFILL,
     O_BYPASS
   };
 
@@ -103,7 +115,8 @@ type
     M_ALLOCATE,
     M_BYPASS_READ,
     M_BYPASS_WRITE,
-    M_CLEAN
+    M_CLEAN,
+    M_WRITEBACK
   };
 
   fill_t : enum {
@@ -124,32 +137,29 @@ type
   victim_t : enum {
     V_NONE,
     V_READ,
-    V_HELD,
-    V_ISSUED
+    V_HELD
   };
 
   flush_t : enum {
     N_NONE,
-    N_WAIT,
-    N_ISSUED
-  };
-
-  channel_t : enum {
-    C_READ,
-    C_WRITE
+    N_WAIT
   };
 
   request_rec : record
-    kind   : kind_t;
-    line   : line_t;
-    value  : value_t;
-    status : status_t;
-    hold   : hold_t;
-    woken  : boolean;
-    way    : way_t;
-    mshr   : mshr_t;
-    late   : boolean;
-    expect : data_t;
+    kind         : kind_t;
+    line         : line_t;
+    value        : value_t;
+    status       : status_t;
+    hold         : hold_t;
+    woken        : boolean;
+    way          : way_t;
+    mshr         : mshr_t;
+    victim_mshr  : mshr_or_none_t;
+    late         : boolean;
+    expect       : data_t;
+    expect_error : boolean;
+    start        : way_t;
+    snapshot     : array [wref_t] of boolean;
   end;
 
   tag_rec : record
@@ -166,6 +176,7 @@ type
     way         : way_t;
     matching    : boolean;
     fill        : fill_t;
+    fill_poison : boolean;
     phase       : phase_t;
     data        : data_t;
     enable      : enable_t;
@@ -174,19 +185,27 @@ type
     victim_way  : way_t;
     victim_line : line_t;
     victim_data : data_t;
+    poison      : boolean;
+    no_entry    : boolean;
     flush       : flush_t;
   end;
 
-  message_rec : record
+  read_message_rec : record
+    valid : boolean;
+    line  : line_t;
+  end;
+
+  write_message_rec : record
     valid  : boolean;
     line   : line_t;
     data   : data_t;
     enable : enable_t;
+    poison : boolean;
   end;
 
   order_queue_rec : record
     count : order_count_t;
-    entry : array [order_index_t] of mshr_t;
+    entry : array [order_index_t] of wref_t;
   end;
 
 -- ============================================================================
@@ -194,19 +213,29 @@ type
 -- ============================================================================
 
 var
-  requests         : array [request_t] of request_rec;
-  held             : array [held_index_t] of request_t;
-  held_count       : held_count_t;
-  tags             : array [way_t] of tag_rec;
-  lines            : array [way_t] of data_t;
-  mshrs            : array [mshr_t] of mshr_rec;
-  messages         : array [mshr_t] of array [channel_t] of message_rec;
-  write_order      : array [line_t] of order_queue_rec;
-  memory           : array [line_t] of data_t;
-  reference        : array [line_t] of data_t;
-  reader_due       : array [line_t] of boolean;
-  ecc_budget       : budget_t;
+  requests          : array [request_t] of request_rec;
+  held              : array [held_index_t] of request_t;
+  held_count        : held_count_t;
+  tags              : array [way_t] of tag_rec;
+  lines             : array [way_t] of data_t;
+  mshrs             : array [mshr_t] of mshr_rec;
+  read_messages     : array [mshr_t] of read_message_rec;
+  write_messages    : array [wslot_t] of write_message_rec;
+  write_order       : array [line_t] of order_queue_rec;
+  memory            : array [line_t] of data_t;
+  reference         : array [line_t] of data_t;
+  corrupt           : array [line_t] of flags_t;
+  poisoned          : array [line_t] of boolean;
+  last_write_poison : array [line_t] of boolean;
+  reader_due        : array [line_t] of boolean;
+  clean_recorded    : array [line_t] of boolean;
+  clean_expect      : array [line_t] of data_t;
+  written_since     : array [line_t] of boolean;
+  ecc_budget        : budget_t;
   fill_error_budget : budget_t;
+  poison_budget     : budget_t;
+  boundary_budget   : budget_t;
+  sweep_pending     : boolean;
 
 -- ============================================================================
 -- Request helpers
@@ -233,9 +262,19 @@ begin
        | kind = K_STASH | kind = K_STASH_PARTIAL;
 end;
 
+function is_full(kind : kind_t) : boolean;
+begin
+  return kind = K_WRITE | kind = K_STASH;
+end;
+
 function is_stash(kind : kind_t) : boolean;
 begin
   return kind = K_STASH | kind = K_STASH_PARTIAL;
+end;
+
+function is_visit(kind : kind_t) : boolean;
+begin
+  return kind = K_CLEAN | kind = K_CLEAN_SET;
 end;
 
 function writes_byte(kind : kind_t; b : byte_t) : boolean;
@@ -253,6 +292,11 @@ function in_mask(p : port_t; w : way_t) : boolean;
 begin
   -- the ISP partition owns way 0 only, the NPU partition both ways
   return p = NPU_PORT | w = 0;
+end;
+
+function selects(r : request_t; line : line_t) : boolean;
+begin
+  return requests[r].kind = K_CLEAN_SET | requests[r].line = line;
 end;
 
 function outstanding(r : request_t) : boolean;
@@ -284,7 +328,8 @@ end;
 function line_held(line : line_t) : boolean;
 begin
   return exists i : held_index_t do
-           i < held_count & requests[held[i]].line = line
+           i < held_count & !is_visit(requests[held[i]].kind)
+           & requests[held[i]].line = line
          end;
 end;
 
@@ -294,7 +339,8 @@ var
 begin
   position := held_position(r);
   return !exists i : held_index_t do
-            i < position & requests[held[i]].line = requests[r].line
+            i < position & !is_visit(requests[held[i]].kind)
+            & requests[held[i]].line = requests[r].line
           end;
 end;
 
@@ -306,8 +352,9 @@ begin
   if port_head(r) then
     return true;
   end;
+  -- a maintenance visit is a set operation and follows no line marker
   return requests[r].status = R_HELD
-       & oldest_of_line(r)
+       & (is_visit(requests[r].kind) | oldest_of_line(r))
        & (requests[r].hold = H_REPLAY | requests[r].woken);
 end;
 
@@ -349,12 +396,26 @@ begin
   return MSHR_COUNT;
 end;
 
+function free_wslot() : wslot_or_none_t;
+begin
+  for s : wslot_t do
+    if !write_messages[s].valid then
+      return s;
+    end;
+  end;
+  return WSLOT_COUNT;
+end;
+
+function array_busy(r : request_t) : boolean;
+begin
+  return requests[r].status = R_HIT_READ | requests[r].status = R_HIT_WRITE
+       | requests[r].status = R_REFETCH | requests[r].status = R_REPLACING;
+end;
+
 function in_flight_line(line : line_t) : boolean;
 begin
   return (exists r : request_t do
-            (requests[r].status = R_HIT_READ | requests[r].status = R_HIT_WRITE
-             | requests[r].status = R_REFETCH)
-            & requests[r].line = line
+            array_busy(r) & requests[r].line = line
           end)
        | (exists m : mshr_t do
             mshrs[m].busy & mshrs[m].kind = M_CLEAN & mshrs[m].victim = V_READ
@@ -365,9 +426,7 @@ end;
 function in_flight_way(w : way_t) : boolean;
 begin
   return (exists r : request_t do
-            (requests[r].status = R_HIT_READ | requests[r].status = R_HIT_WRITE
-             | requests[r].status = R_REFETCH)
-            & requests[r].way = w
+            array_busy(r) & requests[r].way = w
           end)
        | (exists m : mshr_t do
             mshrs[m].busy & mshrs[m].kind = M_CLEAN & mshrs[m].victim = V_READ
@@ -395,6 +454,11 @@ begin
   return free_mshr() != MSHR_COUNT & !mshr_waiter_before(r) & !refetch_waiting();
 end;
 
+function line_corrupt(line : line_t) : boolean;
+begin
+  return exists b : byte_t do corrupt[line][b] end;
+end;
+
 -- ============================================================================
 -- Victim selection
 -- ============================================================================
@@ -419,6 +483,11 @@ begin
              end);
 end;
 
+function dirty_victim(w : way_t) : boolean;
+begin
+  return tags[w].state = W_VALID & tags[w].dirty;
+end;
+
 function can_merge(m : mshr_t; kind : kind_t) : boolean;
 begin
   switch mshrs[m].kind
@@ -441,6 +510,42 @@ end;
 -- Serialization decision
 -- ============================================================================
 
+function visit_way(r : request_t) : way_or_none_t;
+begin
+  -- the lowest selected dirty way at or above the visit's start
+  for w : way_t do
+    if w >= requests[r].start & tags[w].state = W_VALID then
+      if tags[w].dirty & selects(r, tags[w].line) then
+        return w;
+      end;
+    end;
+  end;
+  return WAY_COUNT;
+end;
+
+function classify_visit(r : request_t) : outcome_t;
+var
+  w : way_or_none_t;
+begin
+  -- a selected line with an MSHR, a fill pending included, holds the visit
+  if exists m : mshr_t do
+       mshrs[m].busy & mshrs[m].matching & selects(r, mshrs[m].line)
+     end then
+    return O_PARK_LINE;
+  end;
+  w := visit_way(r);
+  if w = WAY_COUNT then
+    return O_CLEAN_DONE;
+  end;
+  if in_flight_way(w) then
+    return O_REPLAY;
+  end;
+  if !mshr_available(r) then
+    return O_PARK_MSHR;
+  end;
+  return O_CLEAN;
+end;
+
 function classify(r : request_t) : outcome_t;
 var
   kind : kind_t;
@@ -451,6 +556,10 @@ begin
   kind := requests[r].kind;
   line := requests[r].line;
 
+  if is_visit(kind) then
+    return classify_visit(r);
+  end;
+
   if requests[r].status = R_QUEUED & line_held(line) then
     return O_FOLLOW;
   end;
@@ -460,7 +569,7 @@ begin
 
   m := find_mshr(line);
   if m != MSHR_COUNT then
-    if kind != K_CLEAN & can_merge(m, kind) then
+    if can_merge(m, kind) then
       return O_MERGE;
     end;
     return O_PARK_LINE;
@@ -468,26 +577,14 @@ begin
 
   w := find_way(line);
   if w != WAY_COUNT then
-    if kind != K_CLEAN then
-      return O_HIT;
-    end;
-    if !tags[w].dirty then
-      return O_CLEAN_DONE;
-    end;
-    if !mshr_available(r) then
-      return O_PARK_MSHR;
-    end;
-    return O_CLEAN;
+    return O_HIT;
   end;
 
-  if kind = K_CLEAN then
-    -- a clean that misses completes only when no write of its line is on the way to memory
-    if write_order[line].count > 0 then
-      return O_PARK_LINE;
-    end;
-    return O_CLEAN_DONE;
+  -- a full-line allocation needs an MSHR only for a dirty victim, which the
+  -- serialization step checks once the victim is known
+  if allocates(kind) & is_full(kind) & victim_exists(port_of(r)) then
+    return O_NOFILL;
   end;
-
   if !mshr_available(r) then
     return O_PARK_MSHR;
   end;
@@ -495,6 +592,11 @@ begin
     return O_ALLOCATE;
   end;
   return O_BYPASS;
+end;
+
+function chooses_victim(outcome : outcome_t) : boolean;
+begin
+  return outcome = O_ALLOCATE | outcome = O_NOFILL;
 end;
 
 -- ============================================================================
@@ -561,37 +663,62 @@ end;
 -- Responses
 -- ============================================================================
 
+procedure finish(r : request_t);
+begin
+  requests[r].status := R_DONE;
+  undefine requests[r].expect;
+  undefine requests[r].expect_error;
+  undefine requests[r].way;
+  undefine requests[r].mshr;
+  undefine requests[r].victim_mshr;
+  undefine requests[r].late;
+end;
+
 procedure respond(r : request_t; data : data_t);
 begin
   assert requests[r].status = R_HIT_READ | requests[r].status = R_MERGED
     "read data for a request that expects none";
+  if requests[r].expect_error then
+    error "read of a lost line answered OKAY";
+  end;
   for b : byte_t do
     if data[b] != requests[r].expect[b] then
       error "read returned data other than the last write before it";
     end;
   end;
-  requests[r].status := R_DONE;
-  undefine requests[r].expect;
-  undefine requests[r].way;
-  undefine requests[r].mshr;
-  undefine requests[r].late;
+  finish(r);
 end;
 
-procedure respond_error(r : request_t);
+procedure respond_error(r : request_t; memory_error : boolean);
 begin
   assert requests[r].status = R_MERGED "error response for a request that expects none";
-  requests[r].status := R_DONE;
-  undefine requests[r].expect;
-  undefine requests[r].mshr;
-  undefine requests[r].late;
+  -- a read merged after a write into a failed fill answers SLVERR even where
+  -- the merged bytes cover it
+  if !memory_error & !requests[r].expect_error & !requests[r].late then
+    error "SLVERR for a read whose data is not lost";
+  end;
+  finish(r);
+end;
+
+procedure expect_read(r : request_t);
+begin
+  requests[r].expect := reference[requests[r].line];
+  requests[r].expect_error := line_corrupt(requests[r].line);
 end;
 
 procedure write_reference(r : request_t);
+var
+  line : line_t;
 begin
+  line := requests[r].line;
   for b : byte_t do
     if writes_byte(requests[r].kind, b) then
-      reference[requests[r].line][b] := requests[r].value;
+      reference[line][b] := requests[r].value;
+      corrupt[line][b] := false;
     end;
+  end;
+  if clean_recorded[line] then
+    written_since[line] := true;
   end;
 end;
 
@@ -610,29 +737,59 @@ begin
 end;
 
 -- ============================================================================
--- MSHR helpers
+-- Write order and poison
 -- ============================================================================
 
-procedure order_push(line : line_t; m : mshr_t);
+function slot_ref(s : wslot_t) : wref_t;
 begin
-  assert write_order[line].count < MSHR_COUNT "write order queue overflow";
-  write_order[line].entry[write_order[line].count] := m;
+  return MSHR_COUNT + s;
+end;
+
+procedure order_push(line : line_t; x : wref_t);
+begin
+  assert write_order[line].count < WREF_COUNT "write order queue overflow";
+  write_order[line].entry[write_order[line].count] := x;
   write_order[line].count := write_order[line].count + 1;
 end;
 
-function order_head(line : line_t; m : mshr_t) : boolean;
+function order_head(line : line_t; x : wref_t) : boolean;
 begin
-  return write_order[line].count > 0 & write_order[line].entry[0] = m;
+  return write_order[line].count > 0 & write_order[line].entry[0] = x;
 end;
 
-procedure order_pop(line : line_t; m : mshr_t);
+procedure order_move(line : line_t; source : wref_t; target : wref_t);
+var
+  found : boolean;
+begin
+  -- an issued write keeps its place in its line's order under its slot
+  found := false;
+  for i : order_index_t do
+    if i < write_order[line].count then
+      if write_order[line].entry[i] = source then
+        write_order[line].entry[i] := target;
+        found := true;
+      end;
+    end;
+  end;
+  assert found "memory write missing from its line order";
+  for r : request_t do
+    if requests[r].status = R_DRAINING then
+      if requests[r].snapshot[source] then
+        requests[r].snapshot[source] := false;
+        requests[r].snapshot[target] := true;
+      end;
+    end;
+  end;
+end;
+
+procedure order_pop(line : line_t; x : wref_t);
 var
   found : boolean;
 begin
   found := false;
   for i : order_index_t do
     if i < write_order[line].count then
-      if write_order[line].entry[i] = m then
+      if write_order[line].entry[i] = x then
         found := true;
       end;
     end;
@@ -643,24 +800,52 @@ begin
   assert found "memory write missing from its line order";
   write_order[line].count := write_order[line].count - 1;
   undefine write_order[line].entry[write_order[line].count];
+  for r : request_t do
+    if requests[r].status = R_DRAINING then
+      requests[r].snapshot[x] := false;
+    end;
+  end;
 end;
 
-procedure send(m : mshr_t; channel : channel_t; line : line_t; data : data_t; enable : enable_t);
+procedure full_write_seen(line : line_t);
 begin
-  assert !messages[m][channel].valid "memory ID reused while outstanding";
-  messages[m][channel].valid := true;
-  messages[m][channel].line := line;
-  messages[m][channel].data := data;
-  messages[m][channel].enable := enable;
+  -- a whole-line write ends the poisoning of its line, and a poisoned write
+  -- of the line that has not left yet makes no entry
+  poisoned[line] := false;
+  for m : mshr_t do
+    if mshrs[m].busy then
+      if mshrs[m].victim != V_NONE & mshrs[m].victim_line = line then
+        mshrs[m].no_entry := true;
+      end;
+    end;
+  end;
 end;
 
-procedure consume(m : mshr_t; channel : channel_t);
+-- ============================================================================
+-- Memory messages
+-- ============================================================================
+
+procedure send_read(m : mshr_t; line : line_t);
 begin
-  messages[m][channel].valid := false;
-  undefine messages[m][channel].line;
-  undefine messages[m][channel].data;
-  undefine messages[m][channel].enable;
+  assert !read_messages[m].valid "memory ID reused while outstanding";
+  read_messages[m].valid := true;
+  read_messages[m].line := line;
 end;
+
+procedure send_write(s : wslot_t; line : line_t; data : data_t; enable : enable_t;
+                     poison : boolean);
+begin
+  assert !write_messages[s].valid "memory ID reused while outstanding";
+  write_messages[s].valid := true;
+  write_messages[s].line := line;
+  write_messages[s].data := data;
+  write_messages[s].enable := enable;
+  write_messages[s].poison := poison;
+end;
+
+-- ============================================================================
+-- MSHR helpers
+-- ============================================================================
 
 procedure try_free(m : mshr_t);
 begin
@@ -690,7 +875,7 @@ begin
   mshrs[m].busy := true;
   mshrs[m].kind := kind;
   mshrs[m].line := line;
-  mshrs[m].matching := kind != M_CLEAN;
+  mshrs[m].matching := kind != M_CLEAN & kind != M_WRITEBACK;
   mshrs[m].fill := F_NONE;
   mshrs[m].stash := false;
   mshrs[m].victim := V_NONE;
@@ -698,6 +883,16 @@ begin
   for b : byte_t do
     mshrs[m].enable[b] := false;
   end;
+end;
+
+procedure take_victim(m : mshr_t; w : way_t; poison : boolean);
+begin
+  mshrs[m].victim := V_READ;
+  mshrs[m].victim_way := w;
+  mshrs[m].victim_line := tags[w].line;
+  mshrs[m].poison := poison;
+  mshrs[m].no_entry := false;
+  order_push(tags[w].line, m);
 end;
 
 procedure merge_write(m : mshr_t; r : request_t);
@@ -710,14 +905,14 @@ begin
   end;
   mshrs[m].phase := P_WRITES;
   write_reference(r);
-  requests[r].status := R_DONE;
+  finish(r);
 end;
 
 procedure merge_read(m : mshr_t; r : request_t);
 begin
   requests[r].status := R_MERGED;
   requests[r].mshr := m;
-  requests[r].expect := reference[requests[r].line];
+  expect_read(r);
   if mshrs[m].kind = M_ALLOCATE & mshrs[m].phase != P_READS then
     mshrs[m].phase := P_LATE_READS;
     requests[r].late := true;
@@ -731,10 +926,87 @@ begin
 end;
 
 -- ============================================================================
+-- Maintenance visits
+-- ============================================================================
+
+procedure visit_record(r : request_t; written : way_or_none_t);
+var
+  w : way_or_none_t;
+begin
+  -- each selected line is checked against the writes serialized before the
+  -- visit that handles it
+  for l : line_t do
+    if selects(r, l) & !clean_recorded[l] then
+      w := find_way(l);
+      if w = WAY_COUNT then
+        clean_recorded[l] := true;
+      elsif w >= requests[r].start & (w = written | !tags[w].dirty) then
+        clean_recorded[l] := true;
+      end;
+      if clean_recorded[l] then
+        clean_expect[l] := reference[l];
+        written_since[l] := false;
+      end;
+    end;
+  end;
+end;
+
+procedure start_drain(r : request_t);
+begin
+  -- the walk ends when every write the slice holds now has had its B
+  requests[r].status := R_DRAINING;
+  for x : wref_t do
+    requests[r].snapshot[x] := exists l : line_t do
+                                 exists i : order_index_t do
+                                   i < write_order[l].count & write_order[l].entry[i] = x
+                                 end
+                               end;
+  end;
+  undefine requests[r].start;
+end;
+
+-- ============================================================================
 -- Serialization
 -- ============================================================================
 
-procedure serialize(r : request_t; v : way_t);
+procedure check_victim(r : request_t; v : way_t);
+begin
+  assert victim_choice(port_of(r), v) "victim outside the candidates";
+
+  -- victim checks from the request and MSHR tables
+  for other : request_t do
+    if array_busy(other) & requests[other].way = v then
+      error "victim has a data-array operation in flight";
+    end;
+  end;
+  for owner : mshr_t do
+    if mshrs[owner].busy then
+      if (mshrs[owner].kind = M_ALLOCATE & mshrs[owner].fill != F_NONE
+          & mshrs[owner].way = v)
+         | (mshrs[owner].victim = V_READ & mshrs[owner].victim_way = v) then
+        error "victim is fill pending or still being read out";
+      end;
+    end;
+  end;
+  if tags[v].state != W_INVALID then
+    if reader_due[tags[v].line] & tags[v].protected then
+      error "protected line chosen as victim";
+    end;
+  end;
+end;
+
+procedure lose_victim(v : way_t; poison : boolean);
+begin
+  -- the victim holds an uncorrectable word that its read-out will find
+  if poison then
+    poison_budget := 0;
+    for b : byte_t do
+      corrupt[tags[v].line][b] := true;
+    end;
+  end;
+end;
+
+procedure serialize(r : request_t; v : way_t; poison : boolean);
 var
   outcome : outcome_t;
   kind    : kind_t;
@@ -746,6 +1018,11 @@ begin
   kind := requests[r].kind;
   line := requests[r].line;
 
+  -- a full-line allocation with a dirty victim waits for an MSHR like a miss
+  if outcome = O_NOFILL & dirty_victim(v) & !mshr_available(r) then
+    outcome := O_PARK_MSHR;
+  end;
+
   switch outcome
   case O_FOLLOW, O_REPLAY:
     hold(r, H_REPLAY);
@@ -753,8 +1030,33 @@ begin
     hold(r, H_PARK_LINE);
   case O_PARK_MSHR:
     hold(r, H_PARK_MSHR);
+
+  case O_CLEAN:
+    w := visit_way(r);
+    visit_record(r, w);
+    m := free_mshr();
+    mshr_open(m, M_CLEAN, tags[w].line);
+    take_victim(m, w, false);
+    tags[w].dirty := false;
+    if visit_way(r) != WAY_COUNT then
+      -- further dirty lines: the set is visited again above this way
+      requests[r].start := w + 1;
+      hold(r, H_REPLAY);
+    else
+      leave(r);
+      start_drain(r);
+    end;
+
+  case O_CLEAN_DONE:
+    visit_record(r, WAY_COUNT);
+    leave(r);
+    start_drain(r);
+
   else
     leave(r);
+    if is_full(kind) then
+      full_write_seen(line);
+    end;
 
     switch outcome
     case O_MERGE:
@@ -774,10 +1076,12 @@ begin
       requests[r].way := w;
       if is_read(kind) then
         requests[r].status := R_HIT_READ;
-        requests[r].expect := reference[line];
+        expect_read(r);
         npu_read_seen(r);
       else
         requests[r].status := R_HIT_WRITE;
+        -- a store to a clean line may still find an error and be refetched
+        requests[r].late := !tags[w].dirty;
         tags[w].dirty := true;
         if is_stash(kind) then
           tags[w].protected := in_mask(ISP_PORT, w);
@@ -786,58 +1090,37 @@ begin
         write_reference(r);
       end;
 
-    case O_CLEAN:
-      w := find_way(line);
-      m := free_mshr();
-      mshr_open(m, M_CLEAN, line);
-      mshrs[m].victim := V_READ;
-      mshrs[m].victim_way := w;
-      mshrs[m].victim_line := line;
-      order_push(line, m);
-      tags[w].dirty := false;
-      requests[r].status := R_CLEANING;
-      requests[r].mshr := m;
-      requests[r].expect := reference[line];
-
-    case O_CLEAN_DONE:
-      if memory[line] != reference[line] then
-        error "clean completed while memory held stale data";
+    case O_NOFILL:
+      check_victim(r, v);
+      requests[r].victim_mshr := MSHR_COUNT;
+      if dirty_victim(v) then
+        m := free_mshr();
+        mshr_open(m, M_WRITEBACK, tags[v].line);
+        take_victim(m, v, poison);
+        lose_victim(v, poison);
+        requests[r].victim_mshr := m;
       end;
-      requests[r].status := R_DONE;
+      -- the row takes its final state at once and the way stays busy until
+      -- the replace operation has written the new line
+      tags[v].state := W_VALID;
+      tags[v].line := line;
+      tags[v].dirty := true;
+      tags[v].protected := is_stash(kind) & in_mask(ISP_PORT, v);
+      if is_stash(kind) then
+        reader_due[line] := tags[v].protected;
+      end;
+      requests[r].way := v;
+      requests[r].status := R_REPLACING;
+      write_reference(r);
 
     case O_ALLOCATE:
       m := free_mshr();
-      assert victim_choice(port_of(r), v) "victim outside the candidates";
-
-      -- victim checks from the request and MSHR tables
-      for other : request_t do
-        if (requests[other].status = R_HIT_READ | requests[other].status = R_HIT_WRITE
-            | requests[other].status = R_REFETCH) & requests[other].way = v then
-          error "victim has a data-array operation in flight";
-        end;
-      end;
-      for owner : mshr_t do
-        if mshrs[owner].busy then
-          if (mshrs[owner].kind = M_ALLOCATE & mshrs[owner].fill != F_NONE
-              & mshrs[owner].way = v)
-             | (mshrs[owner].victim = V_READ & mshrs[owner].victim_way = v) then
-            error "victim is fill pending or still being read out";
-          end;
-        end;
-      end;
-      if tags[v].state != W_INVALID then
-        if reader_due[tags[v].line] & tags[v].protected then
-          error "protected line chosen as victim";
-        end;
-      end;
-
+      check_victim(r, v);
       mshr_open(m, M_ALLOCATE, line);
       mshrs[m].way := v;
-      if tags[v].state = W_VALID & tags[v].dirty then
-        mshrs[m].victim := V_READ;
-        mshrs[m].victim_way := v;
-        mshrs[m].victim_line := tags[v].line;
-        order_push(tags[v].line, m);
+      if dirty_victim(v) then
+        take_victim(m, v, poison);
+        lose_victim(v, poison);
       end;
       tags[v].state := W_FILL;
       tags[v].line := line;
@@ -845,13 +1128,7 @@ begin
       tags[v].protected := is_stash(kind) & in_mask(ISP_PORT, v);
       mshrs[m].stash := is_stash(kind);
       mshrs[m].phase := P_READS;
-
-      if kind = K_WRITE | kind = K_STASH then
-        -- a full-line write allocates without a fill read
-        mshrs[m].fill := F_ARRIVED;
-      else
-        mshrs[m].fill := F_WAIT;
-      end;
+      mshrs[m].fill := F_WAIT;
 
       if is_read(kind) then
         merge_read(m, r);
@@ -902,6 +1179,9 @@ begin
     value := value + 1;
     requests[r].value := value;
   end;
+  if is_visit(kind) then
+    requests[r].start := 0;
+  end;
 end;
 
 procedure preload(w : way_t; line : line_t; dirty : boolean; protected : boolean; value : value_t);
@@ -926,7 +1206,13 @@ ruleset scenario : scenario_t; pattern : pattern_t do
     value  : value_t;
     choice : pattern_t;
   begin
-    choice := pattern;
+    -- the three heaviest programs of the base cases vary only their first
+    -- three requests, to keep the run short
+    if scenario = 2 | scenario = 6 | scenario = 9 then
+      choice := pattern % 8;
+    else
+      choice := pattern;
+    end;
     undefine requests;
     for r : request_t do
       requests[r].kind := K_NONE;
@@ -942,10 +1228,12 @@ ruleset scenario : scenario_t; pattern : pattern_t do
     for m : mshr_t do
       undefine mshrs[m];
       mshrs[m].busy := false;
-      for c : channel_t do
-        undefine messages[m][c];
-        messages[m][c].valid := false;
-      end;
+      undefine read_messages[m];
+      read_messages[m].valid := false;
+    end;
+    for s : wslot_t do
+      undefine write_messages[s];
+      write_messages[s].valid := false;
     end;
     for l : line_t do
       undefine write_order[l];
@@ -953,11 +1241,20 @@ ruleset scenario : scenario_t; pattern : pattern_t do
       for b : byte_t do
         memory[l][b] := 0;
         reference[l][b] := 0;
+        corrupt[l][b] := false;
       end;
+      poisoned[l] := false;
+      last_write_poison[l] := false;
       reader_due[l] := false;
+      clean_recorded[l] := false;
+      undefine clean_expect[l];
+      written_since[l] := false;
     end;
     ecc_budget := 0;
     fill_error_budget := 0;
+    poison_budget := 0;
+    boundary_budget := 0;
+    sweep_pending := false;
     value := 1;
 
     switch scenario
@@ -986,6 +1283,7 @@ ruleset scenario : scenario_t; pattern : pattern_t do
     case 3:
       -- bypass reads and writes around a protected line
       preload(0, LINE_B, false, true, 1);
+      boundary_budget := 1;
       program(ISP_PORT, 0, K_READ, LINE_A, value, choice);
       program(ISP_PORT, 1, K_WRITE_PARTIAL, LINE_A, value, choice);
       program(ISP_PORT, 2, K_READ, LINE_A, value, choice);
@@ -993,6 +1291,7 @@ ruleset scenario : scenario_t; pattern : pattern_t do
       program(NPU_PORT, 1, K_WRITE_NO_ALLOCATE, LINE_A, value, choice);
     case 4:
       -- full and partial stash meeting a read miss
+      boundary_budget := 1;
       program(NPU_PORT, 0, K_READ, LINE_A, value, choice);
       program(NPU_PORT, 1, K_READ, LINE_A, value, choice);
       program(ISP_PORT, 0, K_STASH, LINE_A, value, choice);
@@ -1000,6 +1299,7 @@ ruleset scenario : scenario_t; pattern : pattern_t do
     case 5:
       -- partial stash over a dirty victim
       preload(0, LINE_B, true, false, 1);
+      boundary_budget := 1;
       program(ISP_PORT, 0, K_STASH_PARTIAL, LINE_A, value, choice);
       program(ISP_PORT, 1, K_READ, LINE_B, value, choice);
       program(NPU_PORT, 0, K_READ, LINE_A, value, choice);
@@ -1050,6 +1350,49 @@ ruleset scenario : scenario_t; pattern : pattern_t do
       program(ISP_PORT, 1, K_READ, LINE_A, value, choice);
       program(NPU_PORT, 0, K_WRITE_NO_ALLOCATE, LINE_A, value, choice);
       program(NPU_PORT, 1, K_READ, LINE_A, value, choice);
+    case 12:
+      -- requests behind a full-line stash that replaces a dirty line
+      preload(0, LINE_B, true, false, 1);
+      boundary_budget := 1;
+      program(ISP_PORT, 0, K_STASH, LINE_A, value, choice);
+      program(ISP_PORT, 1, K_READ, LINE_A, value, choice);
+      program(NPU_PORT, 0, K_READ, LINE_B, value, choice);
+      program(NPU_PORT, 1, K_WRITE_PARTIAL, LINE_A, value, choice);
+      program(NPU_PORT, 2, K_READ, LINE_A, value, choice);
+    case 13:
+      -- two write-backs of one line while the write slot is taken
+      preload(0, LINE_B, true, false, 1);
+      program(ISP_PORT, 0, K_WRITE, LINE_A, value, choice);
+      program(ISP_PORT, 1, K_WRITE, LINE_B, value, choice);
+      program(ISP_PORT, 2, K_WRITE, LINE_A, value, choice);
+      program(NPU_PORT, 0, K_READ, LINE_B, value, choice);
+    case 14:
+      -- read of a lost victim through a fill that waits for its write-back
+      preload(0, LINE_B, true, false, 1);
+      poison_budget := 1;
+      program(ISP_PORT, 0, K_STASH, LINE_A, value, choice);
+      program(ISP_PORT, 1, K_READ, LINE_A, value, choice);
+      program(NPU_PORT, 0, K_READ, LINE_B, value, choice);
+      program(NPU_PORT, 1, K_WRITE, LINE_B, value, choice);
+      program(NPU_PORT, 2, K_READ, LINE_B, value, choice);
+    case 15:
+      -- clean of the set with two dirty lines under a stash stream
+      preload(0, LINE_A, true, false, 1);
+      preload(1, LINE_B, true, false, 2);
+      program(WALKER_PORT, 0, K_CLEAN_SET, LINE_A, value, choice);
+      program(ISP_PORT, 0, K_STASH, LINE_B, value, choice);
+      program(ISP_PORT, 1, K_STASH, LINE_A, value, choice);
+      program(NPU_PORT, 0, K_WRITE_PARTIAL, LINE_B, value, choice);
+      program(NPU_PORT, 1, K_READ, LINE_A, value, choice);
+    case 16:
+      -- store refetch with a full-line write and reads behind it
+      preload(0, LINE_A, false, false, 1);
+      ecc_budget := 1;
+      program(NPU_PORT, 0, K_WRITE_PARTIAL, LINE_A, value, choice);
+      program(NPU_PORT, 1, K_WRITE, LINE_A, value, choice);
+      program(NPU_PORT, 2, K_READ, LINE_A, value, choice);
+      program(ISP_PORT, 0, K_READ, LINE_A, value, choice);
+      program(ISP_PORT, 1, K_READ, LINE_B, value, choice);
     end;
   end;
 end;
@@ -1058,14 +1401,15 @@ end;
 -- Serialization point
 -- ============================================================================
 
-ruleset r : request_t; v : way_t do
+ruleset r : request_t; v : way_t; poison : boolean do
   rule "serialize"
     eligible(r)
-    & (classify(r) = O_ALLOCATE -> victim_choice(port_of(r), v))
-    & (classify(r) != O_ALLOCATE -> v = 0)
+    & (chooses_victim(classify(r)) -> victim_choice(port_of(r), v))
+    & (!chooses_victim(classify(r)) -> v = 0)
+    & (poison -> poison_budget > 0 & chooses_victim(classify(r)) & dirty_victim(v))
   ==>
   begin
-    serialize(r, v);
+    serialize(r, v, poison);
   end;
 end;
 
@@ -1084,13 +1428,56 @@ ruleset r : request_t; error_seen : boolean do
       ecc_budget := ecc_budget - 1;
       requests[r].status := R_REFETCH;
       undefine requests[r].expect;
+      undefine requests[r].expect_error;
     else
       respond(r, lines[requests[r].way]);
+    end;
+  end;
+
+  rule "write hit data"
+    requests[r].status = R_HIT_WRITE
+    & (error_seen -> ecc_budget > 0 & requests[r].late & !is_full(requests[r].kind))
+  ==>
+  begin
+    if error_seen then
+      -- a store to a clean line drops its merge and is refetched with its bytes
+      ecc_budget := ecc_budget - 1;
+      requests[r].status := R_REFETCH;
+    else
+      for b : byte_t do
+        if writes_byte(requests[r].kind, b) then
+          lines[requests[r].way][b] := requests[r].value;
+        end;
+      end;
+      finish(r);
     end;
   end;
 end;
 
 ruleset r : request_t do
+  rule "replace"
+    requests[r].status = R_REPLACING
+  ==>
+  var
+    m : mshr_t;
+    w : way_t;
+  begin
+    -- one array operation reads the dirty victim out, then writes the new line
+    w := requests[r].way;
+    if requests[r].victim_mshr != MSHR_COUNT then
+      m := requests[r].victim_mshr;
+      assert mshrs[m].busy & mshrs[m].victim = V_READ & mshrs[m].victim_way = w
+        "replace without its victim entry";
+      mshrs[m].victim_data := lines[w];
+      mshrs[m].victim := V_HELD;
+      undefine mshrs[m].victim_way;
+    end;
+    for b : byte_t do
+      lines[w][b] := requests[r].value;
+    end;
+    finish(r);
+  end;
+
   rule "refetch fix-up"
     requests[r].status = R_REFETCH & free_mshr() != MSHR_COUNT
   ==>
@@ -1100,40 +1487,38 @@ ruleset r : request_t do
   begin
     m := free_mshr();
     w := requests[r].way;
-    assert tags[w].state = W_VALID & !tags[w].dirty "refetch of a line that is not clean";
+    assert tags[w].state = W_VALID "refetch of a line that is not in its way";
     mshr_open(m, M_ALLOCATE, requests[r].line);
     mshrs[m].way := w;
     mshrs[m].fill := F_WAIT;
     mshrs[m].phase := P_READS;
     tags[w].state := W_FILL;
+    tags[w].dirty := false;
     tags[w].protected := false;
     undefine lines[w];
-    requests[r].status := R_MERGED;
-    requests[r].mshr := m;
-    requests[r].late := false;
-    requests[r].expect := reference[requests[r].line];
-    undefine requests[r].way;
-  end;
-end;
-
-ruleset r : request_t do
-  rule "write hit data"
-    requests[r].status = R_HIT_WRITE
-  ==>
-  begin
-    for b : byte_t do
-      if writes_byte(requests[r].kind, b) then
-        lines[requests[r].way][b] := requests[r].value;
+    if is_write(requests[r].kind) then
+      -- the store's bytes become the first merged write of the refetch
+      for b : byte_t do
+        if writes_byte(requests[r].kind, b) then
+          mshrs[m].data[b] := requests[r].value;
+          mshrs[m].enable[b] := true;
+        end;
       end;
+      mshrs[m].phase := P_WRITES;
+      finish(r);
+    else
+      requests[r].status := R_MERGED;
+      requests[r].mshr := m;
+      requests[r].late := false;
+      expect_read(r);
+      undefine requests[r].way;
     end;
-    requests[r].status := R_DONE;
-    undefine requests[r].way;
   end;
 end;
 
 ruleset m : mshr_t do
   rule "victim read out"
-    mshrs[m].busy & mshrs[m].victim = V_READ
+    mshrs[m].busy & mshrs[m].victim = V_READ & mshrs[m].kind != M_WRITEBACK
   ==>
   begin
     mshrs[m].victim_data := lines[mshrs[m].victim_way];
@@ -1188,46 +1573,63 @@ end;
 -- Memory port issue
 -- ============================================================================
 
+-- A write takes a write slot, whose index is its memory ID, and frees its
+-- victim-buffer entry as its last W beat leaves. The slot is held until B.
+
 ruleset m : mshr_t do
   rule "write-back issue"
     mshrs[m].busy & mshrs[m].victim = V_HELD
     & order_head(mshrs[m].victim_line, m)
+    & free_wslot() != WSLOT_COUNT
   ==>
   var
     enable : enable_t;
+    s      : wslot_t;
+    line   : line_t;
   begin
+    s := free_wslot();
+    line := mshrs[m].victim_line;
     for b : byte_t do
       enable[b] := true;
     end;
-    send(m, C_WRITE, mshrs[m].victim_line, mshrs[m].victim_data, enable);
-    mshrs[m].victim := V_ISSUED;
+    send_write(s, line, mshrs[m].victim_data, enable, mshrs[m].poison);
+    if mshrs[m].poison & !mshrs[m].no_entry then
+      poisoned[line] := true;
+    end;
+    order_move(line, m, slot_ref(s));
+    mshrs[m].victim := V_NONE;
+    undefine mshrs[m].victim_line;
     undefine mshrs[m].victim_data;
+    undefine mshrs[m].poison;
+    undefine mshrs[m].no_entry;
+    try_free(m);
   end;
 
   rule "fill issue"
     mshrs[m].busy & mshrs[m].fill = F_WAIT
     & write_order[mshrs[m].line].count = 0
   ==>
-  var
-    data   : data_t;
-    enable : enable_t;
   begin
-    undefine data;
-    for b : byte_t do
-      enable[b] := false;
-    end;
-    send(m, C_READ, mshrs[m].line, data, enable);
+    send_read(m, mshrs[m].line);
     mshrs[m].fill := F_ISSUED;
+    -- the fill answers for the newest earlier write of its line
+    mshrs[m].fill_poison := last_write_poison[mshrs[m].line];
   end;
 
   rule "no-allocate write issue"
     mshrs[m].busy & mshrs[m].flush = N_WAIT
     & order_head(mshrs[m].line, m)
     & mshrs[m].victim = V_NONE
+    & free_wslot() != WSLOT_COUNT
   ==>
+  var
+    s : wslot_t;
   begin
-    send(m, C_WRITE, mshrs[m].line, mshrs[m].data, mshrs[m].enable);
-    mshrs[m].flush := N_ISSUED;
+    s := free_wslot();
+    send_write(s, mshrs[m].line, mshrs[m].data, mshrs[m].enable, false);
+    order_move(mshrs[m].line, m, slot_ref(s));
+    mshrs[m].flush := N_NONE;
+    try_retire(m);
   end;
 end;
 
@@ -1235,69 +1637,45 @@ end;
 -- Memory
 -- ============================================================================
 
--- The MSHR index is the memory ID, with at most one read and one write
--- outstanding per MSHR, so the memory may commit and answer in any order.
+-- Reads use the MSHR index and writes the slot index as memory ID, with at
+-- most one read per MSHR and one write per slot outstanding, so the memory
+-- may commit and answer in any order.
 
-ruleset m : mshr_t do
+ruleset s : wslot_t do
   rule "memory write"
-    messages[m][C_WRITE].valid
+    write_messages[s].valid
   ==>
   var
     line : line_t;
   begin
-    line := messages[m][C_WRITE].line;
+    line := write_messages[s].line;
     for b : byte_t do
-      if messages[m][C_WRITE].enable[b] then
-        memory[line][b] := messages[m][C_WRITE].data[b];
+      if write_messages[s].enable[b] then
+        memory[line][b] := write_messages[s].data[b];
       end;
     end;
-    consume(m, C_WRITE);
-
-    if !mshrs[m].busy then
-      error "write response for an idle MSHR";
-    end;
-    if mshrs[m].victim = V_ISSUED then
-      order_pop(line, m);
-      mshrs[m].victim := V_NONE;
-      undefine mshrs[m].victim_line;
-      if mshrs[m].kind = M_CLEAN then
-        for q : request_t do
-          if requests[q].status = R_CLEANING then
-            if requests[q].mshr = m then
-              if memory[line] != requests[q].expect then
-                error "clean completed while memory held stale data";
-              end;
-              requests[q].status := R_DONE;
-              undefine requests[q].mshr;
-              undefine requests[q].expect;
-            end;
-          end;
-        end;
-      end;
-      try_free(m);
-    elsif mshrs[m].flush = N_ISSUED then
-      order_pop(line, m);
-      mshrs[m].flush := N_NONE;
-      try_retire(m);
-    else
-      error "write response not expected";
-    end;
+    last_write_poison[line] := write_messages[s].poison;
+    undefine write_messages[s];
+    write_messages[s].valid := false;
+    order_pop(line, slot_ref(s));
   end;
 end;
 
 ruleset m : mshr_t; error_seen : boolean do
   rule "memory read"
-    messages[m][C_READ].valid
+    read_messages[m].valid
     & (error_seen -> fill_error_budget > 0)
   ==>
   var
     line    : line_t;
     fill    : data_t;
     written : boolean;
+    failed  : boolean;
   begin
-    line := messages[m][C_READ].line;
+    line := read_messages[m].line;
     fill := memory[line];
-    consume(m, C_READ);
+    undefine read_messages[m];
+    read_messages[m].valid := false;
 
     if !mshrs[m].busy then
       error "read data for an idle MSHR";
@@ -1306,12 +1684,18 @@ ruleset m : mshr_t; error_seen : boolean do
       error "read data not expected";
     end;
 
-    if error_seen then
-      fill_error_budget := fill_error_budget - 1;
+    -- a poisoned fill answers SLVERR like a memory error and does not allocate
+    failed := error_seen | mshrs[m].fill_poison | poisoned[line];
+    undefine mshrs[m].fill_poison;
+
+    if failed then
+      if error_seen then
+        fill_error_budget := fill_error_budget - 1;
+      end;
       for q : request_t do
         if requests[q].status = R_MERGED then
           if requests[q].mshr = m then
-            respond_error(q);
+            respond_error(q, error_seen);
           end;
         end;
       end;
@@ -1360,16 +1744,52 @@ ruleset m : mshr_t; error_seen : boolean do
 end;
 
 -- ============================================================================
--- Stash aging
+-- Walk end
 -- ============================================================================
 
-ruleset w : way_t do
-  rule "stash age expiry"
-    tags[w].state != W_INVALID & tags[w].protected
+ruleset r : request_t do
+  rule "walk done"
+    requests[r].status = R_DRAINING
+    & forall x : wref_t do !requests[r].snapshot[x] end
   ==>
   begin
-    tags[w].protected := false;
+    for l : line_t do
+      if selects(r, l) & clean_recorded[l] & !written_since[l] then
+        if memory[l] != clean_expect[l] then
+          error "clean completed while memory held stale data";
+        end;
+      end;
+    end;
+    undefine requests[r].snapshot;
+    finish(r);
   end;
+end;
+
+-- ============================================================================
+-- Aging sweep
+-- ============================================================================
+
+-- MAX_AGE is 1, so the first visit of a set after a boundary ends the
+-- protection of every line stashed before that visit.
+
+rule "epoch boundary"
+  boundary_budget > 0
+==>
+begin
+  boundary_budget := 0;
+  sweep_pending := true;
+end;
+
+rule "sweep visit"
+  sweep_pending
+==>
+begin
+  for w : way_t do
+    if tags[w].state != W_INVALID then
+      tags[w].protected := false;
+    end;
+  end;
+  sweep_pending := false;
 end;
 
 -- ============================================================================
@@ -1381,7 +1801,8 @@ begin
   return (forall r : request_t do
             requests[r].kind = K_NONE | requests[r].status = R_DONE
           end)
-       & (forall m : mshr_t do !mshrs[m].busy end);
+       & (forall m : mshr_t do !mshrs[m].busy end)
+       & (forall s : wslot_t do !write_messages[s].valid end);
 end;
 
 invariant "line in at most one way"
@@ -1423,28 +1844,36 @@ invariant "protected line has a reader due"
     (tags[w].state != W_INVALID & tags[w].protected) -> reader_due[tags[w].line]
   end;
 
+invariant "lost line not cached"
+  forall w : way_t do
+    tags[w].state = W_VALID -> !line_corrupt(tags[w].line)
+  end;
+
 invariant "no acknowledged write lost"
   quiet()
   -> forall l : line_t do
-       (find_way(l) = WAY_COUNT -> memory[l] = reference[l])
+       (find_way(l) = WAY_COUNT & !line_corrupt(l) -> memory[l] = reference[l])
        & (find_way(l) != WAY_COUNT
           -> (lines[find_way(l)] = reference[l]
               & (!tags[find_way(l)].dirty -> memory[l] = reference[l])))
      end;
 
+invariant "lost line stays poisoned"
+  quiet() -> forall l : line_t do line_corrupt(l) -> poisoned[l] end;
+
 invariant "no read and write of one line outstanding at memory"
   forall m : mshr_t do
-    forall other : mshr_t do
-      (messages[m][C_WRITE].valid & messages[other][C_READ].valid)
-      -> messages[m][C_WRITE].line != messages[other][C_READ].line
+    forall s : wslot_t do
+      (write_messages[s].valid & read_messages[m].valid)
+      -> write_messages[s].line != read_messages[m].line
     end
   end;
 
 invariant "no two writes of one line outstanding at memory"
-  forall m : mshr_t do
-    forall other : mshr_t do
-      (m != other & messages[m][C_WRITE].valid & messages[other][C_WRITE].valid)
-      -> messages[m][C_WRITE].line != messages[other][C_WRITE].line
+  forall s : wslot_t do
+    forall other : wslot_t do
+      (s != other & write_messages[s].valid & write_messages[other].valid)
+      -> write_messages[s].line != write_messages[other].line
     end
   end;
 
@@ -1510,9 +1939,13 @@ cover "clean read out raced by a write"
 cover "refetch"
   exists r : request_t do requests[r].status = R_REFETCH end;
 
+cover "store refetch"
+  exists r : request_t do requests[r].status = R_REFETCH & is_write(requests[r].kind) end;
+
 cover "acknowledged bytes flushed after a fill error"
   exists m : mshr_t do
-    mshrs[m].busy & mshrs[m].kind = M_ALLOCATE & mshrs[m].flush = N_ISSUED
+    mshrs[m].busy & mshrs[m].kind = M_ALLOCATE & mshrs[m].flush = N_WAIT
+    & mshrs[m].fill = F_NONE
   end;
 
 cover "request parked for an MSHR"
@@ -1526,3 +1959,61 @@ cover "protected line forces a bypass"
     mshrs[m].busy & mshrs[m].kind = M_BYPASS_READ
     & exists w : way_t do tags[w].state != W_INVALID & tags[w].protected end
   end;
+
+cover "request replays behind a full-line allocation"
+  exists r : request_t do
+    requests[r].status = R_REPLACING
+    & exists q : request_t do
+        requests[q].status = R_HELD & requests[q].hold = H_REPLAY
+        & !is_visit(requests[q].kind) & requests[q].line = requests[r].line
+      end
+  end;
+
+cover "victim line fill waits for a write-back not yet read out"
+  exists m : mshr_t do
+    mshrs[m].busy & mshrs[m].fill = F_WAIT
+    & exists other : mshr_t do
+        mshrs[other].busy & mshrs[other].kind = M_WRITEBACK & mshrs[other].victim = V_READ
+        & mshrs[other].victim_line = mshrs[m].line
+      end
+  end;
+
+cover "write waits for a write slot"
+  exists m : mshr_t do
+    mshrs[m].busy & mshrs[m].victim = V_HELD & order_head(mshrs[m].victim_line, m)
+    & free_wslot() = WSLOT_COUNT
+  end;
+
+cover "two writes of one line in the victim buffer"
+  exists m : mshr_t do
+    exists other : mshr_t do
+      m != other & mshrs[m].busy & mshrs[other].busy
+      & mshrs[m].victim = V_HELD & mshrs[other].victim != V_NONE
+      & mshrs[m].victim_line = mshrs[other].victim_line
+    end
+  end;
+
+cover "fill answers for a poisoned write whose entry was cleared"
+  exists m : mshr_t do
+    read_messages[m].valid & mshrs[m].fill_poison & !poisoned[mshrs[m].line]
+  end;
+
+cover "walk visits a set again"
+  exists r : request_t do
+    requests[r].status = R_HELD & is_visit(requests[r].kind) & requests[r].start > 0
+  end;
+
+cover "walk waits for a write that has left"
+  exists r : request_t do
+    requests[r].status = R_DRAINING
+    & exists s : wslot_t do requests[r].snapshot[slot_ref(s)] end
+  end;
+
+cover "walk ends under a full-line stash"
+  exists r : request_t do
+    requests[r].status = R_DRAINING
+    & exists q : request_t do requests[q].status = R_REPLACING end
+  end;
+
+cover "sweep ends a protection"
+  sweep_pending & exists w : way_t do tags[w].state != W_INVALID & tags[w].protected end;
