@@ -15,7 +15,7 @@ const
   REQUEST_COUNT : 4;
   READER_MAX    : 2;
   VALUE_MAX     : 5;
-  SCENARIO_MAX  : 7;
+  SCENARIO_MAX  : 8;
   PATTERN_MAX   : 15;
 
   ISP_PORT      : 0;
@@ -99,7 +99,8 @@ type
   mshr_kind_t : enum {
     M_ALLOCATE,
     M_BYPASS_READ,
-    M_BYPASS_WRITE
+    M_BYPASS_WRITE,
+    M_WRITEBACK
   };
 
   fill_t : enum {
@@ -141,6 +142,7 @@ type
     mshr   : mshr_t;
     late   : boolean;
     expect : value_t;
+    victim_mshr : mshr_or_none_t;
   end;
 
   stage_rec : record
@@ -544,6 +546,7 @@ begin
   undefine requests[r].way;
   undefine requests[r].mshr;
   undefine requests[r].late;
+  undefine requests[r].victim_mshr;
 end;
 
 procedure try_free(m : mshr_t);
@@ -694,6 +697,7 @@ begin
     end;
     requests[r].status := R_HIT;
     requests[r].way := w;
+    requests[r].victim_mshr := MSHR_COUNT;
     if requests[r].kind = K_WRITE then
       current[w].dirty := true;
     elsif port_of(r) = NPU_PORT & current[w].readers > 0 then
@@ -757,6 +761,33 @@ begin
         if readers_due[current[victim].line] > 0 then
           error "protected line chosen as victim";
         end;
+      end;
+
+      if requests[r].kind = K_WRITE then
+        -- a full-line write allocates without a fill: the row is final now
+        -- and the way stays in flight until the replace has written the line
+        requests[r].status := R_HIT;
+        requests[r].way := victim;
+        requests[r].victim_mshr := MSHR_COUNT;
+        if current[victim].state = W_VALID & current[victim].dirty then
+          mshrs[m].kind := M_WRITEBACK;
+          mshrs[m].matching := false;
+          mshrs[m].fill := F_NONE;
+          undefine mshrs[m].phase;
+          undefine mshrs[m].written;
+          mshrs[m].victim := V_READ;
+          mshrs[m].victim_way := victim;
+          mshrs[m].victim_line := current[victim].line;
+          requests[r].victim_mshr := m;
+        else
+          undefine mshrs[m];
+          mshrs[m].busy := false;
+        end;
+        current[victim].state := W_VALID;
+        current[victim].line := line;
+        current[victim].dirty := true;
+        current[victim].readers := 0;
+        return;
       end;
 
       mshrs[m].kind := M_ALLOCATE;
@@ -932,11 +963,23 @@ ruleset r : request_t do
   rule "data array done"
     requests[r].status = R_HIT
   ==>
+  var
+    m : mshr_t;
   begin
     if requests[r].kind = K_WRITE then
+      -- a replace reads its dirty victim out before it writes the new line
+      if requests[r].victim_mshr != MSHR_COUNT then
+        m := requests[r].victim_mshr;
+        assert mshrs[m].busy & mshrs[m].victim = V_READ & mshrs[m].victim_way = requests[r].way
+          "replace without its victim entry";
+        mshrs[m].victim_data := lines[requests[r].way];
+        mshrs[m].victim := V_HELD;
+        undefine mshrs[m].victim_way;
+      end;
       lines[requests[r].way] := requests[r].value;
       requests[r].status := R_DONE;
       undefine requests[r].way;
+      undefine requests[r].victim_mshr;
     else
       respond(r, lines[requests[r].way]);
     end;
@@ -961,7 +1004,7 @@ end;
 
 ruleset m : mshr_t do
   rule "victim read out"
-    mshrs[m].busy & mshrs[m].victim = V_READ
+    mshrs[m].busy & mshrs[m].victim = V_READ & mshrs[m].kind != M_WRITEBACK
   ==>
   begin
     mshrs[m].victim_data := lines[mshrs[m].victim_way];
@@ -1178,6 +1221,13 @@ ruleset scenario : scenario_t; pattern : pattern_t do
       program(ISP_PORT, 1, K_READ, LINE_A, value, choice);
       program(NPU_PORT, 0, K_READ, LINE_A, value, choice);
       program(NPU_PORT, 1, K_READ, LINE_B, value, choice);
+    case 8:
+      -- full-line write replacing a dirty line, with both lines read behind
+      preload(0, LINE_B, true, 0, 1);
+      program(ISP_PORT, 0, K_WRITE, LINE_A, value, choice);
+      program(ISP_PORT, 1, K_READ, LINE_B, value, choice);
+      program(NPU_PORT, 0, K_READ, LINE_A, value, choice);
+      program(NPU_PORT, 1, K_WRITE, LINE_B, value, choice);
     end;
   end;
 end;
@@ -1284,3 +1334,12 @@ cover "fix-up in the pipeline"
 
 cover "bypass around a protected way"
   exists m : mshr_t do mshrs[m].busy & mshrs[m].matching & mshrs[m].kind != M_ALLOCATE end;
+
+cover "full-line allocation in flight with a same-line op held"
+  exists r : request_t do
+    requests[r].status = R_HIT & requests[r].kind = K_WRITE & requests[r].victim_mshr != MSHR_COUNT
+    & exists q : request_t do
+        q != r & requests[q].line = requests[r].line
+        & (requests[q].status = R_REPLAY | requests[q].status = R_PARKED)
+      end
+  end;

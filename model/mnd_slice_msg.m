@@ -692,9 +692,7 @@ end;
 procedure respond_error(r : request_t; memory_error : boolean);
 begin
   assert requests[r].status = R_MERGED "error response for a request that expects none";
-  -- a read merged after a write into a failed fill answers SLVERR even where
-  -- the merged bytes cover it
-  if !memory_error & !requests[r].expect_error & !requests[r].late then
+  if !memory_error & !requests[r].expect_error then
     error "SLVERR for a read whose data is not lost";
   end;
   finish(r);
@@ -1692,10 +1690,15 @@ ruleset m : mshr_t; error_seen : boolean do
       if error_seen then
         fill_error_budget := fill_error_budget - 1;
       end;
+      -- a read merged after writes that cover its bytes takes their data
       for q : request_t do
         if requests[q].status = R_MERGED then
           if requests[q].mshr = m then
-            respond_error(q, error_seen);
+            if requests[q].late & forall b : byte_t do mshrs[m].enable[b] end then
+              respond(q, mshrs[m].data);
+            else
+              respond_error(q, error_seen);
+            end;
           end;
         end;
       end;
