@@ -9,7 +9,8 @@ and MSHR RTL are trusted. Two models are kept in model/. The message model
 atomic steps that exchange messages. The pipeline model (mnd_lookup_pipe.m)
 describes the five lookup stages cycle by cycle with the tables they read and
 write. Both run at the smallest size at which requests collide, one set with
-two lines and two ways.
+two lines and two ways. The message model also has one write slot, so that a
+write can find the table of lines awaiting B full.
 
 ``make model`` builds and checks both with Rumur (Debian package rumur) and
 fails if either reports an error. It runs outside CI. Rumur's C output is
@@ -37,7 +38,16 @@ The message model holds the elements below.
      - ISP and NPU, each a program of up to three line requests issued in
        order. The ISP way mask holds way 0 only, the NPU mask both ways.
    * - Maintenance walker
-     - A third requester that issues one clean
+     - A third requester that issues one clean of a line or of the whole set.
+       A visit writes back the lowest selected dirty way and visits the set
+       again above that way while further selected lines are dirty. After
+       its last visit the walk takes a snapshot of the writes in
+       victim-buffer entries and in the write slot, and it ends when each of
+       them has had its B.
+   * - Aging sweep
+     - One epoch boundary per run starts a pass. The pass visits the set
+       once and, with MAX_AGE 1, ends the protection of every line stashed
+       before the visit.
    * - Serialization point
      - One atomic step per request that replays, parks, merges, hits,
        allocates or bypasses it. The order of these steps is the
@@ -47,16 +57,28 @@ The message model holds the elements below.
    * - Tag and state row
      - Per way: invalid, valid or fill pending, line, dirty and protected
    * - In-flight table
-     - Hits from serialization until the data array completes, and the way
-       of a clean until it is read out
+     - Hits from serialization until the data array completes, the way of a
+       full-line allocation until its replace operation has written the
+       line, and the way of a clean until it is read out
    * - MSHR
-     - Allocate, bypass read, bypass write or clean entry, with merge phase,
-       line buffer and byte enables, fill state, victim-buffer entry and
-       no-allocate write
+     - Allocate, bypass read, bypass write, clean or write-back-only entry,
+       with merge phase, line buffer and byte enables, fill state and poison
+       flag, victim-buffer entry with its poison flag, and no-allocate write
    * - Write order
-     - One queue per line of the memory writes in creation order
+     - One queue per line of the memory writes in creation order. A write is
+       named by its victim-buffer entry until it is issued and by its write
+       slot until its B.
+   * - Write slot
+     - The table of lines awaiting B, one entry. A write takes it when it is
+       issued, which also frees its victim-buffer entry and MSHR, and gives
+       it back at its B.
+   * - Poison
+     - A poison-table entry per line (no capacity limit), the poison flag of
+       each write, and for the checks the bytes of each line whose data was
+       lost
    * - Memory port
-     - One read and one write channel per MSHR, with the MSHR index as ID
+     - One read channel per MSHR and one write channel per write slot, with
+       the MSHR or the slot index as ID
    * - Memory
      - Commits and answers outstanding requests in any order. A fill may
        return SLVERR.
@@ -65,14 +87,19 @@ The message model holds the elements below.
        partial write writes byte 0 only.
 
 Request kinds are read, no-allocate read, full and partial write,
-no-allocate write, full and partial stash, and clean. A full-line write or
-stash that allocates skips the fill read. A victim is chosen among the
-candidates of the requester's mask, invalid ways first, and any valid
-candidate otherwise, so every replacement order is covered. A read hit on a
-clean line may find an uncorrectable error and become a refetch. A stash
-protects its line with a reader count of 1, a later NPU read releases it,
-and protection may also expire at any time as the aging sweep would end it.
-Each response of the memory is checked against the state of its MSHR, and a
+no-allocate write, full and partial stash, clean of a line and clean of the
+set. A full-line write or stash that allocates is complete at its
+serialization step. Its replace operation (victim read-out, then the write of
+the new line) is a later event, and a dirty victim takes a write-back-only
+MSHR. A victim is chosen among the candidates of the requester's mask,
+invalid ways first, and any valid candidate otherwise, so every replacement
+order is covered. In the programs that allow it, a dirty victim may carry an
+uncorrectable word, so its line is lost and must read as SLVERR until a
+full-line write. A read hit, or a partial store hit, on a clean line may find
+an uncorrectable error and become a refetch, which carries the store's bytes
+as its first merged write. A stash protects its line with a reader count of
+1, and a later NPU read or the aging sweep releases it. Each response of the
+memory is checked against the state of its MSHR or write slot, and a
 response that the state does not expect is an error.
 
 1.2 Sizes
@@ -86,18 +113,24 @@ Item                               Value
 Lines, sets                        2 lines in 1 set
 Ways                               2
 MSHRs and victim-buffer entries    2
+Write slots (lines awaiting B)     1
 Requesters                         2 ports, 1 maintenance walker
 Requests                           3 per port, 1 clean
 Data                               2 bytes per line, values 0 to 7
-Errors per run                     1 clean-line uncorrectable, 1 fill error
-Start states                       12 programs x 32 line patterns
+Errors per run                     1 clean-line uncorrectable, 1 fill error,
+                                   1 lost dirty victim
+Epoch boundaries per run           1
+Start states                       17 programs x 16 line patterns
 =================================  ===========================================
 
 1.3 Start states
 ----------------
 
-Each start state is one of the programs below. A 5-bit pattern moves any
-request of the program to the other line, which gives 384 start states.
+Each start state is one of the programs below. A 4-bit pattern moves any of
+the first four requests of the program to the other line. Programs 2, 6 and
+9 take only the low three bits, so that the run stays under five minutes.
+This gives 248 start states. Programs 3, 4, 5 and 12 have one epoch
+boundary.
 
 .. list-table::
    :header-rows: 1
@@ -150,6 +183,25 @@ request of the program to the other line, which gives 384 start states.
    * - 11
      - No-allocate writes of one line
      - ISP: no-allocate write A, read A. NPU: no-allocate write A, read A.
+   * - 12
+     - Requests behind a full-line allocation
+     - B dirty in way 0. ISP: stash A, read A. NPU: read B, partial write A,
+       read A.
+   * - 13
+     - Two write-backs of one line
+     - B dirty in way 0. ISP: write A, write B, write A. NPU: read B.
+   * - 14
+     - Lost victim read through a waiting fill
+     - B dirty in way 0, may be lost. ISP: stash A, read A. NPU: read B,
+       write B, read B.
+   * - 15
+     - Clean of the set under stashes
+     - A dirty in way 0, B dirty in way 1. Walker: clean of the set. ISP:
+       stash B, stash A. NPU: partial write B, read A.
+   * - 16
+     - Store refetch
+     - A clean in way 0, one uncorrectable error. NPU: partial write A, write
+       A, read A. ISP: read A, read B.
 
 2 Pipeline model
 ================
@@ -194,10 +246,13 @@ The pipeline model holds the elements below.
    * - Row
      - Per way: invalid, valid or fill pending, line, dirty and reader count
    * - In-flight table
-     - Hits from S5 until the data array completes
+     - Hits, and full-line write allocations, from S5 until the data array
+       completes. A full-line write that misses writes its row final in S5
+       and its replace operation reads a dirty victim out before it writes
+       the new line.
    * - MSHR and victim buffer
-     - Allocate, bypass read or bypass write entry, with merge phase, line
-       buffer, fill state and victim-buffer entry
+     - Allocate, bypass read, bypass write or write-back-only entry, with
+       merge phase, line buffer, fill state and victim-buffer entry
    * - Replay queue
      - FIFO, re-injected in order
    * - Park queue and markers
@@ -223,7 +278,7 @@ Ports                              2, ISP mask way 0, NPU mask both ways
 Requests                           2 per port, reads and full-line writes
 Reader count                       0 to 2
 Data                               1 byte per line, values 0 to 5
-Start states                       8 programs x 16 line patterns
+Start states                       9 programs x 16 line patterns
 =================================  ===========================================
 
 2.4 Start states
@@ -265,6 +320,9 @@ moves any request to the other line.
      - Protected way and dirty way
      - A in way 0 with 1 reader, B dirty in way 1. ISP: write B, read A.
        NPU: read A, read B.
+   * - 8
+     - Full-line write replacing a dirty line
+     - B dirty in way 0. ISP: write A, read B. NPU: read A, write B.
 
 3 Properties
 ============
@@ -298,18 +356,30 @@ property, and a cover that is never reached, fail the run.
    * - Every read returns the last write before it in the serialization order
      - Assertion at each read response
      - Both
-   * - In a quiet state the array and memory hold the last write of every
-       line, so no acknowledged write is lost
+   * - A read of a line whose data was lost answers SLVERR, and SLVERR goes
+       only to such reads and to the reads of a fill that the memory failed
+     - Assertion at each read response
+     - Message
+   * - A lost line is never valid in the array, and in a quiet state it is in
+       the poison table
+     - Invariant
+     - Message
+   * - In a quiet state (no request, MSHR or write outstanding) the array and
+       memory hold the last write of every line that is not lost, so no
+       acknowledged write is lost
      - Invariant
      - Both
-   * - A completed clean leaves the data of the last write before it in memory
+   * - When a walk ends, memory holds for each selected line the last write
+       before the visit that handled it, unless the line was written after
+       that visit
      - Assertion
      - Message
    * - Requests of one line from one port are serialized in issue order
      - Assertion at serialization
      - Both
    * - No memory response arrives that its MSHR does not expect, and no
-       memory ID is reused while outstanding
+       memory ID (MSHR for a read, write slot for a write) is reused while
+       outstanding
      - Assertion
      - Message
    * - No two writes, and no write and read, of one line are outstanding at
@@ -325,26 +395,37 @@ property, and a cover that is never reached, fail the run.
      - Both
    * - Each listed case is reached (late merge, parked write, fill waiting for
        a write, two writes of one line, bypasses, stash merge, clean race,
-       refetch, fill-error write, parks and wakes, forwarding in the write
-       cycle, same line in S4 and S5, fix-ups)
+       refetch, store refetch, fill-error write, parks and wakes, replay
+       behind a full-line allocation, victim-line fill waiting for a
+       write-back not yet read out, write waiting for the write slot, two
+       writes of one line in the victim buffer, fill answering for a
+       poisoned write whose entry was cleared, walk revisit, walk waiting
+       for a write that has left, walk ending under a full-line stash, sweep
+       ending a protection, forwarding in the write cycle, same line in S4
+       and S5, fix-ups)
      - Cover
      - Both
 
 4 Results
 =========
 
-The results below were measured by ``make model`` on one core.
+The results below were measured by ``make model`` with one thread per model,
+on a machine shared with other jobs, so the times vary by about half from run
+to run.
 
 ===============  =========  ==============  ========  ==========
 Model            States     Rules fired     Time      Result
 ===============  =========  ==============  ========  ==========
-mnd_slice_msg    697,316    1,815,720       89 s      No error
-mnd_lookup_pipe  708,944    1,467,283       55 s      No error
+mnd_slice_msg    573,146    1,602,160       232 s     No error
+mnd_lookup_pipe  745,838    1,563,880       77 s      No error
 ===============  =========  ==============  ========  ==========
 
-The times include the liveness proof. Generating and compiling the two
-verifiers takes about 35 s more, and the whole of ``make model`` took 2 min
-57 s.
+The times include the liveness proof. The whole of ``make model``, with the
+generation and compilation of both verifiers, took 6 min 24 s of wall time
+and 4 min 23 s of processor time. An earlier run of the same state spaces on
+a less loaded machine took 157 s and 60 s. Every cover of section 3 was
+reached. ``make -C model faults`` was run after the change and
+every fault failed as listed in section 7.
 
 5 Rules for the specification
 =============================
@@ -406,8 +487,8 @@ deliberate faults of section 7 show the checks that fail without it.
      - Each line has a queue of its memory writes in creation order. A write
        is issued when it heads the queue and leaves the queue at its B. A
        fill read is issued only when the queue of its line is empty. The MSHR
-       index is the memory ID, with at most one read and one write
-       outstanding per MSHR.
+       index is the memory ID of a read and the write slot that of a write,
+       with at most one read per MSHR and one write per slot outstanding.
      - Decision
    * - R10
      - A miss on a line that sits in a victim-buffer entry allocates as
@@ -415,22 +496,23 @@ deliberate faults of section 7 show the checks that fail without it.
        replays nor parks it.
      - Decision
    * - R11
-     - A clean of a dirty line takes an MSHR for its victim-buffer entry,
-       marks the line clean in S5 and keeps the way in the in-flight table
-       until the line has been read out. It completes at the write-back's B.
-       A clean that meets an MSHR of its line parks until the MSHR retires.
+     - A clean visit of a dirty line takes an MSHR for its victim-buffer
+       entry, marks the line clean in S5 and keeps the way in the in-flight
+       table until the line has been read out. A visit that meets an MSHR of
+       a selected line parks until the MSHR retires.
      - Decision
    * - R12
-     - A clean whose line is not in the array completes only when no memory
-       write of the line is queued or outstanding, and parks otherwise.
+     - A walk ends only when every write that was queued or outstanding at
+       its last visit has had its B, whether or not its line is still in the
+       array.
      - C7
    * - R13
      - After a fill error the MSHR keeps matching its line, so new requests
        to the line park. The fix-up that invalidates the way is injected only
        after the victim has been read out. The merged bytes go to memory as a
-       no-allocate write with their byte enables after the victim's
-       write-back has received its B, and the MSHR retires at the B of that
-       write.
+       no-allocate write with their byte enables once the victim's write has
+       left the victim-buffer entry, and the MSHR retires when that write is
+       issued. Later fills of the line wait for its B (R9).
      - C6
    * - R14
      - The fix-up of a refetch takes the next free MSHR ahead of parked
@@ -438,10 +520,51 @@ deliberate faults of section 7 show the checks that fail without it.
        then. The models pass without this priority, so it serves latency
        only.
      - Decision
+   * - R15
+     - A full-line allocation writes its row final in S5 and holds its way in
+       the in-flight table until its replace operation has written the new
+       line, so requests to the line replay and the way is never a victim
+       meanwhile. A dirty victim takes a write-back-only MSHR, and the
+       victim's line joins its write order in S5, before the read-out.
+     - C8
+   * - R16
+     - A write frees its victim-buffer entry and MSHR when it is issued and
+       holds the write slot until its B. A write that finds the slot taken
+       waits in its victim-buffer entry.
+     - Decision
+   * - R17
+     - A fill read, and a write, of a line wait for every earlier write of
+       the line, in a victim-buffer entry or in the write slot, and the
+       writes of one line are issued oldest first.
+     - C9, C10
+   * - R18
+     - Each write keeps the poison flag of its data until its B. A fill read
+       takes the flag of the newest earlier write of its line, and a fill
+       with the flag set, or whose line is in the poison table when it
+       returns, answers SLVERR and does not allocate. A whole-line write
+       clears the line's poison entry and stops a waiting write of the line
+       from making one, but that write keeps its flag.
+     - C11
+   * - R19
+     - The walk's snapshot holds the writes in victim-buffer entries and in
+       the write slot. A write that is issued after the snapshot is followed
+       into its slot.
+     - C12
+   * - R20
+     - A read merged after writes into a fill that fails, by a memory error
+       or by poison, answers OKAY with the merged data where the merged
+       writes cover its bytes, and the fill's error otherwise.
+     - Decision
+   * - R21
+     - A maintenance visit is a set operation and is not held behind the
+       replay or park markers of a line. It replays when the way it writes
+       back is in the in-flight table, joins the MSHR waiters in age order,
+       and its revisit keeps its age.
+     - Decision
 
 The merge order, the closing and retiring of an MSHR, the holding of
 no-allocate writes and the per-line memory order given in the
-Microarchitecture (sections 5.6 and 5.7) hold in both models, with R3 and R7
+Microarchitecture (sections 5.7 and 5.8) hold in both models, with R3 and R7
 added.
 
 6 Counterexamples
@@ -509,12 +632,62 @@ becomes a directed test.
        over A's memory data, and B's data.
    * - C7
      - msg-clean-miss
-     - B dirty in way 0, and the ISP mask holds way 0 only. ISP partial
-       write miss to A evicts B, and a clean of B follows while the memory
-       withholds the B response of B's write-back. The clean missed and
-       completed with the write-back outstanding.
+     - B dirty in way 0. A clean of B writes B back while the memory
+       withholds the B response. The walk ended at once, with the write-back
+       outstanding. Under the earlier completion rule the same happened to a
+       clean of B that missed because an ISP miss to A had evicted B.
      - The maintenance operation completes only after B's write-back is
        acknowledged, and memory then holds B's data.
+   * - C8
+     - msg-replace-busy
+     - B dirty in way 0, and the ISP mask holds way 0 only. ISP full-line
+       write to A allocates way 0 without a fill, with B's read-out still to
+       come. The next ISP full-line write, to B, found way 0 free of
+       in-flight work and took it as its victim.
+     - The write to B replays until A's line is in the array, then evicts A.
+       Memory ends with B's new data and A's data, each written back once,
+       oldest first.
+   * - C9
+     - msg-fill-slots
+     - B dirty in way 0, and the ISP mask holds way 0 only. ISP read miss to
+       A evicts B, and the data array has not read B out yet. NPU read of B
+       follows. With a per-line check of the write slot alone, B's fill read
+       went out before B's write-back and returned B's old memory data.
+     - B's fill read waits for B's write-back to be issued and acknowledged,
+       and the NPU read returns B's dirty data. The same holds for the victim
+       of a full-line allocation, whose line must be in the per-line order
+       from the cycle of its S5.
+   * - C10
+     - msg-write-order
+     - A dirty in way 0, and the ISP mask holds way 0 only. ISP partial
+       write miss to B evicts A (write-back 1). NPU full-line write to A
+       allocates way 1 without a fill, and a clean of A writes A back again
+       (write-back 2). Write-back 2 was issued first, write-back 1 after it,
+       and memory was left with A's older data when the clean ended.
+     - The writes of A are issued oldest first, each after the B of the one
+       before, and memory holds the NPU's data.
+   * - C11
+     - msg-fill-poison
+     - B dirty in way 0 with an uncorrectable word, and the ISP mask holds
+       way 0 only. ISP full-line stash to A replaces B without a fill. NPU
+       read of B misses and waits for B's write-back, and an NPU full-line
+       write to B merges into that fill, so B's poison entry is never made.
+       The fill found no entry and the read returned the lost data with
+       OKAY.
+     - The read answers SLVERR and B is not allocated from memory. A read
+       merged after the full-line write returns that write's data with OKAY
+       (R20), the write's bytes go to memory with their byte enables, and a
+       later read of B returns them with OKAY.
+   * - C12
+     - msg-walk-mshr
+     - B dirty in way 0, and the ISP mask holds way 0 only. ISP partial
+       write miss to A evicts B, and B's write-back leaves its
+       victim-buffer entry while the memory withholds its B. A clean of B
+       then finds B outside the array. With a walk end that waits only for
+       the writes still in victim-buffer entries, as one that waits for
+       freed MSHRs would, the walk ended before the write-back's B.
+     - The walk ends only after the write-back's B, and memory then holds
+       B's data.
 
 7 Deliberate test faults
 ========================
@@ -535,15 +708,29 @@ message, which is the invariant or error text of the model. The faults are tests
      - read returned data other than the last write before it
    * - msg-write-order
      - Write-back issued without heading its line's write queue
-     - no two writes of one line outstanding at memory
+     - clean completed while memory held stale data
    * - msg-merge-order
      - Writes merge after a late read
      - read returned data other than the last write before it
    * - msg-clean-miss
-     - Clean that misses completes with a write of its line outstanding
+     - Walk ends with an empty snapshot, waiting for no write
      - clean completed while memory held stale data
    * - msg-error-read-out
      - Fill-error fix-up before the victim is read out
+     - victim is fill pending or still being read out
+   * - msg-walk-mshr
+     - Walk snapshot holds victim-buffer entries only, not the write slot
+     - clean completed while memory held stale data
+   * - msg-fill-poison
+     - Fill ignores the poison flag of the earlier write of its line
+     - read of a lost line answered OKAY
+   * - msg-fill-slots
+     - Fill read waits only for the write slot, not for victim-buffer
+       entries
+     - read returned data other than the last write before it
+   * - msg-replace-busy
+     - Full-line allocation not held in the in-flight table during its
+       replace operation
      - victim is fill pending or still being read out
    * - pipe-forward-s1
      - No forwarding to the request whose array read is in the write cycle
@@ -564,7 +751,7 @@ message, which is the invariant or error text of the model. The faults are tests
      - Wake in the park cycle lost
      - liveness property "every request completes" violated
 
-All eleven faults fail as listed. Removing the oldest-first MSHR rule or the
+All fifteen faults fail as listed. Removing the oldest-first MSHR rule or the
 refetch priority makes no check fail, because the liveness property does not
 cover starvation (section 8).
 
@@ -573,14 +760,26 @@ cover starvation (section 8).
 
 The message model leaves out the following.
 
-- Other sets, so the poison table and set conflicts are not modelled.
+- Other sets and set conflicts. The poison table has an entry per line and
+  never fills, so POISON_FULL is not modelled.
 - Partition ownership and isolation. Way masks are fixed per port.
-- Reader counts above 1 and epoch ages. Protection expiry is a free event.
-- Uncorrectable errors on dirty lines, in merges and in tag entries, scrub,
-  and memory errors on writes.
-- Invalidate, clean-invalidate, walks by range, partition or set and way,
-  epochs and region remap. The walker issues one clean.
+- Reader counts above 1 and epoch ages. There is one epoch boundary per run,
+  MAX_AGE is 1, and the aging sweep visits the one set atomically.
+- Uncorrectable errors on dirty lines other than one lost victim per run, in
+  merges, in MSHR line buffers and in tag entries, scrub, and memory errors on
+  writes. The lost victim is decided when it is evicted, since the models
+  cannot tell that from its read-out finding the error.
+- Invalidate, clean-invalidate, walks by partition or set and way, reclaim
+  and region remap. The walker issues one clean of a line or of the set.
 - The limit of four merged reads, which this size does not reach.
+- More than one write slot, so the memory never holds two writes at once and
+  the reordering of writes with different IDs is not exercised. The order of
+  writes is checked through the order in which they are issued and the data
+  left in memory.
+- The line pattern of the fifth request of a program, and of the fourth in
+  programs 2, 6 and 9, which are cut to keep the run under five minutes.
+- The store-refetch rows and their back-pressure on the hit queue, which are
+  a resource limit and not an ordering rule.
 - Reorder buffers, response queues and AXI ID rules at the requester ports.
   Responses are checked where the slice produces them.
 - Separate commit and response of one memory request, and more than one
@@ -590,6 +789,11 @@ The pipeline model leaves out the following.
 
 - Partial-beat read-modify-write, stash writes, cleans, refetches and error
   fix-ups, which the message model covers.
+- The release of a write-back at its issue. The write-back is one event
+  that writes memory and frees the MSHR.
+- The choice of the victim in S4. S4 passes a full-line write miss only when
+  an MSHR is free, although only a dirty victim takes one, and S5 chooses the
+  victim.
 - Stash protection other than preloaded reader counts.
 - SECDED in S2. S2 and S3 carry the row, since S4 and S5 work on the
   forwarded row (R6).
