@@ -585,19 +585,21 @@ forwarding for MSHR state.
 Memory R beats fill the line buffer, keeping bytes already written by merged
 writes. Waiting reads get their beats as they arrive, and reads after a merged
 write wait for the beat so that they see the merged bytes. An allocating entry
-then waits until its victim has been read out, writes the whole line into
-its way and injects FIXUP_FILL_DONE. S5 answers with MSHR_RETIRE. An entry
-that holds only a write-back, for a clean (MSHR_CLEAN) or for the dirty victim
-of a no-fill allocation (MSHR_WRITEBACK), is allocated RETIRED, so it matches
-no request, and it does no fill. The victim of an MSHR_WRITEBACK entry arrives
+then waits until its victim has been read out, writes the whole line into its
+way and injects FIXUP_FILL_DONE. S5 answers with MSHR_RETIRE. An entry that
+holds only a write-back, for a clean (MSHR_CLEAN) or for the dirty victim of a
+no-fill allocation (MSHR_WRITEBACK), is allocated RETIRED, so it matches no
+request, and it does no fill. The victim of an MSHR_WRITEBACK entry arrives
 from the replace operation tagged with the entry, so the entry issues no
-victim read of its own. A bypass-read entry
-frees after its last beat is delivered. On a fill error, waiting reads get
-the memory's response, FIXUP_FILL_ERROR invalidates the way, and merged bytes
-are written to memory with their byte enables once the entry's
-victim-buffer slot is free. An entry whose memory write has been issued frees
-when the write's last W beat has left the slice, and not at its B (section
-5.8). The wake pulse fires whenever an entry retires or frees.
+victim read of its own. A bypass-read entry frees after its last beat is
+delivered. On a fill error, waiting reads get the memory's response, except on
+a beat that the writes merged ahead of the read cover whole, which is
+delivered from the line buffer with OKAY. A fill answered SLVERR for poison is
+handled the same way. FIXUP_FILL_ERROR invalidates the way, and merged bytes
+are written to memory with their byte enables once the entry's victim-buffer
+slot is free. An entry whose memory write has been issued frees when the
+write's last W beat has left the slice, and not at its B (section 5.8). The
+wake pulse fires whenever an entry retires or frees.
 
 Fill beats are encoded as they arrive. A merged write reads its row in S5,
 merges its bytes into the corrected row one cycle later and writes the
@@ -610,9 +612,10 @@ is written with two check bits inverted, so it stays uncorrectable. The
 shared read port corrects the row in the cycle after the read, ahead of the
 registers of the delivery, the fill write and the send to memory. Only one
 row is read per cycle, so the read-outs share one error source of the slice.
-A row or fill beat in which the read port corrects a word is written back
-corrected through the write port, and only the read-out that found the error
-reports it, so one upset is counted once.
+A merged-write row in which the read port corrects a word it uses is written
+back corrected through the write stage, so later read-outs find it clean and
+one upset is counted once. Fill beats are not written back, so an upset in
+a fill beat is reported by each read-out that uses it.
 A fill write that finds an uncorrectable word is dropped and
 marks the fill failed, so the entry takes the fill-error path. The send to
 memory passes the row's error flags to the write-back unit, which poisons the

@@ -567,7 +567,10 @@ or one resource, or states that the order is free.
        writes of different IDs.
    * - Fill error against merged writes
      - Each read waiting on the fill gets, on each transfer, the memory's
-       response for the fill beat it uses. The line is not allocated. The
+       response for the fill beat it uses. A read merged after writes that
+       cover every byte of a beat uses no fill data there, and that transfer
+       returns the merged bytes with OKAY. The same holds for a fill answered
+       SLVERR for poison (section 8.3). The line is not allocated. The
        bytes of merged writes, already acknowledged, are written to memory
        with their byte enables, so a later read of the line returns them. If
        that write fails too, the bytes are reported as lost data
@@ -1183,13 +1186,15 @@ errors are counted (section 8.1).
      - ERR_UNCORR
    * - Single-bit error in an MSHR line-buffer word (fill data or merged
        write bytes)
-     - Corrected by the first read-out that uses the word (the delivery of
-       a beat to a waiting read, the fill write into the data array, the
-       read of the row for a merging partial store, or the send to memory),
-       which reports DATA_CORR and writes the corrected row or beat back, so
-       one upset is reported once. A read-out reports one event however many
-       words it corrects, and only the uncorrectable one if it also finds an
-       uncorrectable word.
+     - Corrected on every read-out that uses the word (the delivery of a
+       beat to a waiting read, the fill write into the data array, the read
+       of the row for a merging partial store, or the send to memory), which
+       reports DATA_CORR. A merged-write row is written back corrected by
+       the first read-out that corrects it, so an upset there is reported
+       once. A fill beat is not written back, and an upset in it is reported
+       by each read-out that uses it. A read-out reports one event however
+       many words it corrects, and only the uncorrectable one if it also
+       finds an uncorrectable word.
      - None
    * - Double-bit error in an MSHR fill word (clean data)
      - A read that takes the beat from the buffer gets SLVERR on that
@@ -1583,9 +1588,11 @@ stashed lines must hit.
 --------------------
 
 Partitioning is on. The ISP partition (STASH_EN set, MAX_AGE 15) writes a
-stream of full-line stash writes with a reader count of 1 to a region pinned
-to one slice, and its ways of that slice are first filled with dirty lines,
-so every stash evicts a dirty victim. The ISP offers one W beat per cycle.
+stream of full-line stash writes to a region pinned to one slice, and its
+ways of that slice are first filled with dirty lines, so every stash evicts a
+dirty victim. The ISP offers one W beat per cycle. The stashes carry a reader
+count of 1 when the NPU reads the lines and 0 when it does not, so that the
+protection cap never turns the stream into bypasses.
 The rate is the number of the stream's stash records in the slice divided by
 the cycles of a window that leaves out the start and the end of the stream.
 It must be at least 0.5 line per cycle, and the block must not hold back the
