@@ -379,6 +379,17 @@ module mnd_lookup_s4
   assign alloc_protect    = stash_protect & cap_room;
   assign alloc_overflow   = stash_protect & ~cap_room;
 
+  // Owner's stash on its own line: new count and age 0, or unprotected
+  function automatic mnd_state_t restashed(input mnd_state_t state, input logic protect,
+                                           input logic [READERS_W-1:0] readers);
+    mnd_state_t next;
+    next         = state;
+    next.prot    = protect;
+    next.readers = protect ? readers : '0;
+    next.age     = '0;
+    return next;
+  endfunction
+
   // Hit: RRPV to zero, dirty on a write, reader count on another partition's
   // read, protection on a stash write by the owner. A read of a poisoned line
   // delivers no data, so it takes no reader.
@@ -391,9 +402,7 @@ module mnd_lookup_s4
         if (is_write) begin
           hit_tags[w].dirty = 1'b1;
           if (restash) begin
-            hit_states[w].prot    = restash_protect;
-            hit_states[w].readers = restash_protect ? req.readers : '0;
-            hit_states[w].age     = '0;
+            hit_states[w] = restashed(hit_states[w], restash_protect, req.readers);
           end
         end else if (!poisoned_read && states[w].prot && !owned_ways[w] &&
                      states[w].readers != '0) begin
@@ -412,9 +421,7 @@ module mnd_lookup_s4
     merge_states = states;
     for (int w = 0; w < NUM_WAYS; w++) begin
       if (hit_onehot[w] && restash) begin
-        merge_states[w].prot    = restash_protect;
-        merge_states[w].readers = restash_protect ? req.readers : '0;
-        merge_states[w].age     = '0;
+        merge_states[w] = restashed(states[w], restash_protect, req.readers);
       end
     end
   end
