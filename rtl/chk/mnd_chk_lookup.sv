@@ -20,11 +20,13 @@ module mnd_chk_lookup
     input logic                                                     s4_replay,
     input logic                                                     s4_park,
     input logic                                                     s4_hit,
+    input logic                                                     s4_nofill,
     input mnd_ser_outcome_e                                         s4_outcome,
     input logic             [           WAY_W-1:0]                  s4_way,
     input logic             [        NUM_WAYS-1:0]                  s4_match,
     input mnd_tag_t         [        NUM_WAYS-1:0]                  s4_tags,
     input mnd_state_t       [        NUM_WAYS-1:0]                  s4_states,
+    input mnd_tag_t         [        NUM_WAYS-1:0]                  s4_next_tags,
     input mnd_state_t       [        NUM_WAYS-1:0]                  s4_next_states,
     input logic             [        MAX_WAYS-1:0]                  s4_way_mask,
     input logic                                                     s4_part_en,
@@ -126,9 +128,21 @@ module mnd_chk_lookup
     else $error("way %0d of another partition chosen as victim", w);
 
     a_victim_marked_pending :
-    assert property (@(posedge clk) disable iff (reset) victim[w] |-> s4_next_states[w].pending)
+    assert property (@(posedge clk) disable iff (reset)
+        victim[w] && !s4_nofill |-> s4_next_states[w].pending)
     else $error("allocated way %0d not marked pending", w);
+
+    a_nofill_settled :
+    assert property (@(posedge clk) disable iff (reset)
+        victim[w] && s4_nofill |-> !s4_next_states[w].pending && s4_next_tags[w].valid &&
+                                   s4_next_tags[w].dirty)
+    else $error("way %0d allocated without a fill is not left valid, dirty and settled", w);
   end
+
+  a_nofill_is_write_allocation :
+  assert property (@(posedge clk) disable iff (reset)
+      s4_go && s4_nofill |-> allocate && inflight_alloc)
+  else $error("no-fill allocation that is no allocation or takes no in-flight entry");
 
   // ==========================================================================
   // In-flight table

@@ -42,7 +42,8 @@ module mnd_data_array
     BANK_HIT_WRITE   = 3'd2,
     BANK_MERGE_WRITE = 3'd3,
     BANK_FILL        = 3'd4,
-    BANK_VICTIM      = 3'd5
+    BANK_VICTIM      = 3'd5,
+    BANK_REPLACE     = 3'd6
   } bank_op_e;
 
   // Operation on one bank pair; bank 0 of the pair holds beat 0
@@ -142,18 +143,26 @@ module mnd_data_array
   logic                  miss_go;
 
   for (genvar p = 0; p < PAIRS; p++) begin : g_merge_due
-    assign merge_due[p] = (ret_kind_q[p] == BANK_HIT_WRITE) & |ret_q[p].merge_bank;
+    assign merge_due[p] = ((ret_kind_q[p] == BANK_HIT_WRITE) | (ret_kind_q[p] == BANK_REPLACE)) &
+        |ret_q[p].merge_bank;
   end
+
+  // A replace and a miss-path victim read leave through the one victim
+  // register, so they never issue in the same cycle, even on different pairs.
+  logic victim_clash;
+  logic miss_blocked;
 
   assign hit_pair = hit_candidate.set[0];
   assign miss_pair = darray.miss.set[0];
   assign miss_urgent = (miss_wait_q >= WAIT_W'(MISS_WAIT_LIMIT));
+  assign victim_clash = hit_candidate.replace & ~darray.miss.fill;
+  assign miss_blocked = ((miss_pair == hit_pair) | victim_clash) & ~merge_due[miss_pair];
 
   assign hit_go = hit_candidate_valid & ~merge_due[hit_pair] &
-      (hit_candidate.write | ~read_block_q) &
-      ~(darray.miss_valid & miss_urgent & (miss_pair == hit_pair) & ~merge_due[miss_pair]);
+      (hit_candidate.write | ~read_block_q) & ~(darray.miss_valid & miss_urgent & miss_blocked);
 
-  assign miss_go = darray.miss_valid & ~merge_due[miss_pair] & ~(hit_go & (hit_pair == miss_pair));
+  assign miss_go = darray.miss_valid & ~merge_due[miss_pair] &
+      ~(hit_go & ((hit_pair == miss_pair) | victim_clash));
 
   assign darray.miss_ready = miss_go;
 
@@ -194,7 +203,15 @@ module mnd_data_array
     hit_op.dirty      = hit_candidate.dirty;
     hit_op.scrub      = hit_candidate.scrub;
     hit_op.poisoned   = hit_candidate.poisoned;
-    if (hit_candidate.scrub) begin
+    hit_op.mshr       = hit_candidate.mshr;
+    if (hit_candidate.replace) begin
+      // Dirty victim out to the write-back unit, then the new line over it
+      hit_op.kind       = BANK_REPLACE;
+      hit_op.be         = hit_candidate.wdata.be;
+      hit_op.data       = hit_candidate.wdata.data;
+      hit_op.read_bank  = '1;
+      hit_op.merge_bank = '1;
+    end else if (hit_candidate.scrub) begin
       // Read, correct and write back both beats with no bytes of its own
       hit_op.kind       = BANK_HIT_WRITE;
       hit_op.read_bank  = '1;
@@ -482,8 +499,9 @@ module mnd_data_array
 
   assign fill_issue  = (iss_kind_q[0] == BANK_FILL) | (iss_kind_q[1] == BANK_FILL);
   assign fill_pair   = (iss_kind_q[1] == BANK_FILL);
-  assign victim_load = (ret_kind_q[0] == BANK_VICTIM) | (ret_kind_q[1] == BANK_VICTIM);
-  assign victim_pair = (ret_kind_q[1] == BANK_VICTIM);
+  assign victim_load = (ret_kind_q[0] inside {BANK_VICTIM, BANK_REPLACE}) |
+      (ret_kind_q[1] inside {BANK_VICTIM, BANK_REPLACE});
+  assign victim_pair = (ret_kind_q[1] inside {BANK_VICTIM, BANK_REPLACE});
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -646,10 +664,10 @@ module mnd_data_array
     end else begin
       for (int p = 0; p < PAIRS; p++) begin
         pair_corrected_q[p] <= |(beat_corrected[p] & (ret_q[p].merge_bank |
-            {BEATS{ret_kind_q[p] != BANK_HIT_WRITE}})) & (ret_kind_q[p] != BANK_VICTIM) &
-            ~ret_q[p].scrub;
-        pair_uncorrectable_q[p] <= |beat_uncorrectable[p] & (ret_kind_q[p] != BANK_VICTIM) &
-            ~ret_q[p].scrub;
+            {BEATS{ret_kind_q[p] != BANK_HIT_WRITE}})) &
+            !(ret_kind_q[p] inside {BANK_VICTIM, BANK_REPLACE}) & ~ret_q[p].scrub;
+        pair_uncorrectable_q[p] <= |beat_uncorrectable[p] &
+            !(ret_kind_q[p] inside {BANK_VICTIM, BANK_REPLACE}) & ~ret_q[p].scrub;
       end
     end
   end

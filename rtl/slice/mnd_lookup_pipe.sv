@@ -415,6 +415,7 @@ module mnd_lookup_pipe
   logic                               s4_park;
   logic                               s4_park_mshr;
   logic                               s4_hit;
+  logic                               s4_nofill;
   mnd_ser_outcome_e                   s4_outcome;
   logic             [      WAY_W-1:0] s4_way;
   logic                               s4_line_dirty;
@@ -454,7 +455,7 @@ module mnd_lookup_pipe
       .full                 (inflight_full),
       .hold_full            (inflight_hold_full),
       .free_index           (inflight_free),
-      .alloc_valid          (s4_go & (s4_hit | s4_maint_hold)),
+      .alloc_valid          (s4_go & (s4_hit | s4_nofill | s4_maint_hold)),
       .alloc_line           (s4_maint_hold ? s4_maint_line : s4_line),
       .alloc_set            (s4_set),
       .alloc_way            (s4_way),
@@ -510,6 +511,7 @@ module mnd_lookup_pipe
       .park               (s4_park),
       .park_mshr          (s4_park_mshr),
       .hit                (s4_hit),
+      .nofill             (s4_nofill),
       .outcome            (s4_outcome),
       .way                (s4_way),
       .line_dirty         (s4_line_dirty),
@@ -550,6 +552,7 @@ module mnd_lookup_pipe
   logic             [  NUM_PARTS-1:0] s5_sweep_parts;
   logic             [LINE_ADDR_W-1:0] s5_line;
   logic                               s5_hit;
+  logic                               s5_nofill;
   logic                               s5_scrub;
   logic                               s5_poisoned;
   mnd_ser_outcome_e                   s5_outcome;
@@ -581,6 +584,7 @@ module mnd_lookup_pipe
     if (!rst_n) begin
       s5_valid     <= 1'b0;
       s5_hit       <= 1'b0;
+      s5_nofill    <= 1'b0;
       s5_scrub     <= 1'b0;
       s5_refetch   <= 1'b0;
       s5_cmd_valid <= 1'b0;
@@ -590,6 +594,7 @@ module mnd_lookup_pipe
     end else begin
       s5_valid               <= s4_go;
       s5_hit                 <= s4_go & s4_hit;
+      s5_nofill              <= s4_go & s4_nofill;
       s5_scrub               <= s4_go & s4_hit & (s4_op == OP_SCRUB);
       s5_refetch             <= s4_go & s4_refetch;
       s5_cmd_valid           <= s4_cmd_valid;
@@ -679,8 +684,9 @@ module mnd_lookup_pipe
     assign s5_alloc_ways[w] = (s5_outcome == SER_MISS_ALLOC) & (s5_way == WAY_W'(w));
   end
 
-  // Data array hit
-  assign darray.hit_valid = s5_hit;
+  // Data array hit. A no-fill allocation writes its line as a write hit
+  // does, and reads a dirty victim out for its write-back MSHR first.
+  assign darray.hit_valid = s5_hit | s5_nofill;
   assign darray.hit.write = s5_req.write | s5_scrub;
   assign darray.hit.scrub = s5_scrub;
   assign darray.hit.poisoned = s5_poisoned;
@@ -694,6 +700,8 @@ module mnd_lookup_pipe
   assign darray.hit.part = s5_owner;
   assign darray.hit.dirty = s5_line_dirty;
   assign darray.hit.inflight = s5_inflight;
+  assign darray.hit.replace = s5_nofill & s5_victim_dirty;
+  assign darray.hit.mshr = mshr.alloc_id;
   assign darray.hit.wdata = sched.wdata;
 
   // MSHR command

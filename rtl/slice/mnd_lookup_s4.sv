@@ -51,6 +51,7 @@ module mnd_lookup_s4
     output logic                               park,
     output logic                               park_mshr,
     output logic                               hit,
+    output logic                               nofill,
     output mnd_ser_outcome_e                   outcome,
     output logic             [      WAY_W-1:0] way,
     output logic                               line_dirty,
@@ -219,8 +220,11 @@ module mnd_lookup_s4
       .next_states       (maint_states)
   );
 
+  logic alloc_victim_dirty;
+
+  assign alloc_victim_dirty = |(victim_onehot & valid_ways & dirty_ways);
   assign maint_hold   = go & is_maint & maint_writeback;
-  assign victim_dirty = is_maint ? maint_writeback : |(victim_onehot & valid_ways & dirty_ways);
+  assign victim_dirty = is_maint ? maint_writeback : alloc_victim_dirty;
   assign victim_line  = is_maint ? maint_line : alloc_victim_line;
   assign victim_owner = is_maint ? maint_owner : alloc_victim_owner;
 
@@ -250,6 +254,9 @@ module mnd_lookup_s4
   // The MSHR answers arrive late in the cycle, so they only steer the final
   // selects below; everything else is prepared from registered inputs.
   logic allocate_policy;
+  logic full_write;
+  logic nofill_ready;
+  logic needs_mshr;
   logic replay_request;
   logic park_request;
   logic new_miss;
@@ -265,13 +272,21 @@ module mnd_lookup_s4
                                        (req.stash & req.stamp.cfg.stash_en)) :
       req.stamp.cfg.read_alloc;
 
+  // A write of the whole line allocates without a fill. It takes an
+  // in-flight entry as a write hit does, and an MSHR only for a dirty
+  // victim's write-back.
+  assign full_write   = is_write & req.full;
+  assign nofill_ready = ~tag_match & full_write & allocate_policy & victim_found;
+  assign needs_mshr   = ~nofill_ready | alloc_victim_dirty;
+
   assign replay_request = inflight_line_busy | replay_marker |
-      (~mshr_match & (match_pending | (tag_hit & inflight_full)));
+      (~mshr_match & (match_pending | ((tag_hit | nofill_ready) & inflight_full)));
 
   assign new_miss = ~mshr_match & ~tag_match;
 
   assign park_request = ~replay_request & (park_marker | (mshr_match & ~mshr_merge_ok) |
-                                           (new_miss & (~mshr_alloc_ok | mshr_waiter)));
+                                           (new_miss & needs_mshr &
+                                            (~mshr_alloc_ok | mshr_waiter)));
 
   // A refetch fix-up needs an MSHR for the line and waits in the replay
   // queue until one is free. The in-flight entry of its read keeps every
@@ -283,7 +298,7 @@ module mnd_lookup_s4
                                     ~(maint_replay | maint_park | refetch_wait));
   assign replay = (valid & is_request & replay_request) | maint_replay | (valid & refetch_wait);
   assign park = (valid & is_request & park_request) | maint_park;
-  assign park_mshr = (valid & is_request & park_request & ~park_marker & new_miss) |
+  assign park_mshr = (valid & is_request & park_request & ~park_marker & new_miss & needs_mshr) |
       maint_park_mshr;
 
   // A read of a poisoned line is served as a miss whose fill answers SLVERR
@@ -298,6 +313,7 @@ module mnd_lookup_s4
   assign merge = is_request & mshr_match;
   assign hit = (is_request & ~mshr_match & tag_hit) | scrub_go;
   assign allocate = is_request & new_miss & allocate_policy & victim_found;
+  assign nofill = allocate & full_write;
   assign bypass = is_request & new_miss & ~allocate;
 
   always_comb begin
@@ -331,8 +347,8 @@ module mnd_lookup_s4
       (inject.fixup == FIXUP_FILL_DONE || inject.fixup == FIXUP_FILL_ERROR);
 
   always_comb begin
-    mshr_cmd_valid = go & ((is_request & ~hit) | fill_fixup | refetch_fixup |
-                           (is_maint & maint_writeback));
+    mshr_cmd_valid = go & ((is_request & ~hit & ~(nofill & ~alloc_victim_dirty)) | fill_fixup |
+                           refetch_fixup | (is_maint & maint_writeback));
     mshr_id        = '0;
     if (is_maint) begin
       mshr_cmd = MSHR_CLEAN;
@@ -343,7 +359,7 @@ module mnd_lookup_s4
       mshr_cmd = MSHR_MERGE;
       mshr_id  = mshr_match_id;
     end else if (allocate) begin
-      mshr_cmd = (is_write && req.full) ? MSHR_ALLOC_NOFILL : MSHR_ALLOC_FILL;
+      mshr_cmd = nofill ? MSHR_WRITEBACK : MSHR_ALLOC_FILL;
     end else begin
       mshr_cmd = is_write ? MSHR_BYPASS_WRITE : MSHR_BYPASS_READ;
     end
@@ -426,19 +442,20 @@ module mnd_lookup_s4
     end
   end
 
-  // Allocation: the victim takes the new line with its fill pending, and the
-  // other valid candidates age by the step the victim choice needed
+  // Allocation: the victim takes the new line, with its fill pending unless
+  // the write covers it whole, and the other valid candidates age by the
+  // step the victim choice needed
   always_comb begin
     alloc_tags   = tags;
     alloc_states = states;
     for (int w = 0; w < NUM_WAYS; w++) begin
       if (victim_onehot[w]) begin
         alloc_tags[w].valid     = 1'b1;
-        alloc_tags[w].dirty     = 1'b0;
+        alloc_tags[w].dirty     = full_write;
         alloc_tags[w].owner     = req.stamp.part;
         alloc_tags[w].tag       = line_tag(req.line, SET_BITS);
         alloc_states[w].rrpv    = INSERT_RRPV;
-        alloc_states[w].pending = 1'b1;
+        alloc_states[w].pending = ~full_write;
         alloc_states[w].prot    = alloc_protect;
         alloc_states[w].readers = alloc_protect ? req.readers : '0;
         alloc_states[w].age     = '0;

@@ -45,8 +45,8 @@ module tb_mnd_lookup_pipe;
   mnd_walk_if walk ();
 
   // No walk runs here: the selection is idle and no MSHR is bound to a hold.
+  // The next allocation takes the lowest free MSHR of the stand-in.
   assign walk.sel      = '0;
-  assign mshr.alloc_id = '0;
   assign mshr.busy     = '0;
   mnd_rdata_if rdata ();
   mnd_count_evt_t count_evt;
@@ -526,6 +526,8 @@ module tb_mnd_lookup_pipe;
   int                              mshr_allocs;
   int                              merges;
   int                              bypasses;
+  int                              nofill_allocs;
+  int                              nofill_replaces;
 
   // Memory operations per line, in serialization order
   typedef struct {
@@ -557,6 +559,12 @@ module tb_mnd_lookup_pipe;
                                                    MSHR_BYPASS_READ, MSHR_BYPASS_WRITE};
     free_count = 0;
     for (int e = 0; e < MSHRS; e++) if (m_state[e] == M_FREE) free_count++;
+    begin
+      int lowest;
+      lowest = 0;
+      for (int e = MSHRS - 1; e >= 0; e--) if (m_state[e] == M_FREE) lowest = e;
+      mshr.alloc_id <= MSHR_W'(lowest);
+    end
 
     found = -1;
     merge_ok = 1'b0;
@@ -604,7 +612,8 @@ module tb_mnd_lookup_pipe;
     mshr.s4_match_id <= MSHR_W'(found < 0 ? 0 : found);
     mshr.s4_match_bypass <= match_bypass;
     mshr.s4_merge_ok <= merge_ok;
-    mshr.s4_alloc_ok <= (free_count > (allocating ? 1 : 0));
+    mshr.s4_alloc_ok <= (free_count > ((allocating || (mshr.cmd_valid &&
+                                                       cmd.cmd == MSHR_WRITEBACK)) ? 1 : 0));
     mshr.s4_poisoned <= 1'b0;
   end
 
@@ -757,6 +766,10 @@ module tb_mnd_lookup_pipe;
     rows_checked++;
   endfunction
 
+  // No-fill allocation of the request just serialized, and its victim
+  bit expect_nofill;
+  bit expect_victim_dirty;
+
   // Apply one serialized request to the model and the stand-ins
   task automatic serialize_request(input mnd_ser_t rec);
     int               id;
@@ -819,6 +832,11 @@ module tb_mnd_lookup_pipe;
     req_outcome[id] = rec.outcome;
     outcome_count[int'(rec.outcome)]++;
     expect_overflow = 1'b0;
+    expect_nofill = (expected == SER_MISS_ALLOC) && req_write[id] && (&req_be[id]);
+    expect_victim_dirty = (expected == SER_MISS_ALLOC) && rows[set][victim].valid &&
+        rows[set][victim].dirty;
+    if (expect_nofill) nofill_allocs++;
+    if (expect_nofill && expect_victim_dirty) nofill_replaces++;
 
     // Reference memory in serialization order
     if (req_write[id]) begin
@@ -844,11 +862,11 @@ module tb_mnd_lookup_pipe;
       end
       SER_MISS_ALLOC: begin
         rows[set][victim].valid = 1'b1;
-        rows[set][victim].dirty = 1'b0;
+        rows[set][victim].dirty = expect_nofill;
         rows[set][victim].owner = req_part[id];
         rows[set][victim].tag = tag_of(req_line[id]);
         rows[set][victim].rrpv = INSERT_RRPV;
-        rows[set][victim].pending = 1'b1;
+        rows[set][victim].pending = !expect_nofill;
         rows[set][victim].prot = 1'b0;
         rows[set][victim].readers = 0;
         if (stash_of(id)) expect_overflow = stash_line(id, set, victim, -1);
@@ -928,6 +946,23 @@ module tb_mnd_lookup_pipe;
                                          ready: 1'b1});
           end
         endcase
+      end
+      MSHR_WRITEBACK: begin
+        e = -1;
+        for (int i = MSHRS - 1; i >= 0; i--) if (m_state[i] == M_FREE) e = i;
+        if (e < 0 || !expect_nofill || !expect_victim_dirty || !cmd.victim_dirty) begin
+          $error("write-back MSHR for request %0d that is no no-fill allocation over a dirty victim",
+                 id);
+          errors++;
+          return;
+        end
+        m_state[e] = M_RETIRED;
+        m_kind[e] = cmd.cmd;
+        m_line[e] = cmd.victim_line;
+        m_targets[e].delete();
+        m_victim_wait[e] = 1'b1;
+        mshr_allocs++;
+        line_ops[cmd.victim_line].push_back('{kind: 0, mshr: e, data: '0, be: '1, ready: 1'b0});
       end
       MSHR_MERGE: begin
         e = int'(cmd.id);
@@ -1030,6 +1065,7 @@ module tb_mnd_lookup_pipe;
       // In-flight table release
       if (darray.done_valid) inflight_to[darray.done_inflight] = cycle;
 
+
       // Serialization, S5
       if (ser.valid) begin
         if (ser.rec.op == OP_READ || ser.rec.op == OP_WRITE) begin
@@ -1038,14 +1074,25 @@ module tb_mnd_lookup_pipe;
           id = id_of(ser.rec.port, ser.rec.tag);
           serialize_request(ser.rec);
           // Dispatch from S5 agrees with the outcome
-          if ((ser.rec.outcome == SER_HIT) != darray.hit_valid) begin
+          // A no-fill allocation goes to the array as a write hit does, and
+          // takes an MSHR only for a dirty victim
+          if ((ser.rec.outcome == SER_HIT || expect_nofill) != darray.hit_valid) begin
             $error("request %0d: hit dispatch %0d for outcome %s", id, darray.hit_valid,
                    ser.rec.outcome.name());
             errors++;
           end
-          if ((ser.rec.outcome != SER_HIT) != mshr.cmd_valid) begin
+          if ((ser.rec.outcome != SER_HIT && !(expect_nofill && !expect_victim_dirty)) !=
+              mshr.cmd_valid) begin
             $error("request %0d: MSHR command %0d for outcome %s", id, mshr.cmd_valid,
                    ser.rec.outcome.name());
+            errors++;
+          end
+          if (darray.hit_valid && (darray.hit.replace != (expect_nofill && expect_victim_dirty) ||
+                                   (darray.hit.replace && (!mshr.cmd_valid ||
+                                    mshr.cmd.cmd != MSHR_WRITEBACK ||
+                                    darray.hit.mshr != mshr.alloc_id)))) begin
+            $error("request %0d: replace %0d for MSHR %0d, victim dirty %0d", id,
+                   darray.hit.replace, darray.hit.mshr, expect_victim_dirty);
             errors++;
           end
           merged_bypass = mshr.cmd_valid && mshr.cmd.cmd == MSHR_MERGE &&
@@ -1151,6 +1198,14 @@ module tb_mnd_lookup_pipe;
       end else if (count_evt.valid || darray.hit_valid || mshr.cmd_valid || wack.valid) begin
         $error("dispatch from S5 without a serialization record");
         errors++;
+      end
+
+      // A write-back-only entry is done once its line has left the array. It
+      // frees after this cycle's S5 command, which took the entry named before.
+      if (darray.victim_valid && m_state[darray.victim.mshr] == M_RETIRED &&
+          m_kind[darray.victim.mshr] == MSHR_WRITEBACK) begin
+        m_state[darray.victim.mshr] = M_FREE;
+        wake_next = 1'b1;
       end
 
       // Hit read beats
@@ -1957,6 +2012,8 @@ module tb_mnd_lookup_pipe;
     mshr_allocs = 0;
     merges = 0;
     bypasses = 0;
+    nofill_allocs = 0;
+    nofill_replaces = 0;
     m_latency_extra = 0;
     memory_hold = 1'b0;
     router_hold = 1'b0;
@@ -2013,8 +2070,9 @@ module tb_mnd_lookup_pipe;
              outcome_count[SER_BYPASS]);
     $display("protection: %0d cap overflows, %0d ended by merged reads, %0d aged out", overflows,
              merged_unprotects, aged_out);
+    $display("no-fill allocations: %0d, %0d over a dirty victim", nofill_allocs, nofill_replaces);
     if (reads_checked < 3000 || merges < 50 || outcome_count[SER_BYPASS] < 20 ||
-        outcome_count[SER_HIT] < 1000) begin
+        outcome_count[SER_HIT] < 1000 || nofill_allocs < 20 || nofill_replaces < 10) begin
       $error("traffic too thin to mean anything");
       errors++;
     end

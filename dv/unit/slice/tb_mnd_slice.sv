@@ -292,6 +292,12 @@ module tb_mnd_slice;
     end else begin
       now++;
 
+      // No-fill allocations, and those that read a dirty victim out first
+      if (dut.darray.hit_valid && dut.u_pipe.s5_nofill) begin
+        nofill_allocs++;
+        if (dut.darray.hit.replace) nofill_replaces++;
+      end
+
       // The serialization record fixes each request's place in the order
       if (dut.ser.valid && (dut.ser.rec.op == OP_READ || dut.ser.rec.op == OP_WRITE)) begin
         int port;
@@ -439,6 +445,8 @@ module tb_mnd_slice;
 
   // Same-line memory operations that had to wait for an earlier write
   int unsigned ordered_reads;
+  int unsigned nofill_allocs;
+  int unsigned nofill_replaces;
   int unsigned ordered_writes;
 
   always @(posedge clk) begin
@@ -576,6 +584,8 @@ module tb_mnd_slice;
     stalled_port = -1;
     open_count = 0;
     ordered_reads = 0;
+    nofill_allocs = 0;
+    nofill_replaces = 0;
     ordered_writes = 0;
     reads_done = 0;
     writes_done = 0;
@@ -674,8 +684,10 @@ module tb_mnd_slice;
              writes_done, outcome_count[SER_HIT], outcome_count[SER_MISS_ALLOC],
              outcome_count[SER_MISS_MERGE], outcome_count[SER_BYPASS]);
     $display("fills behind a write %0d, writes behind a write %0d", ordered_reads, ordered_writes);
+    $display("no-fill allocations %0d, %0d over a dirty victim", nofill_allocs, nofill_replaces);
     if (reads_done < 5000 || writes_done < 5000 || outcome_count[SER_MISS_MERGE] == 0 ||
-        outcome_count[SER_BYPASS] == 0 || ordered_reads == 0 || ordered_writes == 0) begin
+        outcome_count[SER_BYPASS] == 0 || ordered_reads == 0 || ordered_writes == 0 ||
+        nofill_replaces == 0) begin
       check_fail("too little traffic or a case never reached");
     end
     if (errors != 0) begin
