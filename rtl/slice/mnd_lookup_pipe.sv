@@ -289,11 +289,12 @@ module mnd_lookup_pipe
 
   assign s3_cap = cap_of(s3_req.stamp.cfg.prot_cap);
 
-  // Slot pool probe for the replay and park markers
-  assign sched.probe_valid = s3_valid & s3_request;
+  // Slot pool probe for the replay and park markers, and for the MSHR
+  // waiters ahead of a request or maintenance visit
+  assign sched.probe_valid = s3_valid & (s3_request | (s3_op == OP_MAINT));
   assign sched.probe_slot = s3_slot;
   assign sched.probe_line = s3_line;
-  assign sched.probe_write = s3_req.write;
+  assign sched.probe_write = s3_request & s3_req.write;
 
   // ==========================================================================
   // S4 conflict check and serialization

@@ -206,7 +206,7 @@ module mnd_lookup_s4
       .selected          (maint_selected),
       .inflight_busy_ways(inflight_busy_ways),
       .hold_full         (maint_hold_full),
-      .mshr_alloc_ok     (mshr_alloc_ok),
+      .mshr_alloc_ok     (mshr_alloc_ok & ~mshr_waiter),
       .replay            (maint_replay),
       .park              (maint_park),
       .park_mshr         (maint_park_mshr),
