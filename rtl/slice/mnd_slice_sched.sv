@@ -642,7 +642,24 @@ module mnd_slice_sched
     end
   end
 
-  // Park reason
+  // Park reason. A maintenance visit parked for an MSHR is a waiter like a
+  // request, so the freed MSHR goes to the oldest of them.
+  logic [INJECT_SLOTS-1:0] inject_mshr_wait_q;
+  logic [INJECT_SLOTS-1:0] inject_parked;
+
+  for (genvar i = 0; i < INJECT_SLOTS; i++) begin : g_inject_park_reason
+    assign inject_parked[i] = (state_q[REQ_SLOTS+i] == SLOT_PARKED) |
+        (state_q[REQ_SLOTS+i] == SLOT_WOKEN) | (state_q[REQ_SLOTS+i] == SLOT_WOKEN_ISSUED);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        inject_mshr_wait_q[i] <= 1'b0;
+      end else if (decide_onehot[REQ_SLOTS+i] && pipe.decide_park) begin
+        inject_mshr_wait_q[i] <= pipe.decide_park_mshr;
+      end
+    end
+  end
+
   for (genvar i = 0; i < REQ_SLOTS; i++) begin : g_park_reason
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -705,6 +722,8 @@ module mnd_slice_sched
   logic [REQ_SLOTS-1:0] probe_older;
   logic [REQ_SLOTS-1:0] probe_same_line;
   logic [REQ_SLOTS-1:0] older_q;
+  logic [INJECT_SLOTS-1:0] probe_older_inject;
+  logic [INJECT_SLOTS-1:0] older_inject_q;
   logic [REQ_SLOTS-1:0] older_same_line_q;
   logic                 probe_valid_q;
   logic                 probe_write_q;
@@ -721,15 +740,27 @@ module mnd_slice_sched
     assign probe_same_line[j] = (req_q[j].line == pipe.probe_line);
   end
 
+  for (genvar j = 0; j < INJECT_SLOTS; j++) begin : g_probe_inject
+    logic [SLOTS-1:0] column_select;
+
+    for (genvar i = 0; i < SLOTS; i++) begin : g_column
+      assign column_select[i] = older[REQ_SLOTS+j][i] & (pipe.probe_slot == SLOT_W'(i));
+    end
+
+    assign probe_older_inject[j] = |column_select;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       probe_valid_q     <= 1'b0;
       older_q           <= '0;
       older_same_line_q <= '0;
+      older_inject_q    <= '0;
     end else begin
       probe_valid_q     <= pipe.probe_valid;
       older_q           <= {REQ_SLOTS{pipe.probe_valid}} & probe_older;
       older_same_line_q <= {REQ_SLOTS{pipe.probe_valid}} & probe_older & probe_same_line;
+      older_inject_q    <= {INJECT_SLOTS{pipe.probe_valid}} & probe_older_inject;
     end
   end
 
@@ -740,7 +771,8 @@ module mnd_slice_sched
 
   assign pipe.replay_marker = |(older_same_line_q & replay_marked);
   assign pipe.park_marker   = |(older_same_line_q & park_marked);
-  assign pipe.mshr_waiter   = |(older_q & park_marked & mshr_wait_q);
+  assign pipe.mshr_waiter   = |(older_q & park_marked & mshr_wait_q) |
+      |(older_inject_q & inject_parked & inject_mshr_wait_q);
 
   // ==========================================================================
   // Write data
