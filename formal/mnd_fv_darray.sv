@@ -12,6 +12,7 @@ module mnd_fv_darray
     parameter bit          CHECK_DONE      = 1,
     parameter bit          CHECK_MISS      = 1,
     parameter bit          CHECK_RELEASE   = 1,
+    parameter bit          CHECK_NOFILL    = 0,
     parameter bit          NARROW_TRAFFIC  = 0
 ) (
     input logic             clk,
@@ -23,6 +24,14 @@ module mnd_fv_darray
 );
 
   localparam int unsigned INFLIGHT_ENTRIES = 8;
+  // Miss-path and replace kinds of the array's bank_op_e
+  localparam logic [2:0] KIND_FILL = 3'd4;
+  localparam logic [2:0] KIND_VICTIM = 3'd5;
+  localparam logic [2:0] KIND_REPLACE = 3'd6;
+  // Pair and bank row of a way
+  localparam int unsigned ROW_W = 1 + $clog2(NUM_SETS * NUM_WAYS / 2);
+  localparam int unsigned WAY_BITS = $clog2(NUM_WAYS);
+  localparam int unsigned SET_BITS = $clog2(NUM_SETS);
 
   // ==========================================================================
   // Unit under proof
@@ -112,6 +121,63 @@ module mnd_fv_darray
     end
   end
 
+  // A replace is the whole-line write of a no-fill allocation. Its way is in
+  // the in-flight table and not pending, so the victim rule keeps miss-path
+  // operations off its row (proved by victim) until the write is done.
+  logic [ROW_W-1:0] hit_row;
+  logic [ROW_W-1:0] miss_row;
+  logic             hit_nofill;
+
+  function automatic logic [ROW_W-1:0] row_of(input logic [SET_W-1:0] set,
+                                               input logic [WAY_W-1:0] way);
+    return {set[0], (ROW_W - 1)'((32'(set[SET_BITS-1:0]) >> 1 << WAY_BITS) |
+                                 32'(way[WAY_BITS-1:0]))};
+  endfunction
+
+  assign hit_row  = row_of(hit.set, hit.way);
+  assign miss_row = row_of(miss.set, miss.way);
+  assign hit_nofill = hit.write & ~hit.scrub & (&hit.wdata.be);
+
+  // Bank accesses of each pair in their issue cycle
+  logic [1:0]                               issue_read;
+  logic [1:0]                               issue_write;
+  logic [1:0]                               issue_replace;
+  logic [1:0]                               issue_miss;
+  logic [1:0][ROW_W-1:0]                    issue_row;
+  logic [1:0][$clog2(INFLIGHT_ENTRIES)-1:0] issue_inflight;
+
+  for (genvar p = 0; p < 2; p++) begin : g_issue
+    assign issue_read[p]     = |(u_darray.bank_enable[p] & ~u_darray.bank_write[p]);
+    assign issue_write[p]    = |u_darray.bank_write[p];
+    assign issue_replace[p]  = (u_darray.iss_kind_q[p] == KIND_REPLACE);
+    assign issue_miss[p]     = u_darray.iss_kind_q[p] inside {KIND_FILL, KIND_VICTIM};
+    assign issue_row[p]      = {1'(p), (ROW_W - 1)'(u_darray.iss_q[p].row)};
+    assign issue_inflight[p] = u_darray.iss_q[p].inflight;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assume (!hit_valid || !hit.replace || hit_nofill);
+    end
+  end
+
+  if (CHECK_NOFILL) begin : g_nofill_traffic
+    always_comb begin
+      if (rst_n) begin
+        assume (!hit_valid || (32'(hit.set) < NUM_SETS && 32'(hit.way) < NUM_WAYS));
+        assume (!miss_valid || (32'(miss.set) < NUM_SETS && 32'(miss.way) < NUM_WAYS));
+        assume (!hit_valid || !hit_nofill || !miss_valid || miss_row != hit_row);
+        for (int p = 0; p < 2; p++) begin
+          assume (!hit_valid || !hit_nofill || !issue_miss[p] || issue_row[p] != hit_row);
+        end
+        for (int entry = 0; entry < INFLIGHT_ENTRIES; entry++) begin
+          assume (!miss_valid || !u_props.nofill_owed_q[entry] ||
+                  u_props.nofill_row_q[entry] != miss_row);
+        end
+      end
+    end
+  end
+
   // Narrow traffic: hits only, each a full-line write or a one-beat read. The
   // in-flight table picks its lowest free entry in
   // S4, a cycle before the hit reaches the array, when an entry released in
@@ -196,10 +262,11 @@ module mnd_fv_darray
     // Issue and return stages
     for (genvar p = 0; p < 2; p++) begin : g_stage_place
       assign place_valid[QUEUE_ROWS+1+p] = u_darray.iss_kind_q[p] inside {
-        KIND_HIT_READ, KIND_HIT_WRITE, KIND_MERGE_WRITE};
+        KIND_HIT_READ, KIND_HIT_WRITE, KIND_MERGE_WRITE, KIND_REPLACE};
       assign place_entry[QUEUE_ROWS+1+p] = u_darray.iss_q[p].inflight;
       // A store that wrote without reading was released at issue
       assign place_valid[QUEUE_ROWS+3+p] = (u_darray.ret_kind_q[p] == KIND_HIT_READ) ||
+          (u_darray.ret_kind_q[p] == KIND_REPLACE) ||
           ((u_darray.ret_kind_q[p] == KIND_HIT_WRITE) &&
            (|u_darray.ret_q[p].read_bank || |u_darray.ret_q[p].merge_bank));
       assign place_entry[QUEUE_ROWS+3+p] = u_darray.ret_q[p].inflight;
@@ -234,7 +301,9 @@ module mnd_fv_darray
       .CHECK_DONE     (CHECK_DONE),
       .CHECK_MISS     (CHECK_MISS),
       .CHECK_RELEASE  (CHECK_RELEASE),
-      .MISS_WAIT_LIMIT(MISS_WAIT_LIMIT)
+      .CHECK_NOFILL   (CHECK_NOFILL),
+      .MISS_WAIT_LIMIT(MISS_WAIT_LIMIT),
+      .ROW_W          (ROW_W)
   ) u_props (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -245,7 +314,14 @@ module mnd_fv_darray
       .miss_valid     (miss_valid),
       .miss_ready     (darray.miss_ready),
       .arbiter_wait   (u_darray.miss_wait_q),
-      .release_pending(u_darray.done_pending_q)
+      .release_pending(u_darray.done_pending_q),
+      .hit_nofill     (hit_nofill),
+      .hit_row        (hit_row),
+      .issue_read     (issue_read),
+      .issue_write    (issue_write),
+      .issue_replace  (issue_replace),
+      .issue_row      (issue_row),
+      .issue_inflight (issue_inflight)
   );
 
 endmodule

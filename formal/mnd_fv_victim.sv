@@ -43,6 +43,7 @@ module mnd_fv_victim
   logic                               park;
   logic                               park_mshr;
   logic                               hit;
+  logic                               nofill;
   mnd_ser_outcome_e                   outcome;
   logic             [      WAY_W-1:0] way;
   logic                               line_dirty;
@@ -105,6 +106,7 @@ module mnd_fv_victim
       .park               (park),
       .park_mshr          (park_mshr),
       .hit                (hit),
+      .nofill             (nofill),
       .outcome            (outcome),
       .way                (way),
       .line_dirty         (line_dirty),
@@ -173,6 +175,7 @@ module mnd_fv_victim
       .stash             (req.stash & req.stamp.cfg.stash_en),
       .prot_cap          (req.stamp.cfg.prot_cap),
       .match             (match),
+      .full              (req.full),
       .inject_fixup      (inject.fixup),
       .inject_way        (inject.way),
       .merged_reads      (inject.merged_reads),
@@ -182,6 +185,9 @@ module mnd_fv_victim
       .way               (way),
       .next_tags         (next_tags),
       .next_states       (next_states),
+      .inflight_full     (inflight_full),
+      .mshr_cmd_valid    (mshr_cmd_valid),
+      .mshr_cmd          (mshr_cmd),
       .select_candidates (u_s4.u_victim.candidates),
       .select_valid      (u_s4.u_victim.valid),
       .select_rrpv       (u_s4.u_victim.rrpv),

@@ -22,6 +22,7 @@ module mnd_fv_victim_props
     input logic                           stash,
     input logic       [   PROT_CAP_W-1:0] prot_cap,
     input logic       [     NUM_WAYS-1:0] match,
+    input logic                           full,
     input mnd_fixup_e                     inject_fixup,
     input logic       [        WAY_W-1:0] inject_way,
     input logic       [MERGE_COUNT_W-1:0] merged_reads,
@@ -33,6 +34,11 @@ module mnd_fv_victim_props
     input logic             [   WAY_W-1:0] way,
     input mnd_tag_t         [NUM_WAYS-1:0] next_tags,
     input mnd_state_t       [NUM_WAYS-1:0] next_states,
+
+    // Dispatch of the operation
+    input logic          inflight_full,
+    input logic          mshr_cmd_valid,
+    input mnd_mshr_cmd_e mshr_cmd,
 
     // Victim select unit
     input logic [NUM_WAYS-1:0]             select_candidates,
@@ -161,6 +167,33 @@ module mnd_fv_victim_props
   always_comb begin
     if (stash_go) begin
       a_cap_kept : assert (held_after_count <= cap || held_after_count <= held_before_count);
+    end
+  end
+
+  // ==========================================================================
+  // Allocation without a fill
+  // ==========================================================================
+  // A whole-line write that allocates leaves its way valid, dirty and not
+  // pending, takes an in-flight entry, and takes an MSHR only to write a
+  // dirty victim back. Every other allocation leaves its way pending.
+  logic nofill;
+  logic victim_dirty;
+
+  assign nofill       = allocate & write & full;
+  assign victim_dirty = tags[way].valid & tags[way].dirty;
+
+  always_comb begin
+    if (allocate && nofill) begin
+      a_nofill_settled :
+      assert (next_tags[way].valid && next_tags[way].dirty && !next_states[way].pending);
+    end
+    if (allocate && !nofill) begin
+      a_fill_pending : assert (next_states[way].pending);
+    end
+    if (go && nofill) begin
+      a_nofill_entry : assert (!inflight_full);
+      a_nofill_writeback : assert (mshr_cmd_valid == victim_dirty);
+      a_nofill_writeback_kind : assert (!mshr_cmd_valid || mshr_cmd == MSHR_WRITEBACK);
     end
   end
 

@@ -26,6 +26,7 @@ module mnd_chk_formal_victim
     input logic                           stash,
     input logic       [   PROT_CAP_W-1:0] prot_cap,
     input logic       [     NUM_WAYS-1:0] match,
+    input logic                           full,
     input mnd_fixup_e                     inject_fixup,
     input logic       [        WAY_W-1:0] inject_way,
     input logic       [MERGE_COUNT_W-1:0] merged_reads,
@@ -37,6 +38,11 @@ module mnd_chk_formal_victim
     input logic             [   WAY_W-1:0] way,
     input mnd_tag_t         [NUM_WAYS-1:0] next_tags,
     input mnd_state_t       [NUM_WAYS-1:0] next_states,
+
+    // Dispatch of the operation
+    input logic          inflight_full,
+    input logic          mshr_cmd_valid,
+    input mnd_mshr_cmd_e mshr_cmd,
 
     // Victim select unit
     input logic [NUM_WAYS-1:0]             select_candidates,
@@ -180,6 +186,38 @@ module mnd_chk_formal_victim
 
   c_foreign_read :
   cover property (@(posedge clk) disable iff (!rst_n) |foreign_read);
+
+  // ==========================================================================
+  // Allocation without a fill
+  // ==========================================================================
+  // A whole-line write that allocates leaves its way valid, dirty and not
+  // pending, takes an in-flight entry, and takes an MSHR only to write a
+  // dirty victim back. Every other allocation leaves its way pending.
+  logic nofill;
+  logic victim_dirty;
+
+  assign nofill       = allocate & write & full;
+  assign victim_dirty = tags[way].valid & tags[way].dirty;
+
+  a_nofill_settled :
+  assert property (@(posedge clk) disable iff (reset)
+      nofill |-> next_tags[way].valid && next_tags[way].dirty && !next_states[way].pending)
+  else $error("way %0d allocated without a fill is not left valid, dirty and settled", way);
+
+  a_fill_pending :
+  assert property (@(posedge clk) disable iff (reset)
+      allocate && !nofill |-> next_states[way].pending)
+  else $error("way %0d allocated for a fill is not pending", way);
+
+  a_nofill_entry :
+  assert property (@(posedge clk) disable iff (reset) go && nofill |-> !inflight_full)
+  else $error("no-fill allocation serialized with the in-flight table full");
+
+  a_nofill_writeback :
+  assert property (@(posedge clk) disable iff (reset)
+      go && nofill |-> mshr_cmd_valid == victim_dirty &&
+                       (!mshr_cmd_valid || mshr_cmd == MSHR_WRITEBACK))
+  else $error("no-fill allocation's MSHR command does not follow its victim");
 
   // ==========================================================================
   // Victim select rules

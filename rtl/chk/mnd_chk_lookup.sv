@@ -23,6 +23,7 @@ module mnd_chk_lookup
     input logic                                                     s4_nofill,
     input mnd_ser_outcome_e                                         s4_outcome,
     input logic             [           WAY_W-1:0]                  s4_way,
+    input logic             [           SET_W-1:0]                  s4_set,
     input logic             [        NUM_WAYS-1:0]                  s4_match,
     input mnd_tag_t         [        NUM_WAYS-1:0]                  s4_tags,
     input mnd_state_t       [        NUM_WAYS-1:0]                  s4_states,
@@ -46,6 +47,10 @@ module mnd_chk_lookup
     input logic                                                     wack_valid,
     input logic                                                     wack_ready,
     input logic                                                     hit_valid,
+    input logic                                                     hit_nofill,
+    input logic             [      INFLIGHT_W-1:0]                  hit_inflight,
+    input logic             [           SET_W-1:0]                  hit_set,
+    input logic             [           WAY_W-1:0]                  hit_way,
     input logic                                                     cmd_valid,
     input logic                                                     tag_write,
     input logic                                                     init_done
@@ -143,6 +148,62 @@ module mnd_chk_lookup
   assert property (@(posedge clk) disable iff (reset)
       s4_go && s4_nofill |-> allocate && inflight_alloc)
   else $error("no-fill allocation that is no allocation or takes no in-flight entry");
+
+  // ==========================================================================
+  // No-fill allocations in flight
+  // ==========================================================================
+  // From S5 until the array releases the entry, which it does only after
+  // the line's write (data array checker), the way is no victim and no other
+  // operation of the pipeline reaches it.
+  logic [INFLIGHT_ENTRIES-1:0] nofill_q;
+  logic [           SET_W-1:0] nofill_set_q[INFLIGHT_ENTRIES];
+  logic [           WAY_W-1:0] nofill_way_q[INFLIGHT_ENTRIES];
+  logic                        nofill_victim;
+  logic                        nofill_overtaken;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      nofill_q <= '0;
+    end else begin
+      for (int entry = 0; entry < INFLIGHT_ENTRIES; entry++) begin
+        if (hit_valid && hit_inflight == INFLIGHT_W'(entry)) begin
+          nofill_q[entry] <= hit_nofill;
+        end else if (release_valid && release_index == INFLIGHT_W'(entry)) begin
+          nofill_q[entry] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hit_valid) begin
+      nofill_set_q[hit_inflight] <= hit_set;
+      nofill_way_q[hit_inflight] <= hit_way;
+    end
+  end
+
+  always_comb begin
+    nofill_victim    = 1'b0;
+    nofill_overtaken = 1'b0;
+    for (int entry = 0; entry < INFLIGHT_ENTRIES; entry++) begin
+      if (nofill_q[entry] && allocate && s4_set == nofill_set_q[entry] &&
+          s4_way == nofill_way_q[entry]) begin
+        nofill_victim = 1'b1;
+      end
+      if (nofill_q[entry] && hit_valid && hit_set == nofill_set_q[entry] &&
+          hit_way == nofill_way_q[entry]) begin
+        nofill_overtaken = 1'b1;
+      end
+    end
+  end
+
+  a_nofill_not_victim :
+  assert property (@(posedge clk) disable iff (reset) !nofill_victim)
+  else $error("set %0d way %0d chosen as victim before its no-fill write", s4_set, s4_way);
+
+  a_nofill_not_overtaken :
+  assert property (@(posedge clk) disable iff (reset) !nofill_overtaken)
+  else $error("set %0d way %0d sent to the array ahead of its no-fill write", hit_set, hit_way);
 
   // ==========================================================================
   // In-flight table

@@ -101,6 +101,7 @@ bind mnd_lookup_pipe mnd_chk_formal_victim #(
     .stash             (s4_req.stash & s4_req.stamp.cfg.stash_en),
     .prot_cap          (s4_req.stamp.cfg.prot_cap),
     .match             (s4_match),
+    .full              (s4_req.full),
     .inject_fixup      (s4_inject.fixup),
     .inject_way        (s4_inject.way),
     .merged_reads      (s4_inject.merged_reads),
@@ -110,6 +111,9 @@ bind mnd_lookup_pipe mnd_chk_formal_victim #(
     .way               (s4_way),
     .next_tags         (s4_next_tags),
     .next_states       (s4_next_states),
+    .inflight_full     (inflight_full),
+    .mshr_cmd_valid    (s4_cmd_valid),
+    .mshr_cmd          (s4_cmd),
     .select_candidates (u_s4.u_victim.candidates),
     .select_valid      (u_s4.u_victim.valid),
     .select_rrpv       (u_s4.u_victim.rrpv),
@@ -134,5 +138,14 @@ bind mnd_data_array mnd_chk_formal_darray #(
     .refetch_inflight(INFLIGHT_W'(refetch_request_q.mshr)),
     .miss_valid      (darray.miss_valid),
     .miss_ready      (darray.miss_ready),
-    .release_pending (done_pending_q)
+    .release_pending (done_pending_q),
+    .hit_nofill      (darray.hit.write & ~darray.hit.scrub & (&darray.hit.wdata.be)),
+    .hit_set         (darray.hit.set),
+    .hit_way         (darray.hit.way),
+    .issue_read      ({|(bank_enable[1] & ~bank_write[1]), |(bank_enable[0] & ~bank_write[0])}),
+    .issue_write     ({|bank_write[1], |bank_write[0]}),
+    .issue_replace   ({iss_kind_q[1] == BANK_REPLACE, iss_kind_q[0] == BANK_REPLACE}),
+    .issue_set       ({iss_q[1].set, iss_q[0].set}),
+    .issue_way       ({iss_q[1].way, iss_q[0].way}),
+    .issue_inflight  ({iss_q[1].inflight, iss_q[0].inflight})
 );

@@ -120,6 +120,7 @@ bind mnd_lookup_pipe mnd_chk_lookup #(
     .s4_nofill     (s4_nofill),
     .s4_outcome    (s4_outcome),
     .s4_way        (s4_way),
+    .s4_set        (s4_set),
     .s4_match      (s4_match),
     .s4_tags       (s4_tags),
     .s4_states     (s4_states),
@@ -141,6 +142,10 @@ bind mnd_lookup_pipe mnd_chk_lookup #(
     .wack_valid    (wack.valid),
     .wack_ready    (wack.ready),
     .hit_valid     (darray.hit_valid),
+    .hit_nofill    (s5_nofill),
+    .hit_inflight  (darray.hit.inflight),
+    .hit_set       (darray.hit.set),
+    .hit_way       (darray.hit.way),
     .cmd_valid     (mshr.cmd_valid),
     .tag_write     (s5_valid),
     .init_done     (init_done)
