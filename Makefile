@@ -106,7 +106,7 @@ coverage:
 # SymbiYosys proofs of the miss path, victim choice and data-array bounds,
 # longest first, so make -j starts it at once.  Every proof of formal/ must be
 # listed, so none is left out unnoticed.
-FORMAL_PROOFS  := drelease dmiss dhit ddone mshr order answers victim
+FORMAL_PROOFS  := drelease dmiss dhit ddone dnofill mshr order answers victim
 FORMAL_TIMEOUT ?= 3600
 FORMAL_FILES   := $(basename $(notdir $(wildcard formal/*.sby)))
 
