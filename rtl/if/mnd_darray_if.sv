@@ -26,16 +26,27 @@ interface mnd_darray_if;
   logic             victim_valid;
   mnd_victim_t      victim;
 
+  // Bytes of a store turned into a refetch, read by its fix-up in S4 and
+  // released when the fix-up leaves S5
+  logic [2:0]       store_index;
+  mnd_wdata_t       store_bytes;
+  logic             store_release_valid;
+  logic [2:0]       store_release_index;
+
   modport array(
       input hit_valid, input hit,
       output done_valid, output done_inflight,
       input miss_valid, input miss, output miss_ready,
       output fill_done, output fill_done_mshr,
-      output victim_valid, output victim
+      output victim_valid, output victim,
+      input store_index, output store_bytes,
+      input store_release_valid, input store_release_index
   );
   modport pipe(
       output hit_valid, output hit, input done_valid, input done_inflight,
-      input victim_valid, input victim
+      input victim_valid, input victim,
+      output store_index, input store_bytes,
+      output store_release_valid, output store_release_index
   );
   modport missq(
       output miss_valid, output miss, input miss_ready,
@@ -46,6 +57,8 @@ interface mnd_darray_if;
       input hit_valid, input hit, input done_valid, input done_inflight,
       input miss_valid, input miss, input miss_ready,
       input fill_done, input fill_done_mshr,
-      input victim_valid, input victim
+      input victim_valid, input victim,
+      input store_index, input store_bytes,
+      input store_release_valid, input store_release_index
   );
 endinterface

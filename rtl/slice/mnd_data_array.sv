@@ -9,7 +9,8 @@ module mnd_data_array
     parameter int unsigned NUM_WAYS          = DEF_WAYS,
     parameter int unsigned HIT_QUEUE_DEPTH   = 8,
     parameter int unsigned MISS_WAIT_LIMIT   = 8,
-    parameter int unsigned SCRUB_QUEUE_DEPTH = 4
+    parameter int unsigned SCRUB_QUEUE_DEPTH = 4,
+    parameter int unsigned STORE_ROWS        = 2
 ) (
     input  logic                     clk,
     input  logic                     rst_n,
@@ -158,8 +159,14 @@ module mnd_data_array
   assign victim_clash = hit_candidate.replace & ~darray.miss.fill;
   assign miss_blocked = ((miss_pair == hit_pair) | victim_clash) & ~merge_due[miss_pair];
 
+  // A store that checks a clean line keeps its bytes in a store row until
+  // it is known not to refetch, so it waits while every row is taken
+  logic hit_checked;
+  logic store_row_free;
+
   assign hit_go = hit_candidate_valid & ~merge_due[hit_pair] &
-      (hit_candidate.write | ~read_block_q) & ~(darray.miss_valid & miss_urgent & miss_blocked);
+      (hit_candidate.write | ~read_block_q) & ~(darray.miss_valid & miss_urgent & miss_blocked) &
+      (~hit_checked | store_row_free);
 
   assign miss_go = darray.miss_valid & ~merge_due[miss_pair] &
       ~(hit_go & ((hit_pair == miss_pair) | victim_clash));
@@ -249,6 +256,9 @@ module mnd_data_array
       miss_op.read_bank = '1;
     end
   end
+
+  assign hit_checked = hit_candidate.write & ~hit_candidate.scrub & ~hit_candidate.replace &
+      ~hit_candidate.dirty & |hit_op.read_bank;
 
   for (genvar p = 0; p < PAIRS; p++) begin : g_issue
     always_comb begin
@@ -581,6 +591,75 @@ module mnd_data_array
       .full      (scrub_full)
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  // ==========================================================================
+  // Store rows
+  // ==========================================================================
+  // A row is taken when a checking store issues. It frees when the store's
+  // check read returns without an uncorrectable word, or, for a refetch, when
+  // the fix-up has taken the bytes past S5. A refetch holds its in-flight
+  // entry as long as its row, so the entry names the row.
+  localparam int unsigned STORE_ROW_W = (STORE_ROWS > 1) ? $clog2(STORE_ROWS) : 1;
+
+  logic       [     STORE_ROWS-1:0] store_busy_q;
+  logic       [     INFLIGHT_W-1:0] store_entry_q [STORE_ROWS];
+  mnd_wdata_t                       store_bytes_q [STORE_ROWS];
+  logic       [     STORE_ROWS-1:0] store_free_onehot;
+  logic       [    STORE_ROW_W-1:0] store_free_index;
+  logic       [          PAIRS-1:0] store_checked;
+  logic       [     STORE_ROWS-1:0] store_done;
+
+  mnd_prio_enc #(
+      .N(STORE_ROWS)
+  ) u_store_free (
+      .bits  (~store_busy_q),
+      .onehot(store_free_onehot),
+      .index (store_free_index),
+      .valid (store_row_free)
+  );
+
+  for (genvar p = 0; p < PAIRS; p++) begin : g_store_checked
+    assign store_checked[p] = (ret_kind_q[p] == BANK_HIT_WRITE) & ~ret_q[p].scrub &
+        ~ret_q[p].dirty & |ret_q[p].read_bank;
+  end
+
+  always_comb begin
+    for (int row = 0; row < STORE_ROWS; row++) begin
+      store_done[row] = store_busy_q[row] &
+          (darray.store_release_valid & (darray.store_release_index == store_entry_q[row]));
+      for (int p = 0; p < PAIRS; p++) begin
+        if (store_busy_q[row] && store_checked[p] && !store_refetch[p] &&
+            ret_q[p].inflight == store_entry_q[row]) begin
+          store_done[row] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      store_busy_q <= '0;
+    end else begin
+      store_busy_q <= (store_busy_q & ~store_done) |
+          ((hit_go & hit_checked) ? store_free_onehot : '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hit_go && hit_checked) begin
+      store_entry_q[store_free_index] <= hit_candidate.inflight;
+      store_bytes_q[store_free_index] <= hit_candidate.wdata;
+    end
+  end
+
+  always_comb begin
+    darray.store_bytes = '0;
+    for (int row = 0; row < STORE_ROWS; row++) begin
+      if (store_busy_q[row] && store_entry_q[row] == darray.store_index) begin
+        darray.store_bytes = store_bytes_q[row];
+      end
+    end
+  end
 
   // ==========================================================================
   // Refetch fix-ups

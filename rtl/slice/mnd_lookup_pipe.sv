@@ -644,17 +644,22 @@ module mnd_lookup_pipe
   mnd_refetch_targets #(
       .ENTRIES(INFLIGHT_ENTRIES)
   ) u_refetch_targets (
-      .clk          (clk),
-      .hit_valid    (s5_hit),
-      .hit_index    (s5_inflight),
-      .hit_req      (s5_req),
-      .hit_store    (s5_req.write & ~s5_req.full & ~s5_scrub & ~s5_line_dirty),
-      .hit_wdata    (sched.wdata),
-      .fixup_valid  (s4_valid & s4_refetch),
-      .fixup        (s4_inject),
-      .refetch_req  (s4_refetch_req),
-      .refetch_wdata(s5_refetch_wdata)
+      .clk        (clk),
+      .hit_valid  (s5_hit),
+      .hit_index  (s5_inflight),
+      .hit_req    (s5_req),
+      .fixup      (s4_inject),
+      .refetch_req(s4_refetch_req)
   );
+
+  // A refetched store's bytes wait in the data array's store rows
+  assign darray.store_index = s4_refetch_index;
+  assign darray.store_release_valid = s5_refetch & s5_req.write;
+  assign darray.store_release_index = s5_refetch_index;
+
+  always_ff @(posedge clk) begin
+    s5_refetch_wdata <= darray.store_bytes;
+  end
 
   // Data errors of a hit count for the owner of the line
   always_comb begin

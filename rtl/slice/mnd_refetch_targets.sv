@@ -15,16 +15,11 @@ module mnd_refetch_targets
     /* verilator lint_off UNUSEDSIGNAL */
     input  mnd_req_t                  hit_req,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                      hit_store,
-    input  mnd_wdata_t                hit_wdata,
     // Refetch fix-up in S4
-    input  logic                      fixup_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     input  mnd_inject_t               fixup,
     /* verilator lint_on UNUSEDSIGNAL */
-    output mnd_req_t                  refetch_req,
-    // Bytes of a refetched store, in S5
-    output mnd_wdata_t                refetch_wdata
+    output mnd_req_t                  refetch_req
 );
 
   // ==========================================================================
@@ -61,24 +56,5 @@ module mnd_refetch_targets
     refetch_req.axi_id     = axi_id_q[fixup_index];
     refetch_req.stamp.part = fixup.part;
   end
-
-  // ==========================================================================
-  // Store bytes
-  // ==========================================================================
-  // Only a partial store of a clean line can turn into a refetch, so only
-  // such a store writes its bytes here. They are read with the fix-up in S4
-  // and go to the MSHR command in S5, as a request's bytes do.
-  mnd_ram_1r1w #(
-      .DEPTH(ENTRIES),
-      .WIDTH($bits(mnd_wdata_t))
-  ) u_store_data (
-      .clk  (clk),
-      .ren  (fixup_valid & fixup.dirty),
-      .raddr(fixup_index),
-      .rdata(refetch_wdata),
-      .wen  (hit_valid & hit_store),
-      .waddr(hit_index),
-      .wdata(hit_wdata)
-  );
 
 endmodule

@@ -61,6 +61,7 @@ module tb_mnd_data_array;
     int unsigned way;
     int unsigned entry;
     bit          store;
+    mnd_wdata_t  bytes;
   } refetch_expect_t;
 
   refetch_expect_t refetch_queue     [$];
@@ -68,6 +69,11 @@ module tb_mnd_data_array;
 
   // Hits issued while poison_next is set carry the poisoned flag
   bit              poison_next;
+
+  // Hits issued while replace_next is set are no-fill allocations over a
+  // dirty victim, which is read out before the new line is written
+  bit              replace_next;
+  int unsigned     replaces_checked;
 
   // Scrub requests are taken at once unless a step holds them back
   mnd_inject_t     scrub_log         [$];
@@ -231,6 +237,8 @@ module tb_mnd_data_array;
   initial begin
     darray.hit_valid  = 1'b0;
     darray.hit        = '0;
+    darray.store_release_valid = 1'b0;
+    darray.store_release_index = '0;
     darray.miss_valid = 1'b0;
     darray.miss       = '0;
   end
@@ -295,6 +303,25 @@ module tb_mnd_data_array;
     hit.poisoned         = poison_next & ~write;
     next_tag++;
 
+    if (replace_next) begin
+      victim_expect_t expect_victim;
+      expect_victim.mshr          = MSHR_W'(next_mshr);
+      expect_victim.data          = model_data[key];
+      expect_victim.corrected     = 1'b0;
+      expect_victim.uncorrectable = 1'b0;
+      expect_victim.key           = key;
+      for (int w = 0; w < BEATS * WORDS_PER_BEAT; w++) begin
+        expect_victim.word_unknown[w] = (model_error[key][w] == ERROR_DOUBLE);
+        if (model_error[key][w] == ERROR_SINGLE) expect_victim.corrected = 1'b1;
+        if (model_error[key][w] == ERROR_DOUBLE) expect_victim.uncorrectable = 1'b1;
+      end
+      victim_queue.push_back(expect_victim);
+      hit.replace = 1'b1;
+      hit.mshr    = MSHR_W'(next_mshr);
+      next_mshr   = (next_mshr + 1) % MAX_MSHRS;
+      replaces_checked++;
+    end
+
     if (write) begin
       logic [LINE_BE_W-1:0] whole_beats;
       bit                   refetch;
@@ -314,7 +341,8 @@ module tb_mnd_data_array;
       end
       if (refetch) begin
         model_write(key, data, be & whole_beats);
-        refetch_queue.push_back('{set: set, way: way, entry: entry, store: 1'b1});
+        refetch_queue.push_back('{set: set, way: way, entry: entry, store: 1'b1,
+                                  bytes: '{data: data, be: be}});
       end else begin
         model_write(key, data, be);
       end
@@ -336,7 +364,7 @@ module tb_mnd_data_array;
       // A clean line with an uncorrectable word in a requested beat is
       // refetched instead of answered
       if (expect_read.resp == RESP_SLVERR && !dirty && !hit.poisoned) begin
-        refetch_queue.push_back('{set: set, way: way, entry: entry, store: 1'b0});
+        refetch_queue.push_back('{set: set, way: way, entry: entry, store: 1'b0, bytes: '0});
       end else begin
         read_queue.push_back(expect_read);
       end
@@ -445,6 +473,37 @@ module tb_mnd_data_array;
     end
   endtask
 
+  // No-fill allocations over dirty victims, back to back and beside reads,
+  // one over a victim with a corrected word; each line reads back new
+  task automatic replaces();
+    int unsigned key;
+    key = line_key(5, 6);
+    flip_word_bit(5, 6, 3, 17);
+    model_error[key][3] = ERROR_SINGLE;
+    replace_next = 1'b1;
+    issue_hit(1'b1, 5, 6, 2'b11, random_line(), '1, 1'b1);
+    issue_hit(1'b1, 7, 6, 2'b11, random_line(), '1, 1'b1);
+    issue_hit(1'b1, 2, 1, 2'b11, random_line(), '1, 1'b1);
+    replace_next = 1'b0;
+    issue_hit(1'b0, 3, 1, 2'b11, '0, '0, 1'b1);
+    replace_next = 1'b1;
+    issue_hit(1'b1, 0, 9, 2'b11, random_line(), '1, 1'b1);
+    replace_next = 1'b0;
+    wait_idle();
+    issue_hit(1'b0, 5, 6, 2'b11, '0, '0, 1'b1);
+    issue_hit(1'b0, 7, 6, 2'b01, '0, '0, 1'b1);
+    issue_hit(1'b0, 2, 1, 2'b10, '0, '0, 1'b1);
+    issue_hit(1'b0, 0, 9, 2'b11, '0, '0, 1'b1);
+    wait_idle();
+    if (replaces_checked != 4 || err_log.size() != 0) begin
+      $error("%0d replaces with %0d error events, expected 4 and none", replaces_checked,
+             err_log.size());
+      errors++;
+    end
+    err_log.delete();
+    scrub_log.delete();
+  endtask
+
   task automatic wait_idle();
     int unsigned guard;
     guard = 0;
@@ -464,11 +523,25 @@ module tb_mnd_data_array;
     repeat (2) @(posedge clk);
   endtask
 
-  // Refetch fix-ups
-  assign fixup.ready = 1'b1;
+  // Refetch fix-ups. A store's fix-up reads its bytes from the store rows
+  // and releases the row, as S4 and S5 do.
+  bit fixup_hold;
+
+  assign fixup.ready = ~fixup_hold;
+  assign darray.store_index = fixup.op.mshr[2:0];
+  int unsigned store_bytes_checked;
 
   always @(posedge clk) begin
-    if (rst_n && fixup.valid) begin
+    if (rst_n && fixup.valid && fixup.ready && fixup.op.dirty) begin
+      darray.store_release_index <= fixup.op.mshr[2:0];
+      darray.store_release_valid <= 1'b1;
+    end else begin
+      darray.store_release_valid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && fixup.valid && fixup.ready) begin
       refetch_expect_t expected;
       if (refetch_queue.size() == 0) begin
         $error("refetch fix-up %p with none expected", fixup.op);
@@ -488,6 +561,15 @@ module tb_mnd_data_array;
         if (!inflight_busy[expected.entry]) begin
           $error("refetch of in-flight entry %0d that is not in use", expected.entry);
           errors++;
+        end
+        if (expected.store) begin
+          if (darray.store_bytes !== expected.bytes) begin
+            $error("refetched store on entry %0d: bytes %h/%h, expected %h/%h", expected.entry,
+                   darray.store_bytes.data, darray.store_bytes.be, expected.bytes.data,
+                   expected.bytes.be);
+            errors++;
+          end
+          store_bytes_checked++;
         end
         inflight_busy[expected.entry] = 1'b0;
         line_busy[inflight_key[expected.entry]] = 1'b0;
@@ -932,6 +1014,43 @@ module tb_mnd_data_array;
       $error("%0d refetches seen after the stores, expected 6", refetches_checked);
       errors++;
     end
+    if (store_bytes_checked != 4) begin
+      $error("%0d refetched stores had their bytes checked, expected 4", store_bytes_checked);
+      errors++;
+    end
+
+    // Two refetched stores whose fix-ups wait hold both store rows, so a
+    // third store to a clean line waits at the head of the hit queue, and a
+    // read behind it waits too, until a fix-up takes its row
+    key = line_key(4, 11);
+    flip_word_bit(4, 11, 6, 2);
+    flip_word_bit(4, 11, 6, 70);
+    model_error[key][6] = ERROR_DOUBLE;
+    key = line_key(6, 12);
+    flip_word_bit(6, 12, 5, 3);
+    flip_word_bit(6, 12, 5, 71);
+    model_error[key][5] = ERROR_DOUBLE;
+    err_log.delete();
+    @(negedge clk) fixup_hold = 1'b1;
+    issue_hit(1'b1, 4, 11, 2'b10, random_line(), LINE_BE_W'(64'h0F) << 32, 1'b0);
+    issue_hit(1'b1, 6, 12, 2'b10, random_line(), LINE_BE_W'(64'hF0) << 32, 1'b0);
+    issue_hit(1'b1, 2, 3, 2'b01, random_line(), LINE_BE_W'(64'h0F), 1'b0);
+    issue_hit(1'b0, 3, 5, 2'b11, '0, '0, 1'b1);
+    repeat (30) @(posedge clk);
+    if (inflight_busy.sum() with (int'(item)) != 4 || read_queue.size() != 1) begin
+      $error("stores and read behind full store rows: %0d entries held, %0d reads open",
+             inflight_busy.sum() with (int'(item)), read_queue.size());
+      errors++;
+    end
+    @(negedge clk) fixup_hold = 1'b0;
+    wait_idle();
+    if (refetches_checked != 8 || store_bytes_checked != 6) begin
+      $error("%0d refetches and %0d store bytes checked after the held rows, expected 8 and 6",
+             refetches_checked, store_bytes_checked);
+      errors++;
+    end
+    err_log.delete();
+    scrub_log.delete();
     issue_hit(1'b0, 4, 11, 2'b11, '0, '0, 1'b1);
     wait_idle();
     err_log.delete();
@@ -1082,6 +1201,8 @@ module tb_mnd_data_array;
     next_mshr = 0;
     reads_checked = 0;
     victims_checked = 0;
+    replaces_checked = 0;
+    replace_next = 1'b0;
     fills_checked = 0;
     max_miss_wait = 0;
     expect_beat_one = 1'b0;
@@ -1099,6 +1220,7 @@ module tb_mnd_data_array;
     bank_conflicts();
     ecc_errors();
     scrubs();
+    replaces();
     miss_under_load();
     random_traffic();
     read_all();
