@@ -4,7 +4,7 @@
 
 [options]
 mode bmc
-depth 20
+depth 12
 aigsmt none
 
 [engines]

@@ -129,12 +129,13 @@ module mnd_fv_darray
   logic             hit_nofill;
 
   function automatic logic [ROW_W-1:0] row_of(input logic [SET_W-1:0] set,
-                                               input logic [WAY_W-1:0] way);
-    return {set[0], (ROW_W - 1)'((32'(set[SET_BITS-1:0]) >> 1 << WAY_BITS) |
-                                 32'(way[WAY_BITS-1:0]))};
+                                              input logic [WAY_W-1:0] way);
+    return {
+      set[0], (ROW_W - 1)'((32'(set[SET_BITS-1:0]) >> 1 << WAY_BITS) | 32'(way[WAY_BITS-1:0]))
+    };
   endfunction
 
-  assign hit_row  = row_of(hit.set, hit.way);
+  assign hit_row = row_of(hit.set, hit.way);
   assign miss_row = row_of(miss.set, miss.way);
   assign hit_nofill = hit.write & ~hit.scrub & (&hit.wdata.be);
 
@@ -143,7 +144,7 @@ module mnd_fv_darray
   logic [1:0]                               issue_write;
   logic [1:0]                               issue_replace;
   logic [1:0]                               issue_miss;
-  logic [1:0][ROW_W-1:0]                    issue_row;
+  logic [1:0][                   ROW_W-1:0] issue_row;
   logic [1:0][$clog2(INFLIGHT_ENTRIES)-1:0] issue_inflight;
 
   for (genvar p = 0; p < 2; p++) begin : g_issue

@@ -38,14 +38,14 @@ module mnd_fv_darray_props #(
     input logic [ENTRIES-1:0] release_pending,
 
     // Whole-line write of a no-fill allocation, and its bank row
-    input logic              hit_nofill,
-    input logic [ROW_W-1:0]  hit_row,
+    input logic             hit_nofill,
+    input logic [ROW_W-1:0] hit_row,
 
     // Bank accesses of each pair in their issue cycle
     input logic [PAIRS-1:0]              issue_read,
     input logic [PAIRS-1:0]              issue_write,
     input logic [PAIRS-1:0]              issue_replace,
-    input logic [PAIRS-1:0][ROW_W-1:0]   issue_row,
+    input logic [PAIRS-1:0][  ROW_W-1:0] issue_row,
     input logic [PAIRS-1:0][INDEX_W-1:0] issue_inflight
 );
 

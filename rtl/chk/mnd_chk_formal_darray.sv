@@ -28,9 +28,9 @@ module mnd_chk_formal_darray
     input logic [ENTRIES-1:0] release_pending,
 
     // Whole-line write of a no-fill allocation, and its way
-    input logic               hit_nofill,
-    input logic [  SET_W-1:0] hit_set,
-    input logic [  WAY_W-1:0] hit_way,
+    input logic             hit_nofill,
+    input logic [SET_W-1:0] hit_set,
+    input logic [WAY_W-1:0] hit_way,
 
     // Bank accesses of each pair in their issue cycle
     input logic [PAIRS-1:0]              issue_read,
@@ -127,8 +127,8 @@ module mnd_chk_formal_darray
   // read-out reads the way before that.
   a_nofill_held :
   assert property (@(posedge clk) disable iff (reset) done_valid |-> !nofill_owed_q[done_inflight])
-  else $error("in-flight entry %0d of a no-fill allocation released before its write",
-              done_inflight);
+  else
+    $error("in-flight entry %0d of a no-fill allocation released before its write", done_inflight);
 
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_nofill
     for (genvar p = 0; p < PAIRS; p++) begin : g_pair
@@ -137,8 +137,12 @@ module mnd_chk_formal_darray
           nofill_owed_q[entry] && issue_read[p] && issue_set[p] == nofill_set_q[entry] &&
           issue_way[p] == nofill_way_q[entry] |->
           issue_replace[p] && issue_inflight[p] == INDEX_W'(entry))
-      else $error("set %0d way %0d read ahead of its no-fill allocation's write",
-                  nofill_set_q[entry], nofill_way_q[entry]);
+      else
+        $error(
+            "set %0d way %0d read ahead of its no-fill allocation's write",
+            nofill_set_q[entry],
+            nofill_way_q[entry]
+        );
     end
   end
 

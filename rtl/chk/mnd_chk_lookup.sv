@@ -156,8 +156,8 @@ module mnd_chk_lookup
   // the line's write (data array checker), the way is no victim and no other
   // operation of the pipeline reaches it.
   logic [INFLIGHT_ENTRIES-1:0] nofill_q;
-  logic [           SET_W-1:0] nofill_set_q[INFLIGHT_ENTRIES];
-  logic [           WAY_W-1:0] nofill_way_q[INFLIGHT_ENTRIES];
+  logic [           SET_W-1:0] nofill_set_q     [INFLIGHT_ENTRIES];
+  logic [           WAY_W-1:0] nofill_way_q     [INFLIGHT_ENTRIES];
   logic                        nofill_victim;
   logic                        nofill_overtaken;
 

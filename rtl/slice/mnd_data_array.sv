@@ -507,8 +507,8 @@ module mnd_data_array
   logic                     fill_issue;
   logic                     fill_pair;
 
-  assign fill_issue  = (iss_kind_q[0] == BANK_FILL) | (iss_kind_q[1] == BANK_FILL);
-  assign fill_pair   = (iss_kind_q[1] == BANK_FILL);
+  assign fill_issue = (iss_kind_q[0] == BANK_FILL) | (iss_kind_q[1] == BANK_FILL);
+  assign fill_pair = (iss_kind_q[1] == BANK_FILL);
   assign victim_load = (ret_kind_q[0] inside {BANK_VICTIM, BANK_REPLACE}) |
       (ret_kind_q[1] inside {BANK_VICTIM, BANK_REPLACE});
   assign victim_pair = (ret_kind_q[1] inside {BANK_VICTIM, BANK_REPLACE});
@@ -601,13 +601,13 @@ module mnd_data_array
   // entry as long as its row, so the entry names the row.
   localparam int unsigned STORE_ROW_W = (STORE_ROWS > 1) ? $clog2(STORE_ROWS) : 1;
 
-  logic       [     STORE_ROWS-1:0] store_busy_q;
-  logic       [     INFLIGHT_W-1:0] store_entry_q [STORE_ROWS];
-  mnd_wdata_t                       store_bytes_q [STORE_ROWS];
-  logic       [     STORE_ROWS-1:0] store_free_onehot;
-  logic       [    STORE_ROW_W-1:0] store_free_index;
-  logic       [          PAIRS-1:0] store_checked;
-  logic       [     STORE_ROWS-1:0] store_done;
+  logic       [ STORE_ROWS-1:0] store_busy_q;
+  logic       [ INFLIGHT_W-1:0] store_entry_q     [STORE_ROWS];
+  mnd_wdata_t                   store_bytes_q     [STORE_ROWS];
+  logic       [ STORE_ROWS-1:0] store_free_onehot;
+  logic       [STORE_ROW_W-1:0] store_free_index;
+  logic       [      PAIRS-1:0] store_checked;
+  logic       [ STORE_ROWS-1:0] store_done;
 
   mnd_prio_enc #(
       .N(STORE_ROWS)

@@ -223,9 +223,10 @@ module mnd_lookup_s4
   logic alloc_victim_dirty;
 
   assign alloc_victim_dirty = |(victim_onehot & valid_ways & dirty_ways);
-  assign maint_hold   = go & is_maint & maint_writeback;
+
+  assign maint_hold = go & is_maint & maint_writeback;
   assign victim_dirty = is_maint ? maint_writeback : alloc_victim_dirty;
-  assign victim_line  = is_maint ? maint_line : alloc_victim_line;
+  assign victim_line = is_maint ? maint_line : alloc_victim_line;
   assign victim_owner = is_maint ? maint_owner : alloc_victim_owner;
 
   // ==========================================================================
@@ -275,9 +276,9 @@ module mnd_lookup_s4
   // A write of the whole line allocates without a fill. It takes an
   // in-flight entry as a write hit does, and an MSHR only for a dirty
   // victim's write-back.
-  assign full_write   = is_write & req.full;
+  assign full_write = is_write & req.full;
   assign nofill_ready = ~tag_match & full_write & allocate_policy & victim_found;
-  assign needs_mshr   = ~nofill_ready | alloc_victim_dirty;
+  assign needs_mshr = ~nofill_ready | alloc_victim_dirty;
 
   assign replay_request = inflight_line_busy | replay_marker |
       (~mshr_match & (match_pending | ((tag_hit | nofill_ready) & inflight_full)));
@@ -349,7 +350,7 @@ module mnd_lookup_s4
   always_comb begin
     mshr_cmd_valid = go & ((is_request & ~hit & ~(nofill & ~alloc_victim_dirty)) | fill_fixup |
                            refetch_fixup | (is_maint & maint_writeback));
-    mshr_id        = '0;
+    mshr_id = '0;
     if (is_maint) begin
       mshr_cmd = MSHR_CLEAN;
     end else if (!is_request) begin
@@ -370,7 +371,7 @@ module mnd_lookup_s4
   // refetched store was acknowledged as a hit and has no space left.
   assign rsp_give = (is_request & (replay | park | (go & ~is_write & ~hit))) |
       (go & refetch_fixup & ~inject.dirty);
-  assign wack     = go & is_request & is_write;
+  assign wack = go & is_request & is_write;
 
   // ==========================================================================
   // Row updates
