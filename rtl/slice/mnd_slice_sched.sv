@@ -722,8 +722,6 @@ module mnd_slice_sched
   logic [REQ_SLOTS-1:0] probe_older;
   logic [REQ_SLOTS-1:0] probe_same_line;
   logic [REQ_SLOTS-1:0] older_q;
-  logic [INJECT_SLOTS-1:0] probe_older_inject;
-  logic [INJECT_SLOTS-1:0] older_inject_q;
   logic [REQ_SLOTS-1:0] older_same_line_q;
   logic                 probe_valid_q;
   logic                 probe_write_q;
@@ -739,6 +737,11 @@ module mnd_slice_sched
     assign probe_older[j]     = |column_select;
     assign probe_same_line[j] = (req_q[j].line == pipe.probe_line);
   end
+
+  // Injected slots older than the probed op, for the MSHR waiters
+  logic [INJECT_SLOTS-1:0] probe_older_inject;
+  logic [INJECT_SLOTS-1:0] older_inject_q;
+  logic                    inject_waiter;
 
   for (genvar j = 0; j < INJECT_SLOTS; j++) begin : g_probe_inject
     logic [SLOTS-1:0] column_select;
@@ -771,8 +774,8 @@ module mnd_slice_sched
 
   assign pipe.replay_marker = |(older_same_line_q & replay_marked);
   assign pipe.park_marker   = |(older_same_line_q & park_marked);
-  assign pipe.mshr_waiter   = |(older_q & park_marked & mshr_wait_q) |
-      |(older_inject_q & inject_parked & inject_mshr_wait_q);
+  assign inject_waiter      = |(older_inject_q & inject_parked & inject_mshr_wait_q);
+  assign pipe.mshr_waiter   = |(older_q & park_marked & mshr_wait_q) | inject_waiter;
 
   // ==========================================================================
   // Write data
