@@ -4,7 +4,7 @@
 
 [options]
 mode bmc
-depth 12
+depth 11
 aigsmt none
 
 [engines]
