@@ -289,11 +289,12 @@ module mnd_lookup_pipe
 
   assign s3_cap = cap_of(s3_req.stamp.cfg.prot_cap);
 
-  // Slot pool probe for the replay and park markers
-  assign sched.probe_valid = s3_valid & s3_request;
+  // Slot pool probe for the replay and park markers, and for the MSHR
+  // waiters ahead of a request or maintenance visit
+  assign sched.probe_valid = s3_valid & (s3_request | (s3_op == OP_MAINT));
   assign sched.probe_slot = s3_slot;
   assign sched.probe_line = s3_line;
-  assign sched.probe_write = s3_req.write;
+  assign sched.probe_write = s3_request & s3_req.write;
 
   // ==========================================================================
   // S4 conflict check and serialization
@@ -415,6 +416,7 @@ module mnd_lookup_pipe
   logic                               s4_park;
   logic                               s4_park_mshr;
   logic                               s4_hit;
+  logic                               s4_nofill;
   mnd_ser_outcome_e                   s4_outcome;
   logic             [      WAY_W-1:0] s4_way;
   logic                               s4_line_dirty;
@@ -454,7 +456,7 @@ module mnd_lookup_pipe
       .full                 (inflight_full),
       .hold_full            (inflight_hold_full),
       .free_index           (inflight_free),
-      .alloc_valid          (s4_go & (s4_hit | s4_maint_hold)),
+      .alloc_valid          (s4_go & (s4_hit | s4_nofill | s4_maint_hold)),
       .alloc_line           (s4_maint_hold ? s4_maint_line : s4_line),
       .alloc_set            (s4_set),
       .alloc_way            (s4_way),
@@ -510,6 +512,7 @@ module mnd_lookup_pipe
       .park               (s4_park),
       .park_mshr          (s4_park_mshr),
       .hit                (s4_hit),
+      .nofill             (s4_nofill),
       .outcome            (s4_outcome),
       .way                (s4_way),
       .line_dirty         (s4_line_dirty),
@@ -550,6 +553,7 @@ module mnd_lookup_pipe
   logic             [  NUM_PARTS-1:0] s5_sweep_parts;
   logic             [LINE_ADDR_W-1:0] s5_line;
   logic                               s5_hit;
+  logic                               s5_nofill;
   logic                               s5_scrub;
   logic                               s5_poisoned;
   mnd_ser_outcome_e                   s5_outcome;
@@ -581,6 +585,7 @@ module mnd_lookup_pipe
     if (!rst_n) begin
       s5_valid     <= 1'b0;
       s5_hit       <= 1'b0;
+      s5_nofill    <= 1'b0;
       s5_scrub     <= 1'b0;
       s5_refetch   <= 1'b0;
       s5_cmd_valid <= 1'b0;
@@ -590,6 +595,7 @@ module mnd_lookup_pipe
     end else begin
       s5_valid               <= s4_go;
       s5_hit                 <= s4_go & s4_hit;
+      s5_nofill              <= s4_go & s4_nofill;
       s5_scrub               <= s4_go & s4_hit & (s4_op == OP_SCRUB);
       s5_refetch             <= s4_go & s4_refetch;
       s5_cmd_valid           <= s4_cmd_valid;
@@ -638,17 +644,22 @@ module mnd_lookup_pipe
   mnd_refetch_targets #(
       .ENTRIES(INFLIGHT_ENTRIES)
   ) u_refetch_targets (
-      .clk          (clk),
-      .hit_valid    (s5_hit),
-      .hit_index    (s5_inflight),
-      .hit_req      (s5_req),
-      .hit_store    (s5_req.write & ~s5_req.full & ~s5_scrub & ~s5_line_dirty),
-      .hit_wdata    (sched.wdata),
-      .fixup_valid  (s4_valid & s4_refetch),
-      .fixup        (s4_inject),
-      .refetch_req  (s4_refetch_req),
-      .refetch_wdata(s5_refetch_wdata)
+      .clk        (clk),
+      .hit_valid  (s5_hit),
+      .hit_index  (s5_inflight),
+      .hit_req    (s5_req),
+      .fixup      (s4_inject),
+      .refetch_req(s4_refetch_req)
   );
+
+  // A refetched store's bytes wait in the data array's store rows
+  assign darray.store_index = s4_refetch_index;
+  assign darray.store_release_valid = s5_refetch & s5_req.write;
+  assign darray.store_release_index = s5_refetch_index;
+
+  always_ff @(posedge clk) begin
+    s5_refetch_wdata <= darray.store_bytes;
+  end
 
   // Data errors of a hit count for the owner of the line
   always_comb begin
@@ -679,8 +690,9 @@ module mnd_lookup_pipe
     assign s5_alloc_ways[w] = (s5_outcome == SER_MISS_ALLOC) & (s5_way == WAY_W'(w));
   end
 
-  // Data array hit
-  assign darray.hit_valid = s5_hit;
+  // Data array hit. A no-fill allocation writes its line as a write hit
+  // does, and reads a dirty victim out for its write-back MSHR first.
+  assign darray.hit_valid = s5_hit | s5_nofill;
   assign darray.hit.write = s5_req.write | s5_scrub;
   assign darray.hit.scrub = s5_scrub;
   assign darray.hit.poisoned = s5_poisoned;
@@ -694,6 +706,8 @@ module mnd_lookup_pipe
   assign darray.hit.part = s5_owner;
   assign darray.hit.dirty = s5_line_dirty;
   assign darray.hit.inflight = s5_inflight;
+  assign darray.hit.replace = s5_nofill & s5_victim_dirty;
+  assign darray.hit.mshr = mshr.alloc_id;
   assign darray.hit.wdata = sched.wdata;
 
   // MSHR command
