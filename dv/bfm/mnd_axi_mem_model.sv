@@ -327,12 +327,22 @@ module mnd_axi_mem_model
   // AW, W, commit and B
   // ==========================================================================
 
+  function automatic void count_w_done(write_job job);
+    line_addr_t line = line_of(job.addr);
+    state.w_done_seen[line] = state.w_done_seen.exists(line) ? state.w_done_seen[line] + 1 : 1;
+  endfunction
+
+  function automatic bit write_held(write_job job);
+    return state.b_hold || state.b_hold_lines.exists(line_of(job.addr));
+  endfunction
+
   function automatic void attach_beat(beat_data_t data, beat_strb_t strobes, logic last);
     for (int i = 0; i < write_jobs.size(); i++) begin
       if (write_jobs[i].beats_in <= write_jobs[i].len) begin
         write_jobs[i].data.push_back(data);
         write_jobs[i].strobes.push_back(strobes);
         write_jobs[i].beats_in++;
+        if (write_jobs[i].beats_in == write_jobs[i].len + 1) count_w_done(write_jobs[i]);
         if (last != (write_jobs[i].beats_in == write_jobs[i].len + 1)) begin
           tb_error($sformatf(
                    "memory port %0d: WLAST=%0b on beat %0d of a %0d-beat write",
@@ -377,6 +387,7 @@ module mnd_axi_mem_model
       job.strobes.push_back(early_strobes.pop_front());
       job.beats_in++;
     end
+    if (job.beats_in == job.len + 1) count_w_done(job);
     write_jobs.push_back(job);
     state.writes++;
     state.outstanding_writes++;
@@ -393,7 +404,7 @@ module mnd_axi_mem_model
       bit older_same_id = 1'b0;
       for (int j = 0; j < i; j++) if (write_jobs[j].id == write_jobs[i].id) older_same_id = 1'b1;
       if (!older_same_id && write_jobs[i].beats_in > write_jobs[i].len &&
-          write_jobs[i].ready_cycle <= cycle) begin
+          write_jobs[i].ready_cycle <= cycle && !write_held(write_jobs[i])) begin
         eligible.push_back(i);
       end
     end
@@ -438,6 +449,8 @@ module mnd_axi_mem_model
 
       // Response
       if (bvalid && bready) begin
+        state.b_sent_seen[b_current.line] = state.b_sent_seen.exists(b_current.line) ?
+            state.b_sent_seen[b_current.line] + 1 : 1;
         writes_open[b_current.line]--;
         write_ids_open[b_current.id]--;
         state.outstanding_writes--;
@@ -453,7 +466,7 @@ module mnd_axi_mem_model
         end
       end
       awready <= next_ready(aw_blocked, awvalid, awready);
-      wready  <= next_ready(w_blocked, wvalid, wready);
+      wready  <= next_ready(w_blocked, wvalid, wready) && !state.w_hold;
     end
   end
 

@@ -336,6 +336,12 @@ package mnd_tb_pkg;
     bit          interleave                       = 1'b1;
     bit          reorder_writes                   = 1'b1;
 
+    // Writes held whole (no commit, no B) on the port or per line, and
+    // WREADY held low, until a test clears them
+    bit          b_hold                           = 1'b0;
+    bit          b_hold_lines      [line_addr_t];
+    bit          w_hold                           = 1'b0;
+
     // Error injection and per-line delays
     mnd_resp_e   read_error        [line_addr_t];
     mnd_resp_e   write_error       [line_addr_t];
@@ -347,6 +353,8 @@ package mnd_tb_pkg;
     int unsigned reads                            = 0;
     int unsigned writes                           = 0;
     int unsigned writes_seen       [line_addr_t];
+    int unsigned w_done_seen       [line_addr_t];
+    int unsigned b_sent_seen       [line_addr_t];
     int unsigned reads_seen        [line_addr_t];
     int          read_latency      [line_addr_t];
     int unsigned max_read_latency                 = 0;

@@ -263,6 +263,16 @@ function void fill_dropped(line_addr_t line);
   lines.forget_line(slice_of(line), line);
 endfunction
 
+// A read miss of a line in the poison table, serialized before or after the
+// write-back that poisoned it, gets SLVERR from its fill, and the fill
+// allocates nothing
+function void poisoned_fill(int slice, line_addr_t line);
+  longint        key = find_cached(slice, line);
+  mnd_line_state state = lines.find(slice, line);
+  if (key >= 0) cached.delete(int'(key));
+  if (state != null) state.fill_error = 1'b1;
+endfunction
+
 // The row of a spoiled merge went to memory as read: the line is poisoned,
 // or reported as not recorded when the slice's table is full
 function void buffer_row_poisoned(int slice, int owner, line_addr_t line, int set, int way,

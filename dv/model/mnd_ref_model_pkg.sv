@@ -584,6 +584,9 @@ package mnd_ref_model_pkg;
       end
 
       lines.request(slice, rec, txn.user, txn.accept_cycle, cycle, txn.describe());
+      if (!rec.write && visit.outcome == SER_MISS_ALLOC && is_poisoned(slice, rec.line)) begin
+        poisoned_fill(slice, rec.line);
+      end
       maint.after_request(slice, rec);
     endfunction
 

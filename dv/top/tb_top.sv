@@ -771,6 +771,7 @@ module tb_top
   `include "tests/mnd_test_ecc_counts.svh"
   `include "tests/mnd_test_ecc_mshr.svh"
   `include "tests/mnd_test_port_order.svh"
+  `include "tests/mnd_test_alloc.svh"
 
   initial begin
     string test_name;
@@ -817,6 +818,15 @@ module tb_top
       "port_order":     test_port_order();
       "stress":         test_stress();
       "stress_part_en_stamp": test_stress_part_en_stamp();
+      "alloc_behind":        test_alloc_behind();
+      "alloc_wb_held":       test_alloc_wb_held();
+      "alloc_wb_order":      test_alloc_wb_order();
+      "alloc_poison_victim": test_alloc_poison_victim();
+      "alloc_remap_b":       test_alloc_remap_b();
+      "alloc_clean_stream":  test_alloc_clean_stream();
+      "alloc_reset":         test_alloc_reset();
+      "alloc_random":        test_alloc_random();
+      "alloc_miss_rate":     test_alloc_miss_rate();
       default: begin
         bit known;
         run_ecc_test(test_name, known);

@@ -1,0 +1,277 @@
+// ============================================================================
+// mnd_test_alloc_stream.svh : stash and write-miss streams, reset, miss rate
+// ============================================================================
+
+// ============================================================================
+// Monitors
+// ============================================================================
+
+// Full-line write allocations and stash allocations of every slice, and the
+// read misses of the partition and slice that the miss-rate test watches
+int unsigned full_allocations = 0;
+int unsigned stash_allocations = 0;
+int          miss_watch_slice = -1;
+longint      miss_cycles[$];
+
+always @(posedge clk) begin
+  if (rst_n) begin
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      if (ser_valid[s] === 1'b1 && ser_rec[s].op == OP_WRITE &&
+          ser_rec[s].outcome == SER_MISS_ALLOC && ser_rec[s].full) begin
+        full_allocations++;
+        if (ser_rec[s].stash) stash_allocations++;
+      end
+      if (s == miss_watch_slice && ser_valid[s] === 1'b1 && ser_rec[s].op == OP_READ &&
+          ser_rec[s].outcome == SER_MISS_ALLOC) begin
+        miss_cycles.push_back(cycle);
+      end
+    end
+  end
+end
+
+// ============================================================================
+// Stash and write-miss streams
+// ============================================================================
+
+// The stash partition takes ways 0 to 7 with STASH_EN, a cap of 4 and
+// write-allocate. The ISP profile stashes 85 % of its bursts with 0 to 3
+// readers, and 5 % of them are partial. The CPU profile writes full lines
+// and narrow stores under write-allocate, the NPU reads, and the bulk
+// profile adds every burst form and the no-allocate partition.
+task automatic alloc_stream_setup();
+  standard_setup();
+  commit_partition(STASH_PART, 16'h00FF, stash_policy(1, 1, 1, 4, 3, 1));
+  wait_maint_idle();
+endtask
+
+function automatic mnd_traffic alloc_traffic();
+  mnd_traffic traffic = make_footprint(32, 24);
+  traffic.stash_percent = 85;
+  traffic.isp_part      = 3'(STASH_PART);
+  traffic.npu_part      = 3'd2;
+  traffic.cpu_part      = 3'd1;
+  return traffic;
+endfunction
+
+// Short windows in which one memory port holds its B responses (and the
+// commits behind them) or its W channel, until stop_traffic
+task automatic memory_holds(int unsigned longest);
+  while (!stop_traffic) begin
+    mnd_mem_state memory = get_memory($urandom_range(NUM_MEM_PORTS - 1));
+    bit           hold_w = $urandom_range(1);
+    repeat ($urandom_range(600, 100)) begin
+      if (stop_traffic) break;
+      @(posedge clk);
+    end
+    if (stop_traffic) break;
+    if (hold_w) memory.w_hold = 1'b1;
+    else memory.b_hold = 1'b1;
+    repeat ($urandom_range(longest, 20)) @(posedge clk);
+    memory.w_hold = 1'b0;
+    memory.b_hold = 1'b0;
+  end
+endtask
+
+// Random stash and write-miss streams on all four profiles, with memory
+// latency, backpressure and held B and W windows, checked by the reference
+// model and ended by a read of every line
+task automatic test_alloc_random();
+  mnd_traffic  traffic = alloc_traffic();
+  int          count = 300;
+  int unsigned longest = 300;
+  int unsigned written_back = 0;
+  void'($value$plusargs("TXNS=%d", count));
+  alloc_stream_setup();
+  set_memories(10, 80, 80, 10);
+  set_requesters(75, 15, 3);
+  extra_bound = longest;
+  update_bound();
+
+  stop_traffic = 1'b0;
+  fork
+    memory_holds(longest);
+  join_none
+  run_mix(traffic, count, 24, 4);
+  stop_traffic = 1'b1;
+  wait fork;
+  stop_traffic = 1'b0;
+  set_requesters(100, 0, 0);
+  readback_sweep();
+  extra_bound = 0;
+  update_bound();
+
+  for (int m = 0; m < NUM_MEM_PORTS; m++) written_back += get_memory(m).writes;
+  $display("alloc_random: %0d full-line allocations, %0d of them stashes, %0d memory writes",
+           full_allocations, stash_allocations, written_back);
+  require(stash_allocations != 0, "alloc_random: no stash allocated");
+  require(full_allocations > stash_allocations, "alloc_random: no full-line write miss allocated");
+  require(model.outcome_count(1, SER_MISS_MERGE) != 0, "alloc_random: no write merged into a fill");
+  require(written_back != 0, "alloc_random: no write reached memory");
+endtask
+
+// ============================================================================
+// Reset in mid-stream
+// ============================================================================
+
+// The streams of alloc_random run with slow B responses, so write-backs wait
+// for B when the block is reset. Every port then offers a stash, a full-line
+// write miss and a read in the first cycle after reset. No port may accept
+// before the initialization sweep, and the accesses complete with the data
+// the memories hold. A final stream without reset ends with a read of every
+// line.
+task automatic test_alloc_reset();
+  mnd_traffic traffic = alloc_traffic();
+  drops_allowed = 1'b1;
+  alloc_stream_setup();
+  set_memories(10, 80, 85, 5);
+  for (int m = 0; m < NUM_MEM_PORTS; m++) begin
+    mnd_mem_state memory = get_memory(m);
+    memory.b_gap_percent = 60;
+  end
+  set_requesters(90, 5, 2);
+
+  for (int round = 0; round < 3; round++) begin
+    mnd_axi_txn first[$];
+    stop_traffic = 1'b0;
+    fork
+      run_profile(PROFILE_ISP, traffic, 100000, 24, 2);
+      run_profile(PROFILE_CPU, traffic, 100000, 24, 2);
+      run_profile(PROFILE_NPU, traffic, 100000, 16, 4);
+    join_none
+    repeat (800 + $urandom_range(1600)) @(posedge clk);
+    stop_traffic = 1'b1;
+    @(posedge clk);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    model.reset();
+    repeat (3 + round) @(posedge clk);
+    rst_n <= 1'b1;
+    @(negedge clk);
+    model.resync_from_memories();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      addr_t base = addr_of(fresh_line()) + addr_t'(p * 64 * 257);
+      first.push_back(make_stash(base, 1, STASH_PART, 1));
+      first.push_back(make_line_write(base + 64, 2, 1));
+      first.push_back(make_line_read(base + 128, 3, 1));
+    end
+    foreach (first[i]) send(i / 3, first[i]);
+    wait fork;
+    foreach (first[i]) wait_txn(first[i]);
+    require(first_accept_cycle - reset_release_cycle >= NUM_SETS, $sformatf(
+            "alloc_reset round %0d: request accepted %0d cycles after reset, before the %0d-set sweep could finish",
+            round, first_accept_cycle - reset_release_cycle, NUM_SETS));
+    $display("alloc_reset round %0d: released at cycle %0d, first request accepted at %0d", round,
+             reset_release_cycle, first_accept_cycle);
+    alloc_stream_setup();
+  end
+
+  stop_traffic = 1'b0;
+  run_mix(traffic, 150, 24, 4);
+  set_requesters(100, 0, 0);
+  readback_sweep();
+  require(full_allocations != 0 && stash_allocations != 0,
+          "alloc_reset: the streams allocated no full line or no stash");
+endtask
+
+// ============================================================================
+// Sustained read-miss rate of one slice
+// ============================================================================
+
+// One pass of line reads or full-line writes over count consecutive lines of
+// the pinned region, in 8-line bursts spread over all ports, each port with
+// up to six bursts outstanding
+task automatic line_pass(addr_t base, int unsigned first, int unsigned count, bit write);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    automatic int port = p;
+    fork
+      begin
+        mnd_axi_master_state master = get_master(port);
+        for (int chunk = port; chunk < count / 8; chunk += NUM_PORTS) begin
+          while (master.pending >= 6) @(posedge clk);
+          master.send(make_txn(write, base + addr_t'((first + 8 * chunk) * LINE_BYTES), 15, 5,
+                               BURST_INCR, (chunk / NUM_PORTS) % 16, ALLOC_PART));
+        end
+      end
+    join_none
+  end
+  wait fork;
+  wait_all_idle();
+endtask
+
+// Misses per 1000 cycles over the middle three quarters of the misses of a
+// pass, or -1 when too few were seen
+function automatic int pass_rate(int unsigned count);
+  int low = int'(miss_cycles.size()) / 8;
+  int high = int'(miss_cycles.size()) - 1 - low;
+  if (miss_cycles.size() < count * 95 / 100 || high <= low) return -1;
+  return int'(longint'(high - low) * 1000 / (miss_cycles[high] - miss_cycles[low]));
+endfunction
+
+// Design-review finding 12: the one-way partition reads a region pinned to
+// one slice from all four ports at the DRAM model's fixed 58 cycles, so
+// every read misses and replaces the line of the pass before. With clean
+// victims each measured pass follows a read pass, and with dirty victims it
+// follows a full-line write pass, so each miss writes a line back. The rate
+// is printed against the budget of 0.5 line per cycle per slice and is not a
+// make test target. The checks are the premises: nearly every read misses,
+// dirty passes write back one line per miss and clean passes none.
+task automatic test_alloc_miss_rate();
+  int          slice = NUM_SLICES > 2 ? 2 : 0;
+  addr_t       base = 40'h50_0000_0000;
+  int unsigned count = NUM_SETS;
+  int unsigned passes = 4;
+  int unsigned next = 0;
+  int          rates  [2][$];
+  int          average[2];
+
+  standard_setup();
+  wait_maint_idle();
+  pin_region(3, base, (3 * passes + 1) * count * LINE_BYTES / 4096 + 1, slice);
+  set_memories(58, 58, 100, 0);
+  set_requesters(100, 0, 0);
+  miss_watch_slice = slice;
+
+  line_pass(base, next, count, 1'b0);
+  next += count;
+  for (int dirty = 0; dirty < 2; dirty++) begin
+    for (int pass = 0; pass < passes; pass++) begin
+      int unsigned writes_before;
+      int unsigned written;
+      int          rate;
+      if (dirty) begin
+        line_pass(base, next, count, 1'b1);
+        next += count;
+      end
+      miss_cycles.delete();
+      writes_before = memory_writes_total();
+      line_pass(base, next, count, 1'b0);
+      next += count;
+      written = memory_writes_total() - writes_before;
+      rate = pass_rate(count);
+      $display("alloc_miss_rate: %s victims, pass %0d: %0d misses of %0d reads, %0d written back, %0d misses per 1000 cycles",
+               dirty ? "dirty" : "clean", pass, miss_cycles.size(), count, written, rate);
+      require(rate > 0, $sformatf(
+              "alloc_miss_rate: only %0d of %0d reads of a %s pass missed in slice %0d",
+              miss_cycles.size(), count, dirty ? "dirty" : "clean", slice));
+      if (dirty) begin
+        require(written >= count * 95 / 100, $sformatf(
+                "alloc_miss_rate: %0d of %0d victims of a dirty pass written back", written, count));
+      end else begin
+        require(written == 0, $sformatf(
+                "alloc_miss_rate: %0d lines written back in a pass with clean victims", written));
+      end
+      rates[dirty].push_back(rate);
+    end
+  end
+  miss_watch_slice = -1;
+
+  foreach (average[d]) begin
+    average[d] = 0;
+    for (int i = 0; i < rates[d].size(); i++) average[d] += rates[d][i];
+    average[d] = average[d] / int'(passes);
+  end
+  $display("FIGURE read_miss_rate_clean_victims_permille %0d budget 500 %s", average[0],
+           average[0] >= 500 ? "MET" : "SHORT");
+  $display("FIGURE read_miss_rate_dirty_victims_permille %0d budget 500 %s", average[1],
+           average[1] >= 500 ? "MET" : "SHORT");
+endtask
