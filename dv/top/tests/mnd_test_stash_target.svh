@@ -51,16 +51,21 @@ always @(posedge clk) begin
   end
 end
 
-// Cycles in which a port holds a W beat that is not taken
+// Cycles in which a port holds a W beat that is not taken, and those cycles
+// of the ISP port for the stash-rate window
 bit          w_watch = 1'b0;
 int unsigned w_stalls[NUM_PORTS];
 int unsigned w_beats [NUM_PORTS];
+longint      isp_w_stall_cycles[$];
 
 always @(posedge clk) begin
   if (rst_n && w_watch) begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (s_wvalid[p] === 1'b1 && s_wready[p] !== 1'b1) w_stalls[p]++;
       if (s_wvalid[p] === 1'b1 && s_wready[p] === 1'b1) w_beats[p]++;
+    end
+    if (s_wvalid[role_port(PROFILE_ISP)] === 1'b1 && s_wready[role_port(PROFILE_ISP)] !== 1'b1) begin
+      isp_w_stall_cycles.push_back(cycle);
     end
   end
 end
@@ -396,58 +401,81 @@ function automatic int unsigned records_between(longint first, longint last);
   return count;
 endfunction
 
+// Cycles in [first, last) in which the block held back the ISP's W channel
+function automatic int unsigned isp_w_stalls_between(longint first, longint last);
+  int unsigned count = 0;
+  foreach (isp_w_stall_cycles[i]) begin
+    if (isp_w_stall_cycles[i] >= first && isp_w_stall_cycles[i] < last) count++;
+  end
+  return count;
+endfunction
+
 // One requester port takes at most one 256-bit W beat per cycle, so a stream
 // of full-line stashes offers at most 0.5 line per cycle.  The slice holding
-// a pinned stash region must take that rate.  Each allocating stash takes two
-// lookups (the stash and its fill-done fix-up), so the port's rate needs one
-// lookup per cycle.  With the NPU reading each stashed line behind the ISP
-// the slice is offered more than one lookup per cycle and must serialize one
-// per cycle.  Both are counted in the slice's record over the middle of each
-// stream.
+// a pinned stash region must take that rate with a dirty victim for every
+// stash, without holding back the ISP's W channel.  The stream first fills
+// the partition's eight ways of the slice with dirty lines, and the window
+// starts after that.  With the NPU reading each stashed line behind the ISP
+// the slice serializes a stash and a read per line, one lookup per cycle at
+// the port's rate.  Rates and lookups are counted in the slice's record over
+// the middle of each stream, and the figures of both phases are printed
+// before any of them is checked.
 task automatic test_stash_rate();
   int          isp = role_port(PROFILE_ISP);
   int          slice = NUM_SLICES > 5 ? 5 : NUM_SLICES - 1;
   addr_t       base = 40'h30_0000_0000;
+  int unsigned fill = 8 * NUM_SETS;
   int unsigned count = 8192;
   int unsigned skip = 1024;
   int unsigned window;
   longint      first;
   longint      last;
   int unsigned records;
+  int unsigned held_alone;
+  int unsigned held_reading;
   int          stash_rate;
+  int          reading_rate;
   int          lookup_rate;
 
-  stash_target_setup(slice, base, 2 * count);
+  stash_target_setup(slice, base, fill + 2 * count);
   stream_slice = slice;
   stream_watch = 1'b1;
 
-  // Stashes alone, unprotected, past the point where every way of the
-  // partition holds a dirty line
+  // Stashes alone, unprotected, after every way of the partition holds a
+  // dirty line
   w_watch = 1'b1;
-  stash_and_read(base, count, 0, 0, 0, 1'b0, 0);
+  stash_and_read(base, fill + count, 0, 0, 0, 1'b0, 0);
   wait_all_idle();
-  window = slice_stash_cycles.size() - 2 * skip;
-  first  = slice_stash_cycles[skip];
-  last   = slice_stash_cycles[skip+window];
+  window = count - 2 * skip;
+  first  = slice_stash_cycles[fill+skip];
+  last   = slice_stash_cycles[fill+skip+window];
   stash_rate = int'(longint'(window) * 1000 / (last - first));
   records = records_between(first, last);
-  $display("stash rate: %0d stash lines and %0d records in slice %0d over %0d cycles, ISP port W beats %0d, W held %0d cycles",
-           window, records, slice, last - first, w_beats[isp], w_stalls[isp]);
-  report_target_min("stash_line_rate_permille", stash_rate, 500);
+  held_alone = isp_w_stalls_between(first, last);
+  $display("stash rate: %0d stash lines and %0d records in slice %0d over %0d cycles, ISP port W beats %0d, W held %0d cycles, %0d of them in the window",
+           window, records, slice, last - first, w_beats[isp], w_stalls[isp], held_alone);
 
   // Stashes with one reader and the NPU reading each line right behind
   slice_stash_cycles.delete();
   slice_read_cycles.delete();
   slice_record_cycles.delete();
-  stash_and_read(base + addr_t'(count) * LINE_BYTES, count, 0, 1024, 1, 1'b1, 48);
+  stash_and_read(base + addr_t'(fill + count) * LINE_BYTES, count, 0, 1024, 1, 1'b1, 48);
   wait_all_idle();
-  first       = slice_stash_cycles[2 * skip];
-  last        = slice_stash_cycles[count-skip];
-  records     = records_between(first, last);
-  lookup_rate = int'(longint'(records) * 1000 / (last - first));
-  $display("stash rate: with the NPU reading, %0d records in slice %0d over %0d cycles",
-           records, slice, last - first);
-  report_target_min("stash_slice_lookups_permille", lookup_rate, 1000);
+  window       = count - 3 * skip;
+  first        = slice_stash_cycles[2 * skip];
+  last         = slice_stash_cycles[2*skip+window];
+  records      = records_between(first, last);
+  reading_rate = int'(longint'(window) * 1000 / (last - first));
+  lookup_rate  = int'(longint'(records) * 1000 / (last - first));
+  held_reading = isp_w_stalls_between(first, last);
+  $display("stash rate: with the NPU reading, %0d stash lines and %0d records in slice %0d over %0d cycles, W held %0d cycles in the window",
+           window, records, slice, last - first, held_reading);
   stream_watch = 1'b0;
   w_watch      = 1'b0;
+
+  report_target_min("stash_line_rate_permille", stash_rate, 500);
+  report_target("stash_isp_w_held_cycles", int'(held_alone), 0);
+  report_target_min("stash_line_rate_npu_reading_permille", reading_rate, 500);
+  report_target("stash_isp_w_held_cycles_npu_reading", int'(held_reading), 0);
+  report_target_min("stash_slice_lookups_permille", lookup_rate, 1000);
 endtask
