@@ -22,8 +22,8 @@ int unsigned extra_bound = 0;
 // Request bound T_req of the interface specification: L is the memory
 // model's longest latency to the last beat or B, which its scheduling keeps
 // within the configured maximum plus 64 cycles, and B its backpressure bound.
-// extra_bound adds the cycles a test holds the memories stalled or delays a
-// commit on purpose.
+// extra_bound adds the cycles a test holds the memories stalled, holds B or W,
+// or delays a commit on purpose.
 function automatic void update_bound();
   longint latency = 0;
   longint backpressure = 0;
@@ -34,6 +34,7 @@ function automatic void update_bound();
   longint hit_hold = 24;
   longint transfer = 136;
   longint memory_time;
+  longint line_time;
   longint mshr_time;
   for (int m = 0; m < NUM_MEM_PORTS; m++) begin
     if (get_memory(m).latency_max + 64 > latency) latency = get_memory(m).latency_max + 64;
@@ -41,8 +42,9 @@ function automatic void update_bound();
       backpressure = get_memory(m).backpressure_max;
   end
   memory_time = 2 * slices * mshrs * (backpressure + 1) + latency;
-  mshr_time = 4 * memory_time + 2 * (wait_bound + 5) + 2 * hit_hold;
-  model.bound = waiting * (wait_bound + 5 + hit_hold) + 3 * mshr_time + 2 * memory_time +
+  line_time = 2 * mshrs * memory_time;
+  mshr_time = 2 * line_time + 5 * memory_time + 2 * (wait_bound + 5) + 2 * hit_hold;
+  model.bound = waiting * (wait_bound + 5 + hit_hold) + 3 * mshr_time + line_time + memory_time +
       hit_hold + transfer;
   model.extra_bound = extra_bound;
 endfunction
