@@ -12,6 +12,18 @@ int unsigned full_allocations = 0;
 int unsigned stash_allocations = 0;
 int          miss_watch_slice = -1;
 longint      miss_cycles[$];
+longint      fills_open_sum = 0;
+longint      fills_open_samples = 0;
+
+// Memory reads outstanding, summed over the memory ports while the miss-rate
+// test watches, which with the DRAM model's fixed latency tells how many
+// MSHRs wait for memory on average
+always @(posedge clk) begin
+  if (rst_n && miss_watch_slice >= 0) begin
+    for (int m = 0; m < NUM_MEM_PORTS; m++) fills_open_sum += get_memory(m).outstanding_reads;
+    fills_open_samples++;
+  end
+end
 
 always @(posedge clk) begin
   if (rst_n) begin
@@ -179,7 +191,9 @@ endtask
 
 // One pass of line reads or full-line writes over count consecutive lines of
 // the pinned region, in 8-line bursts spread over all ports, each port with
-// up to six bursts outstanding
+// up to pass_bursts bursts outstanding
+int unsigned pass_bursts = 6;
+
 task automatic line_pass(addr_t base, int unsigned first, int unsigned count, bit write);
   for (int p = 0; p < NUM_PORTS; p++) begin
     automatic int port = p;
@@ -187,7 +201,7 @@ task automatic line_pass(addr_t base, int unsigned first, int unsigned count, bi
       begin
         mnd_axi_master_state master = get_master(port);
         for (int chunk = port; chunk < count / 8; chunk += NUM_PORTS) begin
-          while (master.pending >= 6) @(posedge clk);
+          while (master.pending >= pass_bursts) @(posedge clk);
           master.send(make_txn(write, base + addr_t'((first + 8 * chunk) * LINE_BYTES), 15, 5,
                                BURST_INCR, (chunk / NUM_PORTS) % 16, ALLOC_PART));
         end
@@ -224,6 +238,7 @@ task automatic test_alloc_miss_rate();
   int          rates  [2][$];
   int          average[2];
 
+  void'($value$plusargs("PASS_BURSTS=%d", pass_bursts));
   standard_setup();
   wait_maint_idle();
   pin_region(3, base, (3 * passes + 1) * count * LINE_BYTES / 4096 + 1, slice);
@@ -243,13 +258,16 @@ task automatic test_alloc_miss_rate();
         next += count;
       end
       miss_cycles.delete();
-      writes_before = memory_writes_total();
+      fills_open_sum     = 0;
+      fills_open_samples = 0;
+      writes_before      = memory_writes_total();
       line_pass(base, next, count, 1'b0);
       next += count;
       written = memory_writes_total() - writes_before;
       rate = pass_rate(count);
-      $display("alloc_miss_rate: %s victims, pass %0d: %0d misses of %0d reads, %0d written back, %0d misses per 1000 cycles",
-               dirty ? "dirty" : "clean", pass, miss_cycles.size(), count, written, rate);
+      $display("alloc_miss_rate: %s victims, pass %0d: %0d misses of %0d reads, %0d written back, %0d misses per 1000 cycles, %0d.%0d memory reads outstanding on average",
+               dirty ? "dirty" : "clean", pass, miss_cycles.size(), count, written, rate,
+               fills_open_sum / fills_open_samples, (fills_open_sum * 10 / fills_open_samples) % 10);
       require(rate > 0, $sformatf(
               "alloc_miss_rate: only %0d of %0d reads of a %s pass missed in slice %0d",
               miss_cycles.size(), count, dirty ? "dirty" : "clean", slice));
