@@ -113,6 +113,25 @@ function automatic void hold_b_line(line_addr_t line, bit hold);
   else memory.b_hold_lines.delete(line);
 endfunction
 
+// Short windows in which one memory port holds its B responses (and the
+// commits behind them) or its W channel, until stop_traffic
+task automatic memory_holds(int unsigned longest);
+  while (!stop_traffic) begin
+    mnd_mem_state memory = get_memory($urandom_range(NUM_MEM_PORTS - 1));
+    bit           hold_w = $urandom_range(1);
+    repeat ($urandom_range(600, 100)) begin
+      if (stop_traffic) break;
+      @(posedge clk);
+    end
+    if (stop_traffic) break;
+    if (hold_w) memory.w_hold = 1'b1;
+    else memory.b_hold = 1'b1;
+    repeat ($urandom_range(longest, 20)) @(posedge clk);
+    memory.w_hold = 1'b0;
+    memory.b_hold = 1'b0;
+  end
+endtask
+
 // Memory holds the model's image of the line, which is true once no copy of
 // it is dirty in the cache or on its way to memory
 function automatic void expect_memory_line(string where, line_addr_t line);
@@ -408,84 +427,140 @@ endtask
 // victim line reaches the slice in one of the next four cycles (0 to 3 cycles
 // between the two), so it can be serialized as a miss before the read-out
 // finds the error. Its fill waits for the poisoned write-back, answers
-// SLVERR and does not allocate: a second read does not hit and also answers
-// SLVERR. A read that reaches the slice first hits the damaged line and
-// answers SLVERR as well. A full-line write then clears the entry.
+// SLVERR and does not allocate. A read that reaches the slice first hits the
+// damaged line and answers SLVERR as well.
+//
+// The rounds run three times: as they come, with the write-back's B held so
+// that the read's fill waits on the poisoned write, and with the B held while
+// a full-line write of the line and a read behind it are serialized. In the
+// first two a second read does not hit and also answers SLVERR. In the third
+// the first read still answers SLVERR and the read behind the full-line
+// write returns its data. A full-line write ends every round and clears the
+// entry.
 task automatic test_alloc_poison_victim();
-  int covered[2][5];
+  int          covered[3][2][5];
+  int unsigned hold = 300;
   ecc_setup();
   commit_partition(STASH_PART, 16'h0001, stash_policy(1, 1, 1, 8, 15, 1));
   wait_maint_idle();
   clear_err_state();
   arrival_watch = 1'b1;
-  foreach (covered[s, g]) covered[s][g] = 0;
+  extra_bound = hold;
+  update_bound();
+  foreach (covered[h, s, g]) covered[h][s][g] = 0;
 
-  for (int stash = 0; stash < 2; stash++) begin
-    for (int offset = 0; offset < 8; offset++) begin
-      string         where = $sformatf("alloc_poison_victim %s, offset %0d",
-                                       stash ? "stash" : "write", offset);
-      int            slice = offset % NUM_SLICES;
-      line_addr_t    lines [$];
-      line_addr_t    victim;
-      mnd_axi_txn    alloc;
-      mnd_axi_txn    read;
-      mnd_axi_txn    second;
-      int            gap;
-      probe_record_t read_record;
+  for (int held = 0; held < 3; held++) begin
+    for (int stash = 0; stash < 2; stash++) begin
+      for (int offset = 1; offset < 7; offset++) begin
+        // Offsets 2, 4, 5 and 6 give arrivals 1 to 4 cycles apart, and the
+        // rounds with B held take only those
+        string         where = $sformatf("alloc_poison_victim %s, offset %0d%s",
+                                         stash ? "stash" : "write", offset,
+                                         held == 0 ? "" : (held == 1 ? ", B held" :
+                                         ", B held, rewritten"));
+        int            slice = offset % NUM_SLICES;
+        line_addr_t    lines [$];
+        line_addr_t    victim;
+        mnd_axi_txn    alloc;
+        mnd_axi_txn    read;
+        mnd_axi_txn    second;
+        mnd_axi_txn    rewrite;
+        int            gap;
+        longint        start;
+        probe_record_t read_record;
 
-      fresh_set_lines(slice, (5 * offset + 11 * stash + 2) % NUM_SETS, 2, lines);
-      victim = lines[0];
-      place_in_way0(victim, 1'b1, where);
-      inject_double(victim, 0, offset % BEATS, offset % WORDS_PER_BEAT);
+        if (held != 0 && (offset == 1 || offset == 3)) continue;
+        fresh_set_lines(slice, (5 * offset + 11 * stash + 23 * held + 2) % NUM_SETS, 2, lines);
+        victim = lines[0];
+        place_in_way0(victim, 1'b1, where);
+        inject_double(victim, 0, offset % BEATS, offset % WORDS_PER_BEAT);
 
-      alloc = make_alloc(lines[1], stash, 1);
-      read  = make_line_read(addr_of(victim), 2, ALLOC_READ_PART);
-      send_watched(0, alloc);
-      repeat (offset) @(posedge clk);
-      send_watched(1, read);
-      wait_txn(alloc);
-      wait_txn(read);
-      settle(150);
+        if (held) hold_b_line(victim, 1'b1);
+        alloc = make_alloc(lines[1], stash, 1);
+        read  = make_line_read(addr_of(victim), 2, ALLOC_READ_PART);
+        start = cycle;
+        send_watched(0, alloc);
+        repeat (offset) @(posedge clk);
+        send_watched(1, read);
 
-      gap = arrival_gap(0, alloc, 1, read);
-      if (gap >= 1 && gap <= 4) covered[stash][gap]++;
-      read_record = record_of(read);
-      $display("%s: read arrived %0d cycles behind, serialized as %s at %0d, RRESP %0d %0d",
-               where, gap, read_record.outcome.name(), read_record.cycle, read.rresp[0],
-               read.rresp[1]);
-      for (int n = 0; n < read.beats(); n++) begin
-        require(read.rresp[n] == RESP_SLVERR, $sformatf(
-                "%s: read of poisoned victim line %09h beat %0d RRESP %0d, expected SLVERR", where,
-                victim, n, read.rresp[n]));
+        if (held == 1) begin
+          repeat (hold - offset) @(posedge clk);
+          hold_b_line(victim, 1'b0);
+        end else if (held == 2) begin
+          // Full-line write and a read behind it while the first read's fill waits
+          while (record_of(read).cycle < 0 && cycle - start < hold) @(posedge clk);
+          rewrite = make_line_write(addr_of(victim), 4, ANY_WAY_PART);
+          second  = make_line_read(addr_of(victim), 3, ALLOC_READ_PART);
+          send_watched(3, rewrite);
+          wait_txn(rewrite);
+          send_watched(2, second);
+          while (cycle - start < hold) @(posedge clk);
+          hold_b_line(victim, 1'b0);
+        end
+        wait_txn(alloc);
+        wait_txn(read);
+        settle(100);
+
+        gap = arrival_gap(0, alloc, 1, read);
+        if (gap >= 1 && gap <= 4) covered[held][stash][gap]++;
+        read_record = record_of(read);
+        $display("%s: read arrived %0d cycles behind, serialized as %s at %0d, RRESP %0d %0d",
+                 where, gap, read_record.outcome.name(), read_record.cycle, read.rresp[0],
+                 read.rresp[1]);
+        for (int n = 0; n < read.beats(); n++) begin
+          require(read.rresp[n] == RESP_SLVERR, $sformatf(
+                  "%s: read of poisoned victim line %09h beat %0d RRESP %0d, expected SLVERR",
+                  where, victim, n, read.rresp[n]));
+        end
+
+        if (held == 2) begin
+          wait_txn(second);
+          $display("%s: full-line write serialized as %s at %0d, read behind it as %s at %0d",
+                   where, record_of(rewrite).outcome.name(), record_of(rewrite).cycle,
+                   record_of(second).outcome.name(), record_of(second).cycle);
+          for (int n = 0; n < second.beats(); n++) begin
+            require(second.rresp[n] == RESP_OKAY, $sformatf(
+                    "%s: read of line %09h behind a full-line write beat %0d RRESP %0d, expected OKAY",
+                    where, victim, n, second.rresp[n]));
+          end
+        end else begin
+          second = make_line_read(addr_of(victim), 3, ALLOC_READ_PART);
+          run_watched(2, second);
+          if (gap >= 1) begin
+            require(model.is_poisoned(slice, victim), $sformatf(
+                    "%s: model did not poison line %09h", where, victim));
+            require(record_of(second).outcome != SER_HIT, $sformatf(
+                    "%s: second read of line %09h hit, the poisoned fill allocated it", where,
+                    victim));
+          end
+          for (int n = 0; n < second.beats(); n++) begin
+            require(second.rresp[n] == RESP_SLVERR, $sformatf(
+                    "%s: second read of line %09h beat %0d RRESP %0d, expected SLVERR", where,
+                    victim, n, second.rresp[n]));
+          end
+        end
+        // The error log and counters are compared in the rounds without a
+        // hold, and the others only clear the entry
+        if (held == 0) begin
+          settle(40);
+          check_err_state(where);
+          write_line_now(3, victim, ANY_WAY_PART);
+          read_line_now(2, victim, ANY_WAY_PART, RESP_OKAY, {where, " after a full-line write"});
+          clear_err_state();
+        end else begin
+          write_line_now(3, victim, ANY_WAY_PART);
+        end
       end
-      second = make_line_read(addr_of(victim), 3, ALLOC_READ_PART);
-      run_watched(2, second);
-      if (gap >= 1) begin
-        require(model.is_poisoned(slice, victim), $sformatf(
-                "%s: model did not poison line %09h", where, victim));
-        require(record_of(second).outcome != SER_HIT, $sformatf(
-                "%s: second read of line %09h hit, the poisoned fill allocated it", where,
-                victim));
-      end
-      for (int n = 0; n < second.beats(); n++) begin
-        require(second.rresp[n] == RESP_SLVERR, $sformatf(
-                "%s: second read of line %09h beat %0d RRESP %0d, expected SLVERR", where, victim,
-                n, second.rresp[n]));
-      end
-      settle(40);
-      check_err_state(where);
-
-      write_line_now(3, victim, ANY_WAY_PART);
-      read_line_now(2, victim, ANY_WAY_PART, RESP_OKAY, {where, " after a full-line write"});
-      clear_err_state();
     end
   end
+  extra_bound = 0;
+  update_bound();
 
-  foreach (covered[s, g]) begin
+  foreach (covered[h, s, g]) begin
     if (g >= 1) begin
-      require(covered[s][g] != 0, $sformatf(
-              "alloc_poison_victim: no read arrived %0d cycles behind a %s", g,
-              s ? "stash" : "write"));
+      require(covered[h][s][g] != 0, $sformatf(
+              "alloc_poison_victim: no read arrived %0d cycles behind a %s%s", g,
+              s ? "stash" : "write", h != 0 ? " with B held" : ""));
     end
   end
 endtask
@@ -561,9 +636,11 @@ endtask
 
 // Full-line stashes without readers (some partial) stream into a range four
 // times the stash partition's capacity in the build, so nearly every stash
-// has a dirty victim, while the NPU reads the range. A CLEAN of the range
+// has a dirty victim, while the NPU reads the range and the memories hold B
+// (with the commits behind them) or W in short windows. A CLEAN of the range
 // must end while the stream still runs, and at its end memory holds, for
-// each line, the version of its visit or a newer one.
+// each line, the version of its visit or a newer one, so the walk cannot end
+// ahead of the B of a write-back it had to wait for.
 int unsigned stash_stream_sent = 0;
 
 task automatic stash_stream(int port, line_addr_t lines[$], int in_flight);
@@ -596,6 +673,8 @@ task automatic test_alloc_clean_stream();
   wait_maint_idle();
   set_memories(40, 80, 100, 10);
   set_requesters(100, 0, 0);
+  extra_bound = 300;
+  update_bound();
   line_block(line_of(40'h00_5400_0000), 4 * 4 * NUM_SETS * NUM_SLICES, range);
   foreach (range[i]) model.maint.watch(range[i]);
 
@@ -607,6 +686,7 @@ task automatic test_alloc_clean_stream();
     fork
       stash_stream(isp, range, 24);
       maint_stream(role_port(PROFILE_NPU), 2, range, 0, 8, 8);
+      memory_holds(300);
     join_none
     repeat (1500) @(posedge clk);
     sent_at_start = stash_stream_sent;

@@ -65,25 +65,6 @@ function automatic mnd_traffic alloc_traffic();
   return traffic;
 endfunction
 
-// Short windows in which one memory port holds its B responses (and the
-// commits behind them) or its W channel, until stop_traffic
-task automatic memory_holds(int unsigned longest);
-  while (!stop_traffic) begin
-    mnd_mem_state memory = get_memory($urandom_range(NUM_MEM_PORTS - 1));
-    bit           hold_w = $urandom_range(1);
-    repeat ($urandom_range(600, 100)) begin
-      if (stop_traffic) break;
-      @(posedge clk);
-    end
-    if (stop_traffic) break;
-    if (hold_w) memory.w_hold = 1'b1;
-    else memory.b_hold = 1'b1;
-    repeat ($urandom_range(longest, 20)) @(posedge clk);
-    memory.w_hold = 1'b0;
-    memory.b_hold = 1'b0;
-  end
-endtask
-
 // Random stash and write-miss streams on all four profiles, with memory
 // latency, backpressure and held B and W windows, checked by the reference
 // model and ended by a read of every line
