@@ -452,8 +452,8 @@ task automatic test_alloc_poison_victim();
   for (int held = 0; held < 3; held++) begin
     for (int stash = 0; stash < 2; stash++) begin
       for (int offset = 1; offset < 7; offset++) begin
-        // Offsets 2, 4, 5 and 6 give arrivals 1 to 4 cycles apart, and the
-        // rounds with B held take only those
+        // Offset 1 brings the read to the slice first, and the rounds with B
+        // held leave it out
         string         where = $sformatf("alloc_poison_victim %s, offset %0d%s",
                                          stash ? "stash" : "write", offset,
                                          held == 0 ? "" : (held == 1 ? ", B held" :
@@ -469,7 +469,7 @@ task automatic test_alloc_poison_victim();
         longint        start;
         probe_record_t read_record;
 
-        if (held != 0 && (offset == 1 || offset == 3)) continue;
+        if (held != 0 && offset == 1) continue;
         fresh_set_lines(slice, (5 * offset + 11 * stash + 23 * held + 2) % NUM_SETS, 2, lines);
         victim = lines[0];
         place_in_way0(victim, 1'b1, where);
