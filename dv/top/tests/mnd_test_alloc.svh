@@ -73,12 +73,16 @@ endfunction
 localparam int FOLLOW_READ = 0;
 localparam int FOLLOW_PARTIAL = 1;
 localparam int FOLLOW_FULL = 2;
+localparam int FOLLOW_OTHER = 3;
+localparam int FOLLOW_VICTIM = 4;
 
 function automatic string follow_name(int kind);
   case (kind)
     FOLLOW_READ:    return "read";
     FOLLOW_PARTIAL: return "partial write";
-    default:        return "full-line write";
+    FOLLOW_FULL:    return "full-line write";
+    FOLLOW_OTHER:   return "full-line write of another line of the set";
+    default:        return "read of the victim line";
   endcase
 endfunction
 
@@ -164,12 +168,20 @@ endtask
 // follower replays until the array write is done and then hits, no memory
 // read of the line is issued, no fix-up record of it appears, and the victim
 // reaches memory whole.
+//
+// A fourth follower is a full-line write of a third line of the set. The
+// allocated way is no candidate until its array write is done, so the
+// follower either bypasses or replaces the new line after that write, and
+// then the new line reaches memory whole too. The fifth is a read of the
+// victim line by a partition that allocates in any way. It misses, its fill
+// is issued only after the victim's write-back has its B, and it returns the
+// victim's data.
 task automatic test_alloc_behind();
-  int covered[3][2][5];
+  int covered[5][2][5];
   alloc_setup();
   foreach (covered[k, s, g]) covered[k][s][g] = 0;
 
-  for (int kind = 0; kind < 3; kind++) begin
+  for (int kind = 0; kind < 5; kind++) begin
     for (int stash = 0; stash < 2; stash++) begin
       for (int offset = 0; offset < 9; offset++) begin
         string         where;
@@ -186,7 +198,7 @@ task automatic test_alloc_behind();
 
         where = $sformatf("alloc_behind %s behind %s, offset %0d", follow_name(kind),
                           stash ? "stash" : "write", offset);
-        fresh_set_lines(slice, (3 * offset + 5 * kind + stash) % NUM_SETS, 2, lines);
+        fresh_set_lines(slice, (3 * offset + 5 * kind + stash) % NUM_SETS, 3, lines);
         victim = lines[0];
         line   = lines[1];
         write_line_now(0, victim, ALLOC_PART);
@@ -198,7 +210,9 @@ task automatic test_alloc_behind();
         fixup_line   = line;
         fixup_count  = 0;
         alloc        = make_alloc(line, stash, 1);
-        follower     = make_follower(kind, line, 2, ALLOC_PART);
+        if (kind == FOLLOW_OTHER) follower = make_line_write(addr_of(lines[2]), 2, ALLOC_PART);
+        else if (kind == FOLLOW_VICTIM) follower = make_line_read(addr_of(victim), 2, ALLOC_READ_PART);
+        else follower = make_follower(kind, line, 2, ALLOC_PART);
         send_watched(0, alloc);
         repeat (offset) @(posedge clk);
         send_watched(1, follower);
@@ -223,6 +237,18 @@ task automatic test_alloc_behind();
         require(follow_record.cycle > alloc_record.cycle, $sformatf(
                 "%s: follower serialized at cycle %0d, not after the allocation at %0d", where,
                 follow_record.cycle, alloc_record.cycle));
+        if (kind == FOLLOW_OTHER) begin
+          require(follow_record.outcome == SER_MISS_ALLOC || follow_record.outcome == SER_BYPASS,
+                  $sformatf("%s: follower serialized as %s", where, follow_record.outcome.name()));
+          if (follow_record.outcome == SER_MISS_ALLOC) expect_memory_line(where, line);
+          continue;
+        end
+        if (kind == FOLLOW_VICTIM) begin
+          require(follow_record.outcome == SER_MISS_ALLOC, $sformatf(
+                  "%s: read of the victim line serialized as %s", where,
+                  follow_record.outcome.name()));
+          continue;
+        end
         require(follow_record.outcome == SER_HIT, $sformatf(
                 "%s: follower serialized as %s, a request behind a full-line allocation hits",
                 where, follow_record.outcome.name()));
