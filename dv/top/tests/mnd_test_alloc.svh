@@ -227,7 +227,8 @@ task automatic test_alloc_behind();
         $display("%s: follower arrived %0d cycles behind, allocation %s at %0d, follower %s at %0d",
                  where, gap, alloc_record.outcome.name(), alloc_record.cycle,
                  follow_record.outcome.name(), follow_record.cycle);
-        expect_memory_line(where, victim);
+        // The victim is written back whenever the allocation took its way
+        if (alloc_record.outcome == SER_MISS_ALLOC) expect_memory_line(where, victim);
 
         // A follower that reaches the slice first or in the same cycle may go
         // either way, and the model alone checks it
