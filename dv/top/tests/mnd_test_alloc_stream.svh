@@ -11,6 +11,7 @@
 int unsigned full_allocations = 0;
 int unsigned stash_allocations = 0;
 int          miss_watch_slice = -1;
+bit          miss_watch_writes = 1'b0;
 longint      miss_cycles[$];
 longint      fills_open_sum = 0;
 longint      fills_open_samples = 0;
@@ -33,7 +34,8 @@ always @(posedge clk) begin
         full_allocations++;
         if (ser_rec[s].stash) stash_allocations++;
       end
-      if (s == miss_watch_slice && ser_valid[s] === 1'b1 && ser_rec[s].op == OP_READ &&
+      if (s == miss_watch_slice && ser_valid[s] === 1'b1 &&
+          (ser_rec[s].op == OP_READ || (miss_watch_writes && ser_rec[s].op == OP_WRITE)) &&
           ser_rec[s].outcome == SER_MISS_ALLOC) begin
         miss_cycles.push_back(cycle);
       end
@@ -172,10 +174,12 @@ endtask
 
 // One pass of line reads or full-line writes over count consecutive lines of
 // the pinned region, in 8-line bursts spread over all ports, each port with
-// up to pass_bursts bursts outstanding
+// up to pass_bursts bursts outstanding. A mixed pass alternates read and
+// write bursts.
 int unsigned pass_bursts = 6;
 
-task automatic line_pass(addr_t base, int unsigned first, int unsigned count, bit write);
+task automatic line_pass(addr_t base, int unsigned first, int unsigned count, bit write,
+                         bit mixed = 1'b0);
   for (int p = 0; p < NUM_PORTS; p++) begin
     automatic int port = p;
     fork
@@ -183,7 +187,8 @@ task automatic line_pass(addr_t base, int unsigned first, int unsigned count, bi
         mnd_axi_master_state master = get_master(port);
         for (int chunk = port; chunk < count / 8; chunk += NUM_PORTS) begin
           while (master.pending >= pass_bursts) @(posedge clk);
-          master.send(make_txn(write, base + addr_t'((first + 8 * chunk) * LINE_BYTES), 15, 5,
+          master.send(make_txn(mixed ? chunk[0] : write,
+                               base + addr_t'((first + 8 * chunk) * LINE_BYTES), 15, 5,
                                BURST_INCR, (chunk / NUM_PORTS) % 16, ALLOC_PART));
         end
       end
@@ -206,30 +211,34 @@ endfunction
 // one slice from all four ports at the DRAM model's fixed 58 cycles, so
 // every read misses and replaces the line of the pass before. With clean
 // victims each measured pass follows a read pass, and with dirty victims it
-// follows a full-line write pass, so each miss writes a line back. The rate
-// is printed against the budget of 0.5 line per cycle per slice and is not a
-// make test target. The checks are the premises: nearly every read misses,
-// dirty passes write back one line per miss and clean passes none.
+// follows a full-line write pass, so each miss writes a line back. A mixed
+// pass after a write pass alternates read and full-line write bursts, and
+// counts read misses and write allocations together. The rates are printed
+// against the budget of 0.5 line per cycle per slice and are not a make
+// test target. The checks are the premises: nearly every request misses,
+// passes with dirty victims write back one line per miss and clean passes
+// none.
 task automatic test_alloc_miss_rate();
   int          slice = NUM_SLICES > 2 ? 2 : 0;
   addr_t       base = 40'h50_0000_0000;
   int unsigned count = NUM_SETS;
-  int unsigned passes = 4;
+  int unsigned passes = 2;
   int unsigned next = 0;
-  int          rates  [2][$];
-  int          average[2];
+  int          rates  [3][$];
+  int          average[3];
 
   void'($value$plusargs("PASS_BURSTS=%d", pass_bursts));
   standard_setup();
   wait_maint_idle();
-  pin_region(3, base, (3 * passes + 1) * count * LINE_BYTES / 4096 + 1, slice);
+  pin_region(3, base, (5 * passes + 1) * count * LINE_BYTES / 4096 + 1, slice);
   set_memories(58, 58, 100, 0);
   set_requesters(100, 0, 0);
   miss_watch_slice = slice;
 
   line_pass(base, next, count, 1'b0);
   next += count;
-  for (int dirty = 0; dirty < 2; dirty++) begin
+  for (int dirty = 0; dirty < 3; dirty++) begin
+    miss_watch_writes = dirty == 2;
     for (int pass = 0; pass < passes; pass++) begin
       int unsigned writes_before;
       int unsigned written;
@@ -242,16 +251,17 @@ task automatic test_alloc_miss_rate();
       fills_open_sum     = 0;
       fills_open_samples = 0;
       writes_before      = memory_writes_total();
-      line_pass(base, next, count, 1'b0);
+      line_pass(base, next, count, 1'b0, dirty == 2);
       next += count;
       written = memory_writes_total() - writes_before;
       rate = pass_rate(count);
-      $display("alloc_miss_rate: %s victims, pass %0d: %0d misses of %0d reads, %0d written back, %0d misses per 1000 cycles, %0d.%0d memory reads outstanding on average",
-               dirty ? "dirty" : "clean", pass, miss_cycles.size(), count, written, rate,
-               fills_open_sum / fills_open_samples, (fills_open_sum * 10 / fills_open_samples) % 10);
+      $display("alloc_miss_rate: %s victims, pass %0d: %0d misses of %0d requests, %0d written back, %0d misses per 1000 cycles, %0d.%0d memory reads outstanding on average",
+               dirty == 0 ? "clean" : (dirty == 1 ? "dirty" : "mixed, dirty"), pass,
+               miss_cycles.size(), count, written, rate, fills_open_sum / fills_open_samples,
+               (fills_open_sum * 10 / fills_open_samples) % 10);
       require(rate > 0, $sformatf(
-              "alloc_miss_rate: only %0d of %0d reads of a %s pass missed in slice %0d",
-              miss_cycles.size(), count, dirty ? "dirty" : "clean", slice));
+              "alloc_miss_rate: only %0d of %0d requests of pass %0d missed in slice %0d",
+              miss_cycles.size(), count, pass, slice));
       if (dirty) begin
         require(written >= count * 95 / 100, $sformatf(
                 "alloc_miss_rate: %0d of %0d victims of a dirty pass written back", written, count));
@@ -262,7 +272,8 @@ task automatic test_alloc_miss_rate();
       rates[dirty].push_back(rate);
     end
   end
-  miss_watch_slice = -1;
+  miss_watch_slice  = -1;
+  miss_watch_writes = 1'b0;
 
   foreach (average[d]) begin
     average[d] = 0;
@@ -273,4 +284,6 @@ task automatic test_alloc_miss_rate();
            average[0] >= 500 ? "MET" : "SHORT");
   $display("FIGURE read_miss_rate_dirty_victims_permille %0d budget 500 %s", average[1],
            average[1] >= 500 ? "MET" : "SHORT");
+  $display("FIGURE mixed_miss_rate_dirty_victims_permille %0d budget 500 %s", average[2],
+           average[2] >= 500 ? "MET" : "SHORT");
 endtask
