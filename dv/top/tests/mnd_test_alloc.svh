@@ -16,7 +16,7 @@ localparam int ALLOC_READ_PART = 0;
 // Arrival of each line request at its slice, by port, ID, line and direction,
 // and the fix-up records of one watched line
 bit         arrival_watch = 1'b0;
-longint     slice_arrivals     [string];
+longint     slice_arrivals[string];
 line_addr_t fixup_line = '1;
 int         fixup_count = 0;
 
@@ -39,8 +39,8 @@ always @(posedge clk) begin
   end
 end
 
-// Cycles between the slice_arrivals of two watched transactions of one line, or a
-// large value when either was not seen
+// Cycles between the arrivals of two watched transactions at their slice, or
+// a large value when either was not seen
 function automatic int arrival_gap(int first_port, mnd_axi_txn first, int second_port,
                                    mnd_axi_txn second);
   string first_key = arrival_key(first_port, int'(first.id), line_of(first.addr), first.write);
