@@ -56,6 +56,12 @@ bit           expect_irq_uncorr;
 bit           expect_irq_lost;
 bit           expect_irq_poison_full;
 
+// Fill reads in flight on each memory port by AXI ID, and the partition of
+// the last request of each line, which a fill error is logged with
+line_addr_t   fill_reads        [MAX_MEM_PORTS][int unsigned];
+bit           fill_failed_read  [MAX_MEM_PORTS][int unsigned];
+int           fill_part         [ line_addr_t];
+
 // Tag and state errors go to the partition of the operation that found
 // them, since an uncorrectable entry holds no owner to trust
 
@@ -76,6 +82,11 @@ function void ecc_reset();
   expect_irq_uncorr      = 1'b0;
   expect_irq_lost        = 1'b0;
   expect_irq_poison_full = 1'b0;
+  foreach (fill_reads[m]) begin
+    fill_reads[m].delete();
+    fill_failed_read[m].delete();
+  end
+  fill_part.delete();
 endfunction
 
 // ============================================================================
@@ -280,6 +291,33 @@ function void buffer_row_poisoned(int slice, int owner, line_addr_t line, int se
 endfunction
 
 // ============================================================================
+// Fill reads at the memory ports
+// ============================================================================
+
+// Every memory read is a fill read. One answered SLVERR or DECERR on any
+// beat is one FILL_RESP event of the slice in its ID, in the cycle of its
+// first failed beat.
+function void memory_read(int port, int unsigned id, line_addr_t line);
+  fill_reads[port][id]       = line;
+  fill_failed_read[port][id] = 1'b0;
+endfunction
+
+function void memory_read_beat(int port, int unsigned id, mnd_resp_e resp, longint cycle);
+  line_addr_t line;
+  int         slice = int'(id >> MSHR_W);
+  if (!fill_reads[port].exists(id)) begin
+    tb_error($sformatf("model: memory port %0d R beat of ID %0h, no fill read outstanding", port,
+                       id));
+    return;
+  end
+  line = fill_reads[port][id];
+  if (resp == RESP_OKAY || fill_failed_read[port][id]) return;
+  fill_failed_read[port][id] = 1'b1;
+  log_event(ERR_FILL_RESP, slice, fill_part.exists(line) ? fill_part[line] : 0, line,
+            set_of(line), -1, cycle);
+endfunction
+
+// ============================================================================
 // Serialization
 // ============================================================================
 
@@ -387,6 +425,7 @@ function void ecc_request(int slice, mnd_ser_t rec, mnd_model_visit visit, longi
 
   find_tag_faults(slice, set, int'(rec.part), cycle);
   poisoned = is_poisoned(slice, rec.line);
+  fill_part[rec.line] = int'(rec.part);
 
   if (!rec.write) begin
     if (poisoned) visit.ecc_resp = RESP_SLVERR;

@@ -486,6 +486,14 @@ module tb_top
         if (s_rvalid[p] === 1'b1 && !s_rready[p]) model.backpressure[p]++;
         if (s_bvalid[p] === 1'b1 && !s_bready[p]) model.backpressure[p]++;
       end
+      for (int m = 0; m < NUM_MEM_PORTS; m++) begin
+        if (m_rvalid[m] === 1'b1 && m_rready[m] === 1'b1) begin
+          model.memory_read_beat(m, m_rid[m], mnd_resp_e'(m_rresp[m]), cycle);
+        end
+        if (m_arvalid[m] === 1'b1 && m_arready[m]) begin
+          model.memory_read(m, m_arid[m], line_of(m_araddr[m]));
+        end
+      end
       if (cycle % 64 == 0) model.check_progress(cycle);
       if (model.open_count() == 0) last_activity = cycle;
     end

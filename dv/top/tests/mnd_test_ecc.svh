@@ -822,8 +822,6 @@ task automatic test_ecc_wb_error();
       mnd_axi_txn read = make_line_read(addr_of(line), 2, ANY_WAY_PART);
       memory.read_error[line]  = resp;
       memory.write_error[line] = resp;
-      model.log_event(ERR_FILL_RESP, model.slice_of(line), ANY_WAY_PART, line,
-                      model.set_of(line), -1, cycle);
       send(1, read);
       repeat (4) @(posedge clk);
       send(2, make_store(addr_of(line) + addr_t'(8 * round + 1), 1, 3, ANY_WAY_PART));

@@ -245,12 +245,6 @@ function automatic mnd_axi_txn source_trigger(slice_sources_t sources, int k);
   return make_line_read(addr_of(sources.line[k]), 40 + k, ANY_WAY_PART);
 endfunction
 
-// The memory's fill error is no event of the model's own
-function automatic void expect_fill_error(line_addr_t line);
-  model.log_event(ERR_FILL_RESP, model.slice_of(line), ANY_WAY_PART, line, model.set_of(line), -1,
-                  cycle);
-endfunction
-
 function automatic void release_sources(slice_sources_t sources);
   mnd_mem_state memory = get_memory(model.memory_port_of(sources.line[SOURCE_FILL]));
   memory.read_error.delete(sources.line[SOURCE_FILL]);
@@ -328,7 +322,6 @@ task automatic test_ecc_all_sources();
       for (int s = 0; s < NUM_SLICES; s++) begin
         for (int k = 0; k < SOURCE_COUNT; k++) begin
           if (!sent[s][k] && cycle >= due[s][k]) begin
-            if (k == SOURCE_FILL) expect_fill_error(sources[s].line[k]);
             send(sources[s].port[k], source_trigger(sources[s], k));
             sent[s][k] = 1'b1;
             left--;
