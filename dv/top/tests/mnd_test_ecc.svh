@@ -78,7 +78,8 @@ function automatic string event_text(int unsigned kind, int slice, int part, int
                    kind_name.name(), slice, part, set, way, line);
 endfunction
 
-// The log against the model's first events since the last clear
+// The log against the model's first events since the last clear. An event
+// of an MSHR that does not allocate has no defined way (-1).
 task automatic check_err_log(string where);
   int unsigned status;
   int unsigned address_low;
@@ -107,7 +108,7 @@ task automatic check_err_log(string where);
     if (log_field(status, "KIND") == expected.kind && log_field(status, "SLICE") == expected.slice
         && line == expected.line && (!kind_has_way(expected.kind) || (
         log_field(status, "PART") == expected.part && log_field(status, "SET") == expected.set &&
-        log_field(status, "WAY") == expected.way))) begin
+        (expected.way < 0 || log_field(status, "WAY") == expected.way)))) begin
       matched = 1'b1;
     end
   end

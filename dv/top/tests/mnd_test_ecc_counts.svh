@@ -131,6 +131,14 @@ typedef struct {
 bit           recording_errors = 1'b0;
 error_cycle_t error_cycles[$];
 
+// Memory ID and first beat of each held fill of the one-cycle test
+localparam int unsigned HELD_FILL_HOLD = 40;
+
+int     held_fill_id   [line_addr_t];
+longint held_first_beat[line_addr_t];
+
+// Both records share one process, because a process added ahead of the
+// test's own one shifts the seeds of every test's stimulus
 always @(posedge clk) begin
   if (rst_n && recording_errors) begin
     for (int s = 0; s < NUM_SLICES; s++) begin
@@ -143,6 +151,19 @@ always @(posedge clk) begin
         error_cycles.push_back(seen);
       end
     end
+    for (int m = 0; m < NUM_MEM_PORTS; m++) begin
+      if (m_arvalid[m] === 1'b1 && m_arready[m] === 1'b1 &&
+          held_fill_id.exists(line_of(m_araddr[m]))) begin
+        held_fill_id[line_of(m_araddr[m])] = int'(m_arid[m]);
+      end
+      if (m_rvalid[m] === 1'b1 && m_rready[m] === 1'b1) begin
+        foreach (held_fill_id[line]) begin
+          if (held_fill_id[line] == int'(m_rid[m]) && !held_first_beat.exists(line)) begin
+            held_first_beat[line] = cycle;
+          end
+        end
+      end
+    end
   end
 end
 
@@ -153,6 +174,7 @@ typedef enum int {
   SOURCE_FILL,
   SOURCE_WRITEBACK,
   SOURCE_POISON,
+  SOURCE_BUFFER,
   SOURCE_COUNT
 } error_source_e;
 
@@ -163,6 +185,7 @@ function automatic int source_kind(int source);
     SOURCE_TAG:                 return ERR_TAG_CORR;
     SOURCE_FILL:                return ERR_FILL_RESP;
     SOURCE_WRITEBACK:           return ERR_WB_RESP;
+    SOURCE_BUFFER:              return ERR_DATA_UNCORR_CLEAN;
     default:                    return ERR_POISON_ENTER;
   endcase
 endfunction
@@ -188,6 +211,21 @@ function automatic void source_lines(int slice, int set, int memory_port,
   end
   if (picked.size() < 2) picked = lines;
 endfunction
+
+// The held fill's first beat waits in its fill bank, where two bits of one
+// word are flipped. Its fill write finds the word, reports
+// DATA_UNCORR_CLEAN and drops the fill. The allocating read takes its beats
+// from memory and gets OKAY.
+// The beat is written into its bank two cycles after the R handshake
+task automatic flip_held_fill(int slice, line_addr_t line);
+  longint start = cycle;
+  while (!held_first_beat.exists(line) && cycle - start < 1000) @(posedge clk);
+  require(held_first_beat.exists(line), $sformatf(
+          "all_sources: no fill beat of held line %09h", line));
+  if (!held_first_beat.exists(line)) return;
+  repeat (4) @(posedge clk);
+  flip_ram(mshr_fill_ram(slice, 0), held_fill_id[line] % NUM_MSHRS, word_mask(1, 1'b1, 0));
+endtask
 
 // Lines of every slice and source, each in a set of its own, warmed all at
 // once, then the faults injected
@@ -215,6 +253,12 @@ task automatic prepare_sources(int round, ref slice_sources_t sources[NUM_SLICES
   end
   settle(40);
   for (int s = 0; s < NUM_SLICES; s++) begin
+    line_addr_t   line = sources[s].line[SOURCE_BUFFER];
+    mnd_mem_state memory = get_memory(model.memory_port_of(line));
+    memory.beat_hold[line] = HELD_FILL_HOLD;
+    held_fill_id[line] = -1;
+  end
+  for (int s = 0; s < NUM_SLICES; s++) begin
     line_place_t place = place_of(sources[s].line[SOURCE_TAG]);
     line_addr_t fill = sources[s].line[SOURCE_FILL];
     line_addr_t writeback = sources[s].line[SOURCE_WRITEBACK];
@@ -237,7 +281,8 @@ task automatic prepare_sources(int round, ref slice_sources_t sources[NUM_SLICES
 endtask
 
 // Trigger of a source: reads of the faulty lines, a miss of the failing fill
-// line, and one-way writes that evict the dirty lines
+// line, one-way writes that evict the dirty lines, and a miss of the held
+// fill line
 function automatic mnd_axi_txn source_trigger(slice_sources_t sources, int k);
   if (k == SOURCE_WRITEBACK || k == SOURCE_POISON) begin
     return make_line_write(addr_of(sources.evictor[k]), 40 + k, ONE_WAY_PART);
@@ -245,8 +290,18 @@ function automatic mnd_axi_txn source_trigger(slice_sources_t sources, int k);
   return make_line_read(addr_of(sources.line[k]), 40 + k, ANY_WAY_PART);
 endfunction
 
+// The held fill's event, for the partition that allocated its MSHR
+function automatic void expect_buffer_source(slice_sources_t sources);
+  line_addr_t line = sources.line[SOURCE_BUFFER];
+  expect_buffer_events(line, ANY_WAY_PART, model.way_of(model.slice_of(line), line),
+                       ERR_DATA_UNCORR_CLEAN, 1);
+endfunction
+
 function automatic void release_sources(slice_sources_t sources);
   mnd_mem_state memory = get_memory(model.memory_port_of(sources.line[SOURCE_FILL]));
+  model.fill_dropped(sources.line[SOURCE_BUFFER]);
+  held_fill_id.delete(sources.line[SOURCE_BUFFER]);
+  held_first_beat.delete(sources.line[SOURCE_BUFFER]);
   memory.read_error.delete(sources.line[SOURCE_FILL]);
   memory = get_memory(model.memory_port_of(sources.line[SOURCE_WRITEBACK]));
   memory.write_error.delete(sources.line[SOURCE_WRITEBACK]);
@@ -262,14 +317,14 @@ endfunction
 
 // Every slice's sources are triggered so that their events land in one
 // cycle, the same in every slice: a data-array hit, a tag entry, a failed
-// fill, a failed write-back, and a dirty victim that is poisoned (its data
-// event and its poison entry). The second bank pair reports a cycle or two
-// later.
+// fill, a failed write-back, a dirty victim that is poisoned (its data
+// event and its poison entry), and a fill write that finds an uncorrectable
+// word in its fill bank. The second bank pair reports a cycle or two later.
 // After each round the send times are corrected by how far each source's
 // event landed from that cycle. Every event must be counted, and the log
 // holds an event of the lowest slice reporting first, with OVERFLOW set.
 task automatic test_ecc_all_sources();
-  localparam int EVENTS_AT_TARGET = 6;
+  localparam int EVENTS_AT_TARGET = 7;
   int latency[SOURCE_COUNT];
   int shift[NUM_SLICES][SOURCE_COUNT];
   int best_events[NUM_SLICES];
@@ -288,6 +343,7 @@ task automatic test_ecc_all_sources();
   latency[SOURCE_FILL]      = 47;
   latency[SOURCE_WRITEBACK] = 55;
   latency[SOURCE_POISON]    = 20;
+  latency[SOURCE_BUFFER]    = 47 + HELD_FILL_HOLD;
   foreach (shift[s, k]) shift[s][k] = 0;
   foreach (best_events[s]) best_events[s] = 0;
   clear_err_state();
@@ -308,7 +364,7 @@ task automatic test_ecc_all_sources();
     error_cycles.delete();
     recording_errors = 1'b1;
     @(posedge clk);
-    target = cycle + 80;
+    target = cycle + 120;
     for (int s = 0; s < NUM_SLICES; s++) begin
       for (int k = 0; k < SOURCE_COUNT; k++) begin
         due[s][k]  = target - latency[k] + shift[s][k];
@@ -323,6 +379,13 @@ task automatic test_ecc_all_sources();
         for (int k = 0; k < SOURCE_COUNT; k++) begin
           if (!sent[s][k] && cycle >= due[s][k]) begin
             send(sources[s].port[k], source_trigger(sources[s], k));
+            if (k == SOURCE_BUFFER) begin
+              automatic int slice = s;
+              automatic line_addr_t line = sources[s].line[k];
+              fork
+                flip_held_fill(slice, line);
+              join_none
+            end
             sent[s][k] = 1'b1;
             left--;
           end
@@ -333,6 +396,7 @@ task automatic test_ecc_all_sources();
     wait_all_idle();
     settle();
     recording_errors = 1'b0;
+    foreach (sources[s]) expect_buffer_source(sources[s]);
 
     // Coincidences reached, and the send corrections for the next round
     first_cycle = error_cycles.size() != 0 ? error_cycles[0].cycle : -1;

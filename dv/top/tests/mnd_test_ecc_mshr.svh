@@ -238,6 +238,117 @@ task automatic test_ecc_mshr_merge();
 endtask
 
 // ============================================================================
+// Rows of no-allocate writes
+// ============================================================================
+
+// A dirty line is evicted and the memory holds back the B of its write-back,
+// so a partial store of the no-allocate partition to the line waits until
+// that B (section 4.3). Its row, bytes and byte enables, is written into its
+// MSHR row and a few cycles later into the victim-buffer entry of that MSHR,
+// where it waits. A single-bit flip in the MSHR row, made in the first cycle
+// that the row held the store, was never reported, so the row is found as
+// the MSHR row that changes with the store, and the flip goes into one of
+// its words or its byte enables in the victim-buffer entry once that holds
+// the row. A single-bit upset is corrected on the way
+// to memory and reported as DATA_CORR. A double-bit upset sends the row to
+// memory as read and poisons the line, so reads answer SLVERR until a
+// full-line write. Either event is logged for the store's partition, with no
+// defined way.
+task automatic test_ecc_mshr_no_alloc();
+  ecc_setup();
+  for (int round = 0; round < 4; round++) begin
+    line_addr_t   lines[$];
+    line_addr_t   line;
+    int           slice = round % NUM_SLICES;
+    bit           uncorrectable = round >= 2;
+    bit           enables = round == 3;
+    int           beat = round % BEATS;
+    int           word = (round + 2) % WORDS_PER_BEAT;
+    int           codeword = enables ? ENABLE_CODEWORD : 1 + beat * WORDS_PER_BEAT + word;
+    string        where = $sformatf("mshr_no_alloc round %0d (%s in %s)", round,
+                                    uncorrectable ? "double" : "single",
+                                    enables ? "the byte enables" : "the store's word");
+    mnd_mem_state memory;
+    mnd_axi_txn   store;
+    ram_row_t     rows_before[NUM_MSHRS];
+    ram_row_t     victim_before[NUM_MSHRS];
+    int           row = -1;
+    int           changed = 0;
+    bit           copied = 1'b0;
+    int unsigned  writes_before;
+    fresh_set_lines(slice, 30 + round, 2, lines);
+    line   = lines[0];
+    memory = get_memory(model.memory_port_of(line));
+    place_in_way0(line, 1'b1, where);
+    extra_bound = 1000;
+    update_bound();
+
+    // Write-back of the line with its B held back
+    memory.commit_delay[line] = 700;
+    writes_before = memory.writes_seen.exists(line) ? memory.writes_seen[line] : 0;
+    write_line_now(1, lines[1], ONE_WAY_PART);
+    repeat (60) @(posedge clk);
+    require(memory.writes_seen.exists(line) && memory.writes_seen[line] == writes_before + 1,
+            $sformatf("%s: the write-back of line %09h is not at the memory", where, line));
+
+    // The store's MSHR row, then the victim-buffer entry of that MSHR, which
+    // takes the row a few cycles later and holds it until the B
+    for (int entry = 0; entry < NUM_MSHRS; entry++) begin
+      rows_before[entry]   = mnd_inject_pkg::ram_peek(mshr_line_ram(slice), entry);
+      victim_before[entry] = mnd_inject_pkg::ram_peek(victim_ram(slice), entry);
+    end
+    store = make_store(addr_of(line) + addr_t'(beat * BEAT_BYTES + word * 8), 3, 6, NO_ALLOC_PART);
+    send(2, store);
+    for (int wait_cycles = 0; wait_cycles < 500 && row < 0; wait_cycles++) begin
+      @(negedge clk);
+      for (int entry = 0; entry < NUM_MSHRS; entry++) begin
+        if (mnd_inject_pkg::ram_peek(mshr_line_ram(slice), entry) !== rows_before[entry]) begin
+          row = entry;
+          changed++;
+        end
+      end
+    end
+    require(changed == 1, $sformatf("%s: %0d MSHR rows of slice %0d changed with the store",
+                                    where, changed, slice));
+    if (row < 0) return;
+    for (int wait_cycles = 0; wait_cycles < 50 && !copied; wait_cycles++) begin
+      @(negedge clk);
+      copied = mnd_inject_pkg::ram_peek(victim_ram(slice), row) !== victim_before[row];
+    end
+    require(copied, $sformatf("%s: victim-buffer entry %0d never took the row of MSHR %0d", where,
+                              row, row));
+    if (!copied) return;
+    flip_ram(victim_ram(slice), row, word_mask(codeword, uncorrectable, 11 + round));
+    if (uncorrectable) begin
+      model.buffer_row_poisoned(slice, NO_ALLOC_PART, line, model.set_of(line), -1, cycle);
+    end else begin
+      model.log_event(ERR_DATA_CORR, slice, NO_ALLOC_PART, line, model.set_of(line), -1, cycle);
+    end
+    wait_txn(store);
+    require(store.bresp == RESP_OKAY, $sformatf("%s: store BRESP %0d", where, store.bresp));
+    require(memory.writes_seen[line] == writes_before + 1, $sformatf(
+            "%s: the no-allocate write left before the write-back's B", where));
+
+    // The row reaches memory after the B
+    settle(800);
+    require(memory.writes_seen[line] == writes_before + 2, $sformatf(
+            "%s: %0d memory writes of line %09h, the write-back and the store expected", where,
+            memory.writes_seen[line] - writes_before, line));
+    check_err_state(where);
+    read_line_now(3, line, ANY_WAY_PART, uncorrectable ? RESP_SLVERR : RESP_OKAY,
+                  {where, " reread"});
+    if (uncorrectable) begin
+      write_line_now(0, line, ANY_WAY_PART);
+      read_line_now(1, line, ANY_WAY_PART, RESP_OKAY, {where, " after a full-line write"});
+    end
+    check_err_state({where, " at the end"});
+    extra_bound = 0;
+    update_bound();
+    clear_err_state();
+  end
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 
@@ -246,6 +357,7 @@ task automatic run_ecc_mshr_case(string name, output bit known);
   case (name)
     "ecc_mshr_fill":  test_ecc_mshr_fill();
     "ecc_mshr_merge": test_ecc_mshr_merge();
+    "ecc_mshr_no_alloc": test_ecc_mshr_no_alloc();
     default:          known = 1'b0;
   endcase
 endtask
