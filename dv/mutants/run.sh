@@ -74,8 +74,10 @@ fi
 
 ids=()
 declare -A where=()
+# MUTANTS='m001 m002' runs only those rows
 while IFS=$'\t' read -r id file line old new unit test; do
   [[ -z $id || $id == \#* || $id == id ]] && continue
+  [[ -z ${MUTANTS:-} || " $MUTANTS " == *" $id "* ]] || continue
   ids+=("$id")
   where[$id]="$file:$line $unit ($test)"
   while (($(jobs -rp | wc -l) >= jobs)); do wait -n; done
