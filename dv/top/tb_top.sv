@@ -877,6 +877,7 @@ module tb_top
   end
 
   `include "tests/mnd_test_stress.svh"
+  `include "tests/mnd_test_ecc_refetch.svh"
 
   // ==========================================================================
   // Record trace

@@ -358,6 +358,8 @@ task automatic run_ecc_mshr_case(string name, output bit known);
     "ecc_mshr_fill":  test_ecc_mshr_fill();
     "ecc_mshr_merge": test_ecc_mshr_merge();
     "ecc_mshr_no_alloc": test_ecc_mshr_no_alloc();
+    "ecc_refetch_state": test_ecc_refetch_state(1'b0);
+    "ecc_refetch_stash_hint": test_ecc_refetch_state(1'b1);
     default:          known = 1'b0;
   endcase
 endtask
