@@ -773,6 +773,7 @@ module tb_top
   `include "tests/mnd_test_maint_walks.svh"
   `include "tests/mnd_test_walk.svh"
   `include "tests/mnd_test_stash.svh"
+  `include "tests/mnd_test_isolation.svh"
   `include "tests/mnd_test_ecc_inject.svh"
   `include "tests/mnd_test_ecc.svh"
   `include "tests/mnd_test_ecc_race.svh"
@@ -822,6 +823,7 @@ module tb_top
       "stash_target":   test_stash_target();
       "stash_rate":     test_stash_rate();
       "isolation":      test_isolation();
+      "isolation_thrash": test_isolation_thrash();
       "port_order":     test_port_order();
       "stress":         test_stress();
       "stress_part_en_stamp": test_stress_part_en_stamp();
