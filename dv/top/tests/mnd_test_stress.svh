@@ -189,7 +189,8 @@ typedef enum int {
   STEP_FULL_SET,
   STEP_STASH_MISS,
   STEP_REMAP,
-  STEP_RESET
+  STEP_RESET,
+  STEP_ECC
 } stress_step_e;
 
 // Maintenance operation of a random kind over the footprint
@@ -416,6 +417,62 @@ task automatic stress_remap(string name, bit wait_end);
   stress_region = stress_region == 3 ? 9 : 3;
 endtask
 
+// Two clean lines of a set outside the footprint are read into ways of a
+// partition that no step shrinks, and while the traffic runs one takes a
+// single-bit and the other a double-bit upset in the data array. Reads then
+// find them: the first is corrected and scrubbed, the second refetched, and
+// both answer OKAY. A line that an eviction has taken in the meantime is
+// left alone. The error counters and the log are checked with the other
+// counters.
+bit stress_ecc_on = 1'b0;
+
+task automatic stress_ecc(string name);
+  int         slice = $urandom_range(NUM_SLICES - 1);
+  int         set = stress_traffic.window_lines + $urandom_range(NUM_SETS - 1 -
+                                                                 stress_traffic.window_lines);
+  int         cpu = role_port(PROFILE_CPU);
+  int         npu = role_port(PROFILE_NPU);
+  line_addr_t lines[$];
+  mnd_axi_txn reads[$];
+  int         injected = 0;
+  stress_set_lines(slice, set, 2, lines);
+  foreach (lines[i]) begin
+    mnd_axi_txn read = make_line_read(addr_of(lines[i]), 104 + i, STRESS_FULL_A);
+    send(cpu, read);
+    wait_txn(read);
+  end
+  repeat (100) @(posedge clk);
+  foreach (lines[i]) begin
+    int way = model.cached_way(lines[i]);
+    int beat = $urandom_range(BEATS - 1);
+    int codeword = $urandom_range(WORDS_PER_BEAT - 1);
+    if (way < 0 || model.cached_dirty(lines[i])) continue;
+    if (i == 0) inject_single(lines[i], way, beat, codeword, $urandom_range(63));
+    else inject_double(lines[i], way, beat, codeword);
+    injected++;
+  end
+  $display("%s: %0d upsets in slice %0d set %0d at cycle %0d", name, injected, slice, set, cycle);
+  foreach (lines[i]) begin
+    mnd_axi_txn read = make_line_read(addr_of(lines[i]), 106 + i, STRESS_READER);
+    send(npu, read);
+    reads.push_back(read);
+  end
+  foreach (reads[i]) begin
+    wait_txn(reads[i]);
+    foreach (reads[i].rresp[n]) begin
+      require(reads[i].rresp[n] == RESP_OKAY, $sformatf(
+              "%s: read of line %09h beat %0d RRESP %0d after an upset of a clean line", name,
+              lines[i], n, reads[i].rresp[n]));
+    end
+  end
+endtask
+
+task automatic stress_check_errors(string where);
+  if (!stress_ecc_on) return;
+  check_err_counters({"stress ", where});
+  check_err_log({"stress ", where});
+endtask
+
 // Counters checked at a quiet point, traffic again, a walk or remap cut by
 // the reset, then every port presents a read and a write, and the ISP a
 // stash, in the first cycle after rst_n rises.  Each is accepted exactly
@@ -429,6 +486,7 @@ task automatic stress_reset(string name);
   drops_allowed = 1'b1;
   stress_traffic_stop();
   stress_check_counters({name, " before the reset"});
+  stress_check_errors({name, " before the reset"});
   stress_traffic_start();
   repeat ($urandom_range(600, 100)) @(posedge clk);
   if (cut == 1) stress_maint({name, " cut by the reset"}, 1'b0);
@@ -490,25 +548,29 @@ endtask
 // RESET_LOW fixes the cycles rst_n is held low.  The reference and line models check
 // data, ownership, protection and the completion bound throughout, the
 // counters are compared with the records before each reset and at the end,
-// and the test ends with a read of every line.
+// and the test ends with a read of every line. ECC adds the upset step to
+// the list, with the error counters and log checked with the others.
 task automatic test_stress();
   stress_step_e order[$];
   int           extra = 2;
   int           skip = -1;
   int           only = -1;
   int           stretch = 600;
+  stress_step_e last_step;
   void'($value$plusargs("STEPS=%d", extra));
   void'($value$plusargs("STRETCH=%d", stretch));
   void'($value$plusargs("SKIP=%d", skip));
   void'($value$plusargs("ONLY=%d", only));
   void'($value$plusargs("RESET_LOW=%d", stress_reset_low));
-  for (int s = 0; s <= int'(STEP_RESET); s++) begin
+  stress_ecc_on = $test$plusargs("ECC");
+  last_step = stress_ecc_on ? STEP_ECC : STEP_RESET;
+  for (int s = 0; s <= int'(last_step); s++) begin
     if (s != skip && (only < 0 || s == only)) order.push_back(stress_step_e'(s));
   end
   order.shuffle();
   for (int i = 0; i < extra; i++) begin
     order.push_back(only >= 0 ? stress_step_e'(only) : stress_step_e'($urandom_range(
-                    int'(STEP_RESET))));
+                    int'(last_step))));
   end
   stress_setup();
   set_memories(4, 160, 70, 15);
@@ -549,6 +611,7 @@ task automatic test_stress();
       STEP_STASH_MISS: stress_stash_miss(name);
       STEP_REMAP:      stress_remap(name, 1'b1);
       STEP_RESET:      stress_reset(name);
+      STEP_ECC:        stress_ecc(name);
       default: ;
     endcase
   end
@@ -557,6 +620,7 @@ task automatic test_stress();
   set_requesters(100, 0, 0);
   readback_sweep();
   stress_check_counters("end");
+  stress_check_errors("end");
 endtask
 
 // ============================================================================
