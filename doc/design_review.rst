@@ -136,7 +136,9 @@ and the test or run that covers it.
      - Throughput limit
      - No change to the count, which the requirements set. Misses park while
        hits keep their slots, and the limit is measured and documented.
-     - top_mshr_full (critical hits with all MSHRs busy); sustained miss rate not yet measured
+     - top_mshr_full (critical hits with all MSHRs busy), top_lat_loaded_miss
+       (critical hits at 60 % load over twice the capacity). The sustained
+       miss rate is not measured yet and is listed as a known issue
    * - 13
      - Promotion at exactly 64 cycles leaves no margin when several requests
        and injected operations age in the same cycle, so one of them waits
@@ -152,14 +154,15 @@ and the test or run that covers it.
      - Region decode and hash run in the router's per-port input stage during
        the port adapter's second cycle. The crossbar only arbitrates and
        moves.
-     - make synth
+     - make synth (the router's paths meet the clock)
    * - 15
      - At 64 sets each per-way tag RAM is under 4,096 bits, so the layout
        build puts about 80,000 cells of tag flops in each slice.
      - Area and flow
      - Tag and state row arrays exceed 4,096 bits at both sizes and map to
        macros.
-     - not yet run (make pnr not built)
+     - top_ecc_inject_paths_layout and top_ecc_inject_paths (the tag and
+       state rows of both builds are reached in their macro models)
    * - 16
      - A critical hit issued behind a miss with the same ID waits for that
        miss, so the 48-cycle maximum cannot hold for it.
