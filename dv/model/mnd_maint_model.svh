@@ -195,9 +195,11 @@ class mnd_maint_model;
     end
     if (rec.outcome != SER_MISS_ALLOC) return;
 
-    // The victim leaves the cache, written back if dirty
+    // The victim leaves the cache, written back if dirty, so a visit's wait
+    // for its write-back ends even if the line comes back to the same way
     if (resident.exists(key) && resident[key].line != rec.line) begin
       line_addr_t victim = resident[key].line;
+      if (awaiting_write.exists(key) && awaiting_write[key] == victim) awaiting_write.delete(key);
       if (where.exists(victim) && where[victim] == key) begin
         where.delete(victim);
         committed.delete(victim);
