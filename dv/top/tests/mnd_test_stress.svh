@@ -425,6 +425,7 @@ endtask
 // left alone. The error counters and the log are checked with the other
 // counters.
 bit stress_ecc_on = 1'b0;
+int stress_upsets = 0;
 
 task automatic stress_ecc(string name);
   int         slice = $urandom_range(NUM_SLICES - 1);
@@ -451,6 +452,7 @@ task automatic stress_ecc(string name);
     else inject_double(lines[i], way, beat, codeword);
     injected++;
   end
+  stress_upsets += injected;
   $display("%s: %0d upsets in slice %0d set %0d at cycle %0d", name, injected, slice, set, cycle);
   foreach (lines[i]) begin
     mnd_axi_txn read = make_line_read(addr_of(lines[i]), 106 + i, STRESS_READER);
@@ -621,6 +623,7 @@ task automatic test_stress();
   readback_sweep();
   stress_check_counters("end");
   stress_check_errors("end");
+  require(!stress_ecc_on || stress_upsets != 0, "stress: no upset was placed in a cached line");
 endtask
 
 // ============================================================================
