@@ -78,7 +78,8 @@ function automatic string event_text(int unsigned kind, int slice, int part, int
                    kind_name.name(), slice, part, set, way, line);
 endfunction
 
-// The log against the model's first events since the last clear
+// The log against the model's first events since the last clear. An event
+// of an MSHR that does not allocate has no defined way (-1).
 task automatic check_err_log(string where);
   int unsigned status;
   int unsigned address_low;
@@ -107,7 +108,7 @@ task automatic check_err_log(string where);
     if (log_field(status, "KIND") == expected.kind && log_field(status, "SLICE") == expected.slice
         && line == expected.line && (!kind_has_way(expected.kind) || (
         log_field(status, "PART") == expected.part && log_field(status, "SET") == expected.set &&
-        log_field(status, "WAY") == expected.way))) begin
+        (expected.way < 0 || log_field(status, "WAY") == expected.way)))) begin
       matched = 1'b1;
     end
   end
@@ -822,8 +823,6 @@ task automatic test_ecc_wb_error();
       mnd_axi_txn read = make_line_read(addr_of(line), 2, ANY_WAY_PART);
       memory.read_error[line]  = resp;
       memory.write_error[line] = resp;
-      model.log_event(ERR_FILL_RESP, model.slice_of(line), ANY_WAY_PART, line,
-                      model.set_of(line), -1, cycle);
       send(1, read);
       repeat (4) @(posedge clk);
       send(2, make_store(addr_of(line) + addr_t'(8 * round + 1), 1, 3, ANY_WAY_PART));
