@@ -8,14 +8,16 @@
 
 # Words other than the settings below are parameters of the top.  The
 # optional stages=DIR asks for the inner stages that guide the equivalence
-# check, reference=FILE for the RTL written as its reference.
-array set setting {threads 1 depth 3 stages {} reference {}}
+# check, reference=FILE for the RTL written as its reference, and
+# blackboxes=A,B for modules kept as black boxes, one box for each set of
+# parameters.
+array set setting {threads 1 depth 3 stages {} reference {} blackboxes {}}
 set parameters {}
 foreach word $argv {
   if {![regexp {^([A-Za-z_][A-Za-z0-9_]*)=(.*)$} $word -> name value]} {
     error "synth.tcl: not NAME=VALUE: $word"
   }
-  if {$name in {top list sdc out platform threads depth stages reference}} {
+  if {$name in {top list sdc out platform threads depth stages reference blackboxes}} {
     set setting($name) $value
   } else {
     lappend parameters $name=$value
@@ -78,6 +80,12 @@ close $list_file
 set read_words [list -top $setting(top) -ignore_assertions]
 foreach parameter $parameters {
   lappend read_words -parameter $parameter
+}
+foreach module [split $setting(blackboxes) ,] {
+  lappend read_words -blackbox $module
+}
+if {$setting(blackboxes) ne ""} {
+  lappend read_words -boxes_by_parameters
 }
 # A register that holds its complement cannot be paired with the RTL, so a
 # netlist meant for the equivalence check keeps every register in polarity.
