@@ -40,7 +40,7 @@ not_checked = $(foreach build,$(NOT_READY),\
 .PHONY: help lint test elab model synth pnr mutants formal formal-ci formal-listed coverage
 .PHONY: $(addprefix pnr-,$(PNR_UNITS))
 .PHONY: help lint test elab model synth mutants formal formal-ci formal-listed coverage
-.PHONY: synth-layout equiv equiv-units equiv-routed gatesim
+.PHONY: synth-layout equiv equiv-units equiv-routed equiv-top gatesim
 .PHONY: $(addprefix equiv-unit-,$(PROOF_UNITS)) $(addprefix equiv-routed-,$(PROOF_UNITS))
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
@@ -57,6 +57,7 @@ help:
 	@echo "make equiv     layout build synthesized and proved equal to its RTL"
 	@echo "make equiv-units   the same proof for each unit synthesized by make pnr"
 	@echo "make equiv-routed  the same proof for each unit routed by make pnr"
+	@echo "make equiv-top     top level of the layout build, units as black boxes, proved equal to its RTL"
 	@echo "make gatesim   layout-build netlist from X through one top-level test"
 	@echo "JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) s per test"
 
@@ -276,6 +277,31 @@ equiv-unit-%:
 
 equiv-routed-%:
 	$(call prove_unit,$*,routed,$(PNR_DIR)/$*/results/asap7/$($*_TOP)/base/6_final.v)
+
+# The top level of the layout build (reset stages, port gates and wiring) is
+# synthesized with every unit of pnr/units.mk as a black box, one box for each
+# set of parameters, and proved equal to its RTL with the boxes compared at
+# their pins.
+TOP_DIR        = $(BUILD_DIR)/top
+TOP_BOXES     := $(subst $(eq_space),$(eq_comma),$(foreach unit,$(PNR_UNITS),$($(unit)_TOP)))
+
+equiv-top:
+	@test -n "$(FLOW_HOME)" || { echo "equiv-top: FLOW_HOME must name the flow scripts folder"; exit 1; }
+	@rm -rf $(TOP_DIR) && mkdir -p $(TOP_DIR)/in
+	@start=$$(date +%s); \
+	$(call synth_proof_run,$(layout_TOP),$(layout_PARAMS) blackboxes=$(TOP_BOXES),$(layout_LIST),$(SYNTH_SDC),$(TOP_DIR)/synth,$(EQ_THREADS)) \
+	  > $(TOP_DIR)/synth.log 2>&1 || { echo "FAIL   top synthesis, see $(TOP_DIR)/synth.log"; exit 1; }; \
+	cp $(TOP_DIR)/synth/$(layout_TOP).v $(TOP_DIR)/synth/$(layout_TOP).ref.v $(TOP_DIR)/synth/$(layout_TOP).ref.v.boxes $(TOP_DIR)/in/ && \
+	cp -r $(TOP_DIR)/synth/stages $(TOP_DIR)/in/stages && \
+	$(call eq_job,$(TOP_DIR)/eq.yaml,in/$(layout_TOP).ref.v,in/$(layout_TOP).v,in/stages,$(layout_TOP),$(EQ_BUDGET),eq); \
+	$(call eq_run,$(TOP_DIR),eq.yaml) > eq.out 2>&1; code=$$?; \
+	seconds=$$(($$(date +%s) - start)); \
+	if [[ $$code == 0 ]]; then \
+	  echo "PASS   top level ($(layout_TOP), units as black boxes) equal to the RTL in $$seconds s"; \
+	else \
+	  echo "FAIL   top level against the RTL (exit $$code) in $$seconds s, see $(TOP_DIR)/eq.out"; \
+	  exit 1; \
+	fi
 
 # One top-level test on the netlist, from X, then the port rules of the
 # testbench, which include known handshake outputs from the first cycle out
