@@ -162,9 +162,9 @@ synth:
 # fails, and pnr/summary.py then fails the run on a DRC violation, negative
 # slack or a missing report.
 PNR_CONFIG  := pnr/config.mk
-PNR_THREADS ?= 4
+PNR_THREADS ?= 3
 PNR_INPUTS  := $(filter %.sv,$(file < $(layout_LIST))) $(layout_LIST) $(SYNTH_SDC) \
-               syn/mnd_llc.sdc $(PNR_CONFIG) pnr/corners.tcl pnr/hold.tcl pnr/units.mk \
+               syn/mnd_llc.sdc $(PNR_CONFIG) pnr/corners.tcl pnr/macros.tcl pnr/units.mk \
                tools/synth.tcl tools/flow.mk
 PNR_DONE    := $(foreach unit,$(PNR_UNITS),$(BUILD_DIR)/pnr/$(unit)/seconds)
 

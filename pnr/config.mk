@@ -49,7 +49,7 @@ export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # for its pins to take about 40 % of the pin tracks on M4 and M5. A trial of
 # the port adapter at 40 % cell utilization filled every pin track and left
 # router violations where the pins met the power straps.
-UTILIZATION_mnd_slice          = 40
+UTILIZATION_mnd_slice          = 45
 UTILIZATION_mnd_port_adapter   = 9
 UTILIZATION_mnd_slice_router   = 1.1
 UTILIZATION_mnd_mem_xbar       = 1.6
@@ -59,15 +59,40 @@ UTILIZATION_mnd_regfile        = 10
 
 export CORE_UTILIZATION  = $(UTILIZATION_$(DESIGN_NAME))
 export CORE_ASPECT_RATIO = 1
-export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.55
-export MACRO_PLACE_HALO  = 4 4
+
+# Every macro has all its signal pins on one side edge, on M4, next to the
+# ends of its own M4 supply stripes. Each pin must leave straight along its
+# track, so nothing may crowd that edge. Where the M2 rails reach close to it,
+# their via stacks to the M5 straps block M4 tracks, and in two port adapter
+# runs the pins then met the stripe ends and left 447 and 1,019 router
+# violations on M4. Rows and cells are therefore kept 10 um from the side
+# edges of every macro, which leaves about 200 free M4 and M5 tracks for
+# the pins.
+export MACRO_PLACE_HALO  = 10 2
+export MACRO_ROWS_HALO_X = 10
+
+# The slice is bound by its macros. Left to the macro placer, its 16 data
+# bank macros and their halos cut the core into channels, and the registers
+# spread around them over a core of 40 % utilization, so the clock tree
+# reached them 382 to 777 ps after the port. The bank macros are stacked
+# in walls with their pins towards the cells (macros.tcl), the core is sized
+# by them, and the cells are placed closer together.
+ifeq ($(DESIGN_NAME),mnd_slice)
+export MACRO_PLACEMENT_TCL = $(PNR_HOME)/macros.tcl
+export PLACE_DENSITY       = 0.62
+endif
 
 # ============================================================================
-# Clock tree and repair
+# Pins
 # ============================================================================
 
-export POST_CTS_TCL      = $(PNR_HOME)/hold.tcl
+export CORE_MARGIN       = 2
+
+# The bank walls close the side edges of the slice to pins.
+ifeq ($(DESIGN_NAME),mnd_slice)
+export PLACE_PINS_ARGS   = -exclude left:* -exclude right:*
+endif
 
 # ============================================================================
 # Reports

@@ -22,10 +22,19 @@ set input_delay_min  50.0
 set output_delay_max [expr {0.20 * $clock_period}]
 set output_delay_min -20.0
 
-set_input_delay  -max $input_delay_max  -clock clk $data_inputs
-set_input_delay  -min $input_delay_min  -clock clk $data_inputs
-set_output_delay -max $output_delay_max -clock clk [all_outputs]
-set_output_delay -min $output_delay_min -clock clk [all_outputs]
+# Each port faces a register of a neighbouring unit on the chip's balanced
+# clock tree, which is clocked as late as this unit's own registers. The port
+# delays are therefore referred to the clock pin of one of the unit's
+# registers rather than to the clock port, at every corner. Referred to the
+# port, every input would look early by the whole insertion delay and be
+# padded for hold. Before the clock tree is built the pin is ideal, so the
+# delays are as if referred to the port.
+set reference_pin [lindex [all_registers -edge_triggered -clock_pins] 0]
+
+set_input_delay  -max $input_delay_max  -clock clk -reference_pin $reference_pin $data_inputs
+set_input_delay  -min $input_delay_min  -clock clk -reference_pin $reference_pin $data_inputs
+set_output_delay -max $output_delay_max -clock clk -reference_pin $reference_pin [all_outputs]
+set_output_delay -min $output_delay_min -clock clk -reference_pin $reference_pin [all_outputs]
 
 # ============================================================================
 # Port environment
