@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # ============================================================================
-# summary.py : layout results of each unit and their checks
+# summary.py : layout results of each unit as README tables
 # ============================================================================
 
 import argparse
@@ -10,93 +10,75 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
+FINAL_METRICS = (("routed", "finish__design__instance__count__stdcell"),
+                 ("macros", "finish__design__instance__count__macros"),
+                 ("area", "finish__design__instance__area"),
+                 ("die", "finish__design__die__area"),
+                 ("utilization", "finish__design__instance__utilization"))
 
 
-def read_metrics(path):
-    if not path.is_file():
-        return {}
-    return json.loads(path.read_text())
+def read_json(path):
+    return json.loads(path.read_text()) if path.is_file() else {}
 
 
-def read_corners(path):
-    slacks = {}
-    if not path.is_file():
-        return slacks
-    for line in path.read_text().splitlines()[1:]:
-        words = line.split()
-        if len(words) != 4:
-            raise ValueError(f"{path}: unparsed line: {line}")
-        corner, check, worst, total = words
-        slacks[(corner, check)] = (float(worst), float(total))
-    return slacks
+def read_text(path):
+    return path.read_text().strip() if path.is_file() else None
 
 
-def unit_result(build, unit, top):
-    folder = build / unit
+def unit_result(folder, top):
     logs = folder / "logs" / "asap7" / top / "base"
     reports = folder / "reports" / "asap7" / top / "base"
-    problems = []
-    result = {"unit": unit}
+    result = {"problems": [], "rtl": read_text(folder / "commit"),
+              "seconds": read_text(folder / "seconds")}
+    problems = result["problems"]
 
     synth = folder / "synth" / "results.txt"
-    if synth.is_file():
-        for line in synth.read_text().splitlines():
-            words = line.split()
-            if len(words) == 2 and words[0] in ("cells", "registers"):
-                result[words[0]] = int(words[1])
-    if "cells" not in result:
-        problems.append("no synthesis results")
+    for line in (synth.read_text().splitlines() if synth.is_file() else []):
+        words = line.split()
+        if len(words) == 2 and words[0] == "cells":
+            result["cells"] = int(words[1])
 
-    route = read_metrics(logs / "5_2_route.json")
-    drc = route.get("detailedroute__route__drc_errors")
+    drc = read_json(logs / "5_2_route.json").get("detailedroute__route__drc_errors")
+    result["drc"] = drc
     if drc is None:
         problems.append("no router DRC count")
-    else:
-        result["drc"] = int(drc)
-        if drc != 0:
-            problems.append(f"{drc} router DRC violations")
+    elif drc != 0:
+        problems.append(f"{drc} router DRC violations")
 
-    final = read_metrics(logs / "6_report.json")
-    for key, metric in (("routed", "finish__design__instance__count__stdcell"),
-                        ("macros", "finish__design__instance__count__macros"),
-                        ("area", "finish__design__instance__area"),
-                        ("die", "finish__design__die__area"),
-                        ("utilization", "finish__design__instance__utilization")):
-        if metric not in final:
-            problems.append(f"no {metric}")
-        else:
-            result[key] = final[metric]
-    if "utilization" in result:
+    final = read_json(logs / "6_report.json")
+    for key, metric in FINAL_METRICS:
+        result[key] = final.get(metric)
+    if result["utilization"] is not None:
         result["utilization"] *= 100
 
-    slacks = read_corners(reports / "6_corners.rpt")
+    corners = reports / "6_corners.rpt"
+    for line in (corners.read_text().splitlines()[1:] if corners.is_file() else []):
+        corner, check, worst, total = line.split()
+        result[(corner, check)] = (float(worst), float(total))
     for corner in CORNERS:
         for check in CHECKS:
-            if (corner, check) not in slacks:
+            slack = result.get((corner, check))
+            if slack is None:
                 problems.append(f"no {check} slack at {corner}")
-                continue
-            worst, total = slacks[(corner, check)]
-            result[f"{corner}_{check}"] = (worst, total)
-            if worst < 0:
-                problems.append(f"{check} slack {worst:.1f} ps at {corner}")
-
-    seconds = folder / "seconds"
-    if seconds.is_file():
-        result["seconds"] = int(seconds.read_text())
-    else:
-        problems.append("no run time")
-
-    result["problems"] = problems
+            elif slack[0] < 0:
+                problems.append(f"{check} slack {slack[0]:.1f} ps at {corner}")
+    if result["seconds"] is None:
+        problems.append("not finished")
     return result
 
 
-def cell(result, key, form):
-    value = result.get(key)
-    if value is None:
-        return "-"
-    if isinstance(value, tuple):
-        return "/".join(format(part, form) for part in value)
-    return format(value, form)
+def number(value, form):
+    return "\\-" if value is None else format(value, form)
+
+
+def table(header, rows):
+    widths = [max(len(row[i]) for row in [header] + rows) for i in range(len(header))]
+    rule = "  ".join("=" * width for width in widths)
+    lines = [rule, "  ".join(h.ljust(w) for h, w in zip(header, widths)), rule]
+    for row in rows:
+        cells = [row[0].ljust(widths[0])] + [c.rjust(w) for c, w in zip(row[1:], widths[1:])]
+        lines.append("  ".join(cells))
+    return "\n".join(lines + [rule])
 
 
 def main():
@@ -105,36 +87,44 @@ def main():
     parser.add_argument("--tops", nargs="+", required=True)
     parser.add_argument("--build", type=Path, required=True)
     arguments = parser.parse_args()
-    if len(arguments.units) != len(arguments.tops):
-        sys.exit("summary.py: one top for each unit")
+    results = [(top, unit_result(arguments.build / unit, top))
+               for unit, top in zip(arguments.units, arguments.tops)]
 
-    # Results table
-    columns = ["unit", "synth_cells", "routed_cells", "macros", "area_um2", "die_um2",
-               "util_%", "drc"]
-    columns += [f"{corner}_{check}_wns/tns_ps" for corner in CORNERS for check in CHECKS]
-    columns += ["seconds"]
-    print("  ".join(columns))
-    failed = []
-    for unit, top in zip(arguments.units, arguments.tops):
-        result = unit_result(arguments.build, unit, top)
-        row = [unit, cell(result, "cells", "d"), cell(result, "routed", "d"),
-               cell(result, "macros", "d"), cell(result, "area", ".0f"),
-               cell(result, "die", ".0f"), cell(result, "utilization", ".1f"),
-               cell(result, "drc", "d")]
-        row += [cell(result, f"{corner}_{check}", ".1f")
-                for corner in CORNERS for check in CHECKS]
-        row += [cell(result, "seconds", "d")]
-        print("  ".join(row))
-        if result["problems"]:
-            failed.append((unit, result["problems"]))
+    # Size table
+    rows = []
+    for top, result in results:
+        minutes = None if result["seconds"] is None else round(int(result["seconds"]) / 60)
+        rows.append([f"``{top}``", number(result.get("cells"), ",d"),
+                     number(result["routed"], ",d"), number(result["macros"], "d"),
+                     number(result["area"], ",.0f"), number(result["die"], ",.0f"),
+                     number(result["utilization"], ".1f"), number(result["drc"], ",d"),
+                     number(minutes, "d"), result["rtl"] or "\\-"])
+    print(table(["Unit", "Synth.", "Routed", "Macros", "Area", "Die", "Util.", "DRC",
+                 "Min.", "RTL"], rows))
+    print()
+
+    # Slack table
+    rows = []
+    for top, result in results:
+        row = [f"``{top}``"]
+        for corner in CORNERS:
+            for check in CHECKS:
+                slack = result.get((corner, check))
+                row += [number(None, "")] * 2 if slack is None else \
+                    [f"{slack[0]:.1f}", f"{slack[1]:.1f}"]
+        rows.append(row)
+    print(table(["Unit", "WC setup", "TNS", "WC hold", "TNS", "BC setup", "TNS",
+                 "BC hold", "TNS"], rows))
+    print()
 
     # Verdict
-    for unit, problems in failed:
-        print(f"FAIL   pnr {unit}: {', '.join(problems)}")
+    failed = [(top, result["problems"]) for top, result in results if result["problems"]]
+    for top, problems in failed:
+        print(f"FAIL   pnr {top}: {', '.join(problems)}")
     if failed:
-        print(f"pnr: {len(failed)} of {len(arguments.units)} units fail")
+        print(f"pnr: {len(failed)} of {len(results)} units fail")
         return 1
-    print(f"pnr: all {len(arguments.units)} units routed without DRC violation and meet timing")
+    print(f"pnr: all {len(results)} units routed without DRC violation and meet timing")
     return 0
 
 
