@@ -41,7 +41,7 @@ not_checked = $(foreach build,$(NOT_READY),\
 .PHONY: $(addprefix pnr-,$(PNR_UNITS))
 .PHONY: help lint test elab model synth mutants formal formal-ci formal-listed coverage
 .PHONY: synth-layout equiv equiv-units equiv-routed equiv-top gatesim
-.PHONY: $(addprefix equiv-unit-,$(PROOF_UNITS)) $(addprefix equiv-routed-,$(PROOF_UNITS))
+.PHONY: $(addprefix equiv-unit-,$(PNR_UNITS)) $(addprefix equiv-routed-,$(PNR_UNITS))
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 help:
@@ -273,10 +273,10 @@ equiv-units: $(addprefix equiv-unit-,$(PROOF_UNITS))
 equiv-routed: $(addprefix equiv-routed-,$(PROOF_UNITS))
 	@test -n "$(PROOF_UNITS)" || { echo "equiv-routed: no unit is listed"; exit 1; }
 
-equiv-unit-%:
+$(addprefix equiv-unit-,$(PNR_UNITS)): equiv-unit-%:
 	$(call prove_unit,$*,synth,$(PNR_DIR)/$*/synth/$($*_TOP).v)
 
-equiv-routed-%:
+$(addprefix equiv-routed-,$(PNR_UNITS)): equiv-routed-%:
 	$(call prove_unit,$*,routed,$(PNR_DIR)/$*/results/asap7/$($*_TOP)/base/6_final.v)
 
 # The top level of the layout build (reset stages, port gates and wiring) is
