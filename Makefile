@@ -178,7 +178,7 @@ $(PNR_DONE): $(BUILD_DIR)/pnr/%/seconds: $(PNR_INPUTS)
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME must name the flow scripts folder"; exit 1; }
 	@rm -rf $(BUILD_DIR)/pnr/$*
 	@mkdir -p $(BUILD_DIR)/pnr/$*/synth
-	@echo "$$(git rev-parse --short HEAD)$$(git diff --quiet HEAD -- rtl || echo -modified)" > $(BUILD_DIR)/pnr/$*/commit
+	@echo "$$(git log -1 --format=%h -- rtl)$$(git diff --quiet HEAD -- rtl || echo -modified)" > $(BUILD_DIR)/pnr/$*/commit
 	@start=$$(date +%s); \
 	$(call synth_run,$($*_TOP),$($*_PARAMS) stages=$(BUILD_DIR)/pnr/$*/synth/stages reference=$(BUILD_DIR)/pnr/$*/synth/$($*_TOP).ref.v,$(layout_LIST),$(SYNTH_SDC),$(BUILD_DIR)/pnr/$*/synth,$(PNR_THREADS)) \
 	  > $(BUILD_DIR)/pnr/$*/synth/synth.log 2>&1 || { echo "FAIL   pnr $* synthesis, see $(BUILD_DIR)/pnr/$*/synth/synth.log"; exit 1; }; \
