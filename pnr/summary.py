@@ -78,7 +78,7 @@ def table(header, rows):
     for row in rows:
         cells = [row[0].ljust(widths[0])] + [c.rjust(w) for c, w in zip(row[1:], widths[1:])]
         lines.append("  ".join(cells))
-    return "\n".join(lines + [rule])
+    return "\n".join(line.rstrip() for line in lines + [rule])
 
 
 def main():
