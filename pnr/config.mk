@@ -72,12 +72,10 @@ export PLACE_DENSITY    ?= 0.55
 export MACRO_PLACE_HALO  = 10 2
 export MACRO_ROWS_HALO_X = 10
 
-# The slice is bound by its macros. Left to the macro placer, its 16 data
-# bank macros and their halos cut the core into channels, and the registers
-# spread around them over a core of 40 % utilization, so the clock tree
-# reached them 382 to 777 ps after the port. The bank macros are stacked
-# in walls with their pins towards the cells (macros.tcl), the core is sized
-# by them, and the cells are placed closer together.
+# The slice is bound by its macros. Its 16 data bank macros are stacked in
+# walls with their pins towards the cells (macros.tcl), so the placer keeps
+# the small macros near their logic between them, and the cells are placed
+# closer together than in the pin-bound units.
 ifeq ($(DESIGN_NAME),mnd_slice)
 export MACRO_PLACEMENT_TCL = $(PNR_HOME)/macros.tcl
 export PLACE_DENSITY       = 0.62
