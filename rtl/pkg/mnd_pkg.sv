@@ -170,16 +170,20 @@ package mnd_pkg;
     SER_OTHER      = 3'd5
   } mnd_ser_outcome_e;
 
-  // Requests from the pipeline's S5 to the MSHR file
-  typedef enum logic [2:0] {
-    MSHR_ALLOC_FILL   = 3'd0,
-    MSHR_ALLOC_NOFILL = 3'd1,
-    MSHR_BYPASS_READ  = 3'd2,
-    MSHR_BYPASS_WRITE = 3'd3,
-    MSHR_MERGE        = 3'd4,
-    MSHR_RETIRE       = 3'd5,
-    MSHR_REFETCH      = 3'd6,
-    MSHR_CLEAN        = 3'd7
+  // Requests from the pipeline's S5 to the MSHR file. MSHR_WRITEBACK takes
+  // a write-back-only entry, as MSHR_CLEAN does, for the dirty victim of a
+  // no-fill allocation; the data array's replace operation reads the victim
+  // out, so the MSHR file issues no victim read for it.
+  typedef enum logic [3:0] {
+    MSHR_ALLOC_FILL   = 4'd0,
+    MSHR_ALLOC_NOFILL = 4'd1,
+    MSHR_BYPASS_READ  = 4'd2,
+    MSHR_BYPASS_WRITE = 4'd3,
+    MSHR_MERGE        = 4'd4,
+    MSHR_RETIRE       = 4'd5,
+    MSHR_REFETCH      = 4'd6,
+    MSHR_CLEAN        = 4'd7,
+    MSHR_WRITEBACK    = 4'd8
   } mnd_mshr_cmd_e;
 
   // Error log record types
@@ -370,6 +374,10 @@ package mnd_pkg;
     logic [PART_W-1:0]      part;
     logic                   dirty;
     logic [2:0]             inflight;
+    // No-fill allocation over a dirty victim: the line is read out to the
+    // write-back unit for this MSHR before the new line is written
+    logic                   replace;
+    logic [MSHR_W-1:0]      mshr;
     mnd_wdata_t             wdata;
   } mnd_darray_hit_t;
 
