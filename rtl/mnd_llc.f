@@ -26,6 +26,7 @@ rtl/common/mnd_reset_stage.sv
 rtl/common/mnd_age_matrix.sv
 rtl/common/mnd_secded_enc.sv
 rtl/common/mnd_secded_dec.sv
+rtl/common/mnd_secded_row_dec.sv
 rtl/ram/mnd_ram_1rw.sv
 rtl/ram/mnd_ram_1r1w.sv
 rtl/front/mnd_reg_apb.sv

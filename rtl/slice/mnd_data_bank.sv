@@ -68,22 +68,16 @@ module mnd_data_bank
   // ==========================================================================
   // Check and correct
   // ==========================================================================
-  for (genvar k = 0; k < WORDS_PER_BEAT; k++) begin : g_decode
-    assign {read_check[k], read_raw[k]} = row_rdata[k*ECC_WORD_W+:ECC_WORD_W];
-
-    /* verilator lint_off PINCONNECTEMPTY */
-    // The error flags carry all that the controller needs of the syndrome.
-    mnd_secded_dec #(
-        .DATA_W(WORD_W)
-    ) u_dec (
-        .data        (read_raw[k]),
-        .check       (read_check[k]),
-        .corrected   (read_corrected[k]),
-        .single_error(read_single[k]),
-        .double_error(read_double[k]),
-        .syndrome    ()
-    );
-    /* verilator lint_on PINCONNECTEMPTY */
-  end
+  mnd_secded_row_dec #(
+      .WORDS (WORDS_PER_BEAT),
+      .DATA_W(WORD_W)
+  ) u_row_dec (
+      .code_row    (row_rdata),
+      .raw         (read_raw),
+      .check       (read_check),
+      .corrected   (read_corrected),
+      .single_error(read_single),
+      .double_error(read_double)
+  );
 
 endmodule

@@ -19,6 +19,7 @@ rtl/common/mnd_rr_arb.sv
 rtl/common/mnd_age_matrix.sv
 rtl/common/mnd_secded_enc.sv
 rtl/common/mnd_secded_dec.sv
+rtl/common/mnd_secded_row_dec.sv
 rtl/ram/mnd_ram_1rw.sv
 rtl/ram/mnd_ram_1r1w.sv
 dv/models/fakeram7_128x64.sv

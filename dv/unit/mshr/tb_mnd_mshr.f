@@ -20,6 +20,7 @@ rtl/slice/mnd_mshr_file.sv
 rtl/common/mnd_secded_pkg.sv
 rtl/common/mnd_secded_enc.sv
 rtl/common/mnd_secded_dec.sv
+rtl/common/mnd_secded_row_dec.sv
 rtl/slice/mnd_poison_table.sv
 rtl/slice/mnd_writeback.sv
 rtl/mem/mnd_mem_xbar.sv

@@ -7,5 +7,6 @@ dv/models/fakeregfile_32x46.sv
 rtl/common/mnd_secded_pkg.sv
 rtl/common/mnd_secded_enc.sv
 rtl/common/mnd_secded_dec.sv
+rtl/common/mnd_secded_row_dec.sv
 rtl/slice/mnd_mshr_buffer.sv
 dv/unit/mshr/tb_mshr_buffer.sv

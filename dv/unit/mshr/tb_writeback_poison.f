@@ -13,6 +13,7 @@ dv/models/fakeregfile_32x46.sv
 rtl/common/mnd_secded_pkg.sv
 rtl/common/mnd_secded_enc.sv
 rtl/common/mnd_secded_dec.sv
+rtl/common/mnd_secded_row_dec.sv
 rtl/slice/mnd_poison_table.sv
 rtl/slice/mnd_writeback.sv
 rtl/chk/mnd_chk_reset_window.sv
