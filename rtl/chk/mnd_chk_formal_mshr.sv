@@ -91,9 +91,10 @@ module mnd_chk_formal_mshr
   // entry only carries its write-back and never holds a line.
   assign alloc = cmd_valid & (cmd_kind inside {MSHR_ALLOC_FILL, MSHR_ALLOC_NOFILL,
                                               MSHR_BYPASS_READ, MSHR_BYPASS_WRITE, MSHR_REFETCH,
-                                              MSHR_CLEAN});
-  assign alloc_clean = cmd_valid & (cmd_kind == MSHR_CLEAN);
-  assign alloc_kind = cmd_kind inside {MSHR_ALLOC_FILL, MSHR_ALLOC_NOFILL, MSHR_REFETCH, MSHR_CLEAN};
+                                              MSHR_CLEAN, MSHR_WRITEBACK});
+  assign alloc_clean = cmd_valid & (cmd_kind inside {MSHR_CLEAN, MSHR_WRITEBACK});
+  assign alloc_kind = cmd_kind inside {MSHR_ALLOC_FILL, MSHR_ALLOC_NOFILL, MSHR_REFETCH, MSHR_CLEAN,
+                                       MSHR_WRITEBACK};
   assign alloc_fill_read = alloc & (cmd_kind inside {MSHR_ALLOC_FILL, MSHR_BYPASS_READ,
                                                      MSHR_REFETCH});
   assign alloc_write = alloc & ((alloc_kind & cmd_victim_dirty & (cmd_kind != MSHR_REFETCH)) |
@@ -213,7 +214,7 @@ module mnd_chk_formal_mshr
                                        (cmd_kind == MSHR_BYPASS_WRITE) ? SHADOW_BYPASS_WRITE :
                                        SHADOW_ALLOC;
           line_q[entry] <= cmd_line;
-          has_write_q[entry] <= cmd_write & alloc_kind;
+          has_write_q[entry] <= cmd_write & alloc_kind & ~alloc_clean;
           read_after_write_q[entry] <= 1'b0;
           fill_read_q[entry] <= alloc_fill_read;
           fill_owed_q[entry] <= alloc_fill_read;

@@ -89,11 +89,12 @@ module mnd_chk_mshr
   logic alloc_bypass_write;
 
   assign alloc = cmd_valid & (cmd_kind inside {MSHR_ALLOC_FILL, MSHR_ALLOC_NOFILL, MSHR_BYPASS_READ,
-                                              MSHR_BYPASS_WRITE, MSHR_REFETCH, MSHR_CLEAN});
+                                              MSHR_BYPASS_WRITE, MSHR_REFETCH, MSHR_CLEAN,
+                                              MSHR_WRITEBACK});
   assign alloc_fill = cmd_valid & (cmd_kind inside {MSHR_ALLOC_FILL, MSHR_BYPASS_READ,
                                                    MSHR_REFETCH});
   assign alloc_victim = cmd_valid & cmd_victim_dirty &
-      (cmd_kind inside {MSHR_ALLOC_FILL, MSHR_ALLOC_NOFILL, MSHR_CLEAN});
+      (cmd_kind inside {MSHR_ALLOC_FILL, MSHR_ALLOC_NOFILL, MSHR_CLEAN, MSHR_WRITEBACK});
   assign alloc_bypass_write = cmd_valid & (cmd_kind == MSHR_BYPASS_WRITE);
 
   // ==========================================================================

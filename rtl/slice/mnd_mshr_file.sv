@@ -137,6 +137,7 @@ module mnd_mshr_file
   logic                          command_merge;
   logic                          command_retire;
   logic                          command_clean;
+  logic                          command_writeback;
   logic                          command_take;
   logic                          command_write;
   logic                          command_stash;
@@ -155,7 +156,10 @@ module mnd_mshr_file
   // A clean takes an entry only for its write-back, so the entry starts
   // retired and never matches a request.
   assign command_clean = mshr.cmd_valid & (command.cmd == MSHR_CLEAN);
-  assign command_take = command_alloc | command_clean;
+  // The victim of a no-fill allocation is read out by the array's replace
+  // operation, so its entry only waits for it.
+  assign command_writeback = mshr.cmd_valid & (command.cmd == MSHR_WRITEBACK);
+  assign command_take = command_alloc | command_clean | command_writeback;
   assign command_write = command.req.write;
   assign command_stash = command_write & command.req.stash & command.req.stamp.cfg.stash_en;
   assign command_entry = INDEX_W'(command.id);
@@ -669,15 +673,15 @@ module mnd_mshr_file
     end else begin
       for (int unsigned entry = 0; entry < NUM_MSHRS; entry++) begin
         if (alloc_event[entry]) begin
-          state_q[entry] <= command_clean ? ENTRY_RETIRED : ENTRY_ACTIVE;
+          state_q[entry] <= (command_clean | command_writeback) ? ENTRY_RETIRED : ENTRY_ACTIVE;
           kind_q[entry] <= command_bypass_read ? KIND_BYPASS_READ :
                            command_bypass_write ? KIND_BYPASS_WRITE : KIND_ALLOC;
           beats_q[entry] <= command_nofill ? '1 : '0;
-          has_write_q[entry] <= command_write & ~command_bypass_write;
+          has_write_q[entry] <= command_write & ~command_bypass_write & ~command_writeback;
           read_after_write_q[entry] <= 1'b0;
           victim_read_q[entry] <= command_clean | (command.victim_dirty &
               (command.cmd != MSHR_REFETCH) & (command_fill | command_nofill));
-          victim_wait_q[entry] <= command_clean | (command.victim_dirty &
+          victim_wait_q[entry] <= command_clean | command_writeback | (command.victim_dirty &
               (command.cmd != MSHR_REFETCH) & (command_fill | command_nofill));
           closed_q[entry] <= 1'b0;
           fill_started_q[entry] <= 1'b0;
@@ -812,7 +816,7 @@ module mnd_mshr_file
   assign fill_req_valid = command_fill | command_bypass_read;
   assign fill_req_entry = alloc_entry;
   assign fill_req_line = command.line;
-  assign victim_req_valid = command_clean | ((command_fill | command_nofill) &
+  assign victim_req_valid = command_clean | command_writeback | ((command_fill | command_nofill) &
       command.victim_dirty & (command.cmd != MSHR_REFETCH));
   assign victim_req_entry = alloc_entry;
   assign victim_req_line = command.victim_line;
