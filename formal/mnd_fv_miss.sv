@@ -69,33 +69,10 @@ module mnd_fv_miss
   mnd_inject_if inject ();
   mnd_rdata_if rdata ();
   mnd_mem_if mem ();
+  mnd_miss_wb_if #(.NUM_MSHRS(NUM_MSHRS)) miss_wb ();
 
-  logic                                               fill_req_valid;
-  logic         [       INDEX_W-1:0]                  fill_req_entry;
-  logic         [   LINE_ADDR_W-1:0]                  fill_req_line;
-  logic                                               victim_req_valid;
-  logic         [       INDEX_W-1:0]                  victim_req_entry;
-  logic         [   LINE_ADDR_W-1:0]                  victim_req_line;
-  logic         [         SET_W-1:0]                  victim_req_set;
-  logic         [         WAY_W-1:0]                  victim_req_way;
-  logic         [        PART_W-1:0]                  victim_req_part;
-  logic                                               xfer_valid;
-  logic                                               xfer_ready;
-  logic         [       INDEX_W-1:0]                  xfer_entry;
-  logic         [   LINE_ADDR_W-1:0]                  xfer_line;
-  logic         [         SET_W-1:0]                  xfer_set;
-  logic         [         WAY_W-1:0]                  xfer_way;
-  logic         [        PART_W-1:0]                  xfer_part;
-  logic                                               xfer_lost;
-  mnd_wdata_t                                         xfer_data;
-  logic         [     NUM_MSHRS-1:0]                  write_busy;
-  logic                                               mem_r_valid;
-  logic                                               mem_r_poisoned;
-  mnd_mem_r_t                                         mem_r;
   mnd_err_evt_t                                       mshr_err;
   mnd_err_evt_t                                       mshr_buffer_err;
-  logic                                               xfer_corrected;
-  logic                                               xfer_uncorrectable;
   mnd_err_evt_t                                       writeback_err;
   mnd_err_evt_t                                       written_data_err;
   mnd_err_evt_t                                       poison_err;
@@ -108,39 +85,16 @@ module mnd_fv_miss
       .NUM_MSHRS(NUM_MSHRS),
       .NUM_PORTS(NUM_PORTS)
   ) u_mshr (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .mshr              (mshr),
-      .darray            (darray),
-      .inject            (inject),
-      .rdata             (rdata),
-      .line_poisoned     (s4_poisoned),
-      .fill_req_valid    (fill_req_valid),
-      .fill_req_entry    (fill_req_entry),
-      .fill_req_line     (fill_req_line),
-      .victim_req_valid  (victim_req_valid),
-      .victim_req_entry  (victim_req_entry),
-      .victim_req_line   (victim_req_line),
-      .victim_req_set    (victim_req_set),
-      .victim_req_way    (victim_req_way),
-      .victim_req_part   (victim_req_part),
-      .xfer_valid        (xfer_valid),
-      .xfer_ready        (xfer_ready),
-      .xfer_entry        (xfer_entry),
-      .xfer_line         (xfer_line),
-      .xfer_set          (xfer_set),
-      .xfer_way          (xfer_way),
-      .xfer_part         (xfer_part),
-      .xfer_lost         (xfer_lost),
-      .xfer_corrected    (xfer_corrected),
-      .xfer_uncorrectable(xfer_uncorrectable),
-      .xfer_data         (xfer_data),
-      .write_busy        (write_busy),
-      .mem_r_valid       (mem_r_valid),
-      .mem_r             (mem_r),
-      .mem_r_poisoned    (mem_r_poisoned),
-      .err               (mshr_err),
-      .buffer_err        (mshr_buffer_err)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .mshr         (mshr),
+      .darray       (darray),
+      .inject       (inject),
+      .rdata        (rdata),
+      .line_poisoned(s4_poisoned),
+      .wb           (miss_wb),
+      .err          (mshr_err),
+      .buffer_err   (mshr_buffer_err)
   );
 
   mnd_writeback #(
@@ -157,30 +111,7 @@ module mnd_fv_miss
       .poison_full       (poison_full),
       .poison_valid      (poison_valid),
       .poison_line       (poison_line),
-      .fill_req_valid    (fill_req_valid),
-      .fill_req_entry    (fill_req_entry),
-      .fill_req_line     (fill_req_line),
-      .victim_req_valid  (victim_req_valid),
-      .victim_req_entry  (victim_req_entry),
-      .victim_req_line   (victim_req_line),
-      .victim_req_set    (victim_req_set),
-      .victim_req_way    (victim_req_way),
-      .victim_req_part   (victim_req_part),
-      .xfer_valid        (xfer_valid),
-      .xfer_ready        (xfer_ready),
-      .xfer_entry        (xfer_entry),
-      .xfer_line         (xfer_line),
-      .xfer_set          (xfer_set),
-      .xfer_way          (xfer_way),
-      .xfer_part         (xfer_part),
-      .xfer_lost         (xfer_lost),
-      .xfer_corrected    (xfer_corrected),
-      .xfer_uncorrectable(xfer_uncorrectable),
-      .xfer_data         (xfer_data),
-      .write_busy        (write_busy),
-      .mem_r_valid       (mem_r_valid),
-      .mem_r             (mem_r),
-      .mem_r_poisoned    (mem_r_poisoned),
+      .wb                (miss_wb),
       .write_err         (writeback_err),
       .data_err          (written_data_err),
       .poison_err        (poison_err)
@@ -475,14 +406,14 @@ module mnd_fv_miss
         .entry_targets   (u_mshr.target_count),
         .fill_done       (darray.fill_done),
         .fill_done_mshr  (darray.fill_done_mshr),
-        .mem_r_valid     (mem_r_valid),
-        .mem_r_id        (mem_r.id),
-        .mem_r_last      (mem_r.last),
-        .mem_r_error     (mem_r.resp[1]),
-        .xfer_valid      (xfer_valid),
-        .xfer_ready      (xfer_ready),
-        .xfer_entry      (xfer_entry),
-        .write_busy      (write_busy),
+        .mem_r_valid     (miss_wb.mem_r_valid),
+        .mem_r_id        (miss_wb.mem_r.id),
+        .mem_r_last      (miss_wb.mem_r.last),
+        .mem_r_error     (miss_wb.mem_r.resp[1]),
+        .xfer_valid      (miss_wb.xfer_valid),
+        .xfer_ready      (miss_wb.xfer_ready),
+        .xfer_entry      (miss_wb.xfer_entry),
+        .write_busy      (miss_wb.write_busy),
         .fill_spoiled    (u_mshr.fill_spoiled_q)
     );
   end
@@ -506,9 +437,9 @@ module mnd_fv_miss
         .rdata_key  (TAG_SEL_W'(rdata.beat.tag)),
         .rdata_beat (rdata.beat.beat),
         .rdata_last (rdata.beat.last),
-        .mem_r_valid(mem_r_valid),
-        .mem_r_id   (mem_r.id),
-        .mem_r_last (mem_r.last)
+        .mem_r_valid(miss_wb.mem_r_valid),
+        .mem_r_id   (miss_wb.mem_r.id),
+        .mem_r_last (miss_wb.mem_r.last)
     );
   end
 
@@ -518,16 +449,16 @@ module mnd_fv_miss
     ) u_props (
         .clk             (clk),
         .rst_n           (rst_n),
-        .fill_req_valid  (fill_req_valid),
-        .fill_req_entry  (fill_req_entry),
-        .fill_req_line   (fill_req_line),
-        .victim_req_valid(victim_req_valid),
-        .victim_req_entry(victim_req_entry),
-        .victim_req_line (victim_req_line),
-        .xfer_valid      (xfer_valid),
-        .xfer_ready      (xfer_ready),
-        .xfer_entry      (xfer_entry),
-        .xfer_line       (xfer_line),
+        .fill_req_valid  (miss_wb.fill_req_valid),
+        .fill_req_entry  (miss_wb.fill_req_entry),
+        .fill_req_line   (miss_wb.fill_req_line),
+        .victim_req_valid(miss_wb.victim_req_valid),
+        .victim_req_entry(miss_wb.victim_req_entry),
+        .victim_req_line (miss_wb.victim_req_line),
+        .xfer_valid      (miss_wb.xfer_valid),
+        .xfer_ready      (miss_wb.xfer_ready),
+        .xfer_entry      (miss_wb.xfer_entry),
+        .xfer_line       (miss_wb.xfer_line),
         .ar_valid        (mem.ar_valid),
         .ar_ready        (mem.ar_ready),
         .ar_id           (mem.ar.id),
@@ -538,7 +469,7 @@ module mnd_fv_miss
         .aw_line         (mem.aw.line),
         .b_valid         (mem.b_valid),
         .b_id            (mem.b.id),
-        .write_busy      (write_busy)
+        .write_busy      (miss_wb.write_busy)
     );
   end
 

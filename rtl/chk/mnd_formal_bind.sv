@@ -37,14 +37,14 @@ bind mnd_mshr_file mnd_chk_formal_mshr #(
     .rdata_last      (rdata.beat.last),
     .fill_done       (darray.fill_done),
     .fill_done_mshr  (darray.fill_done_mshr),
-    .mem_r_valid     (mem_r_valid),
-    .mem_r_id        (mem_r.id),
-    .mem_r_last      (mem_r.last),
-    .mem_r_error     (mem_r.resp[1]),
-    .xfer_valid      (xfer_valid),
-    .xfer_ready      (xfer_ready),
-    .xfer_entry      (xfer_entry),
-    .write_busy      (write_busy),
+    .mem_r_valid     (wb.mem_r_valid),
+    .mem_r_id        (wb.mem_r.id),
+    .mem_r_last      (wb.mem_r.last),
+    .mem_r_error     (wb.mem_r.resp[1]),
+    .xfer_valid      (wb.xfer_valid),
+    .xfer_ready      (wb.xfer_ready),
+    .xfer_entry      (wb.xfer_entry),
+    .write_busy      (wb.write_busy),
     .fill_spoiled    (fill_spoiled_q)
 );
 
@@ -56,16 +56,16 @@ bind mnd_writeback mnd_chk_formal_order #(
 ) u_chk_formal_order (
     .clk             (clk),
     .rst_n           (rst_n),
-    .fill_req_valid  (fill_req_valid),
-    .fill_req_entry  (fill_req_entry),
-    .fill_req_line   (fill_req_line),
-    .victim_req_valid(victim_req_valid),
-    .victim_req_entry(victim_req_entry),
-    .victim_req_line (victim_req_line),
-    .xfer_valid      (xfer_valid),
-    .xfer_ready      (xfer_ready),
-    .xfer_entry      (xfer_entry),
-    .xfer_line       (xfer_line),
+    .fill_req_valid  (wb.fill_req_valid),
+    .fill_req_entry  (wb.fill_req_entry),
+    .fill_req_line   (wb.fill_req_line),
+    .victim_req_valid(wb.victim_req_valid),
+    .victim_req_entry(wb.victim_req_entry),
+    .victim_req_line (wb.victim_req_line),
+    .xfer_valid      (wb.xfer_valid),
+    .xfer_ready      (wb.xfer_ready),
+    .xfer_entry      (wb.xfer_entry),
+    .xfer_line       (wb.xfer_line),
     .ar_valid        (mem.ar_valid),
     .ar_ready        (mem.ar_ready),
     .ar_id           (mem.ar.id),
@@ -77,7 +77,7 @@ bind mnd_writeback mnd_chk_formal_order #(
     .b_valid         (mem.b_valid),
     .b_ready         (mem.b_ready),
     .b_id            (mem.b.id),
-    .write_busy      (write_busy)
+    .write_busy      (wb.write_busy)
 );
 
 // ============================================================================

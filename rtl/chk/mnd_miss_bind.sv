@@ -29,10 +29,10 @@ bind mnd_slice mnd_chk_mshr #(
     .miss_way             (darray.miss.way),
     .victim_valid         (darray.victim_valid),
     .victim_mshr          (darray.victim.mshr),
-    .xfer_valid           (xfer_valid),
-    .xfer_ready           (xfer_ready),
-    .xfer_entry           (xfer_entry),
-    .xfer_line            (xfer_line),
+    .xfer_valid           (miss_wb.xfer_valid),
+    .xfer_ready           (miss_wb.xfer_ready),
+    .xfer_entry           (miss_wb.xfer_entry),
+    .xfer_line            (miss_wb.xfer_line),
     .ar_valid             (mem.ar_valid),
     .ar_ready             (mem.ar_ready),
     .ar_line              (mem.ar.line),
@@ -46,11 +46,11 @@ bind mnd_slice mnd_chk_mshr #(
     .b_id                 (mem.b.id),
     .buffer_modify_check  (u_mshr.modify_check),
     .buffer_deliver_check (u_mshr.deliver_check),
-    .buffer_line_out      (u_mshr.stage_valid_q),
+    .buffer_line_out      (u_mshr.u_lineout.stage_valid_q),
     .deliver_uncorrectable(u_mshr.deliver_uncorrectable),
     .deliver_resp         (u_mshr.u_targets.stage_resp),
     .fill_spoiled         (u_mshr.fill_spoiled_q),
-    .xfer_uncorrectable   (xfer_uncorrectable),
+    .xfer_uncorrectable   (miss_wb.xfer_uncorrectable),
     .written_uncorrectable(u_writeback.write_uncorrectable_q),
     .buffer_err_valid     (mshr_buffer_err.valid)
 );
@@ -93,9 +93,9 @@ bind mnd_mshr_file mnd_chk_valid_ready #(
 ) u_chk_xfer (
     .clk    (clk),
     .rst_n  (rst_n),
-    .valid  (xfer_valid),
-    .ready  (xfer_ready),
-    .payload({xfer_data, xfer_line})
+    .valid  (wb.xfer_valid),
+    .ready  (wb.xfer_ready),
+    .payload({wb.xfer_data, wb.xfer_line})
 );
 
 // ============================================================================
@@ -210,9 +210,9 @@ bind mnd_slice mnd_chk_poison #(
     .ar_ready   (mem.ar_ready),
     .ar_line    (mem.ar.line),
     .ar_id      (mem.ar.id),
-    .r_valid    (mem_r_valid),
-    .r_id       (mem_r.id),
-    .r_resp     (mem_r.resp),
+    .r_valid    (miss_wb.mem_r_valid),
+    .r_id       (miss_wb.mem_r.id),
+    .r_resp     (miss_wb.mem_r.resp),
     .r_resp_in  (u_writeback.mem_r_q.resp),
     .err_in     (err_in),
     .err_valid  (evt.err.valid),
@@ -236,10 +236,10 @@ bind mnd_slice mnd_chk_refetch #(
     .miss_valid   (darray.miss_valid),
     .miss_ready   (darray.miss_ready),
     .miss         (darray.miss),
-    .xfer_valid   (xfer_valid),
-    .xfer_ready   (xfer_ready),
-    .xfer_entry   (xfer_entry),
-    .xfer_data    (xfer_data),
+    .xfer_valid   (miss_wb.xfer_valid),
+    .xfer_ready   (miss_wb.xfer_ready),
+    .xfer_entry   (miss_wb.xfer_entry),
+    .xfer_data    (miss_wb.xfer_data),
     .fixup_valid  (fixup_mshr.valid),
     .fixup_ready  (fixup_mshr.ready),
     .fixup        (fixup_mshr.op)

@@ -16,41 +16,10 @@ module mnd_mshr_file
     mnd_darray_if.missq darray,
     mnd_inject_if.src   inject,
     mnd_rdata_if.src    rdata,
+    mnd_miss_wb_if.mshr wb,
 
     // Poison table answer for the S4 line
     input logic line_poisoned,
-
-    // Fill reads and dirty victims for the write-back unit
-    output logic                   fill_req_valid,
-    output logic [    INDEX_W-1:0] fill_req_entry,
-    output logic [LINE_ADDR_W-1:0] fill_req_line,
-    output logic                   victim_req_valid,
-    output logic [    INDEX_W-1:0] victim_req_entry,
-    output logic [LINE_ADDR_W-1:0] victim_req_line,
-    output logic [      SET_W-1:0] victim_req_set,
-    output logic [      WAY_W-1:0] victim_req_way,
-    output logic [     PART_W-1:0] victim_req_part,
-
-    // Line buffer rows written to memory
-    output logic                         xfer_valid,
-    input  logic                         xfer_ready,
-    output logic       [    INDEX_W-1:0] xfer_entry,
-    output logic       [LINE_ADDR_W-1:0] xfer_line,
-    output logic       [      SET_W-1:0] xfer_set,
-    output logic       [      WAY_W-1:0] xfer_way,
-    output logic       [     PART_W-1:0] xfer_part,
-    output logic                         xfer_lost,
-    output logic                         xfer_corrected,
-    output logic                         xfer_uncorrectable,
-    output mnd_wdata_t                   xfer_data,
-
-    // Write reservation held per slot, until its write response
-    input logic [NUM_MSHRS-1:0] write_busy,
-
-    // Memory read beats, and the poisoned flag of the beat's fill
-    input logic       mem_r_valid,
-    input mnd_mem_r_t mem_r,
-    input logic       mem_r_poisoned,
 
     // Fill error events and line buffer data errors
     output mnd_err_evt_t err,
@@ -74,39 +43,39 @@ module mnd_mshr_file
   // ==========================================================================
   // Entry state
   // ==========================================================================
-  entry_state_e                                state_q            [NUM_MSHRS];
-  entry_kind_e                                 kind_q             [NUM_MSHRS];
-  logic         [LINE_ADDR_W-1:0]              line_q             [NUM_MSHRS];
-  logic         [      SET_W-1:0]              set_q              [NUM_MSHRS];
-  logic         [      WAY_W-1:0]              way_q              [NUM_MSHRS];
-  logic         [     PART_W-1:0]              part_q             [NUM_MSHRS];
-  mnd_resp_e                                   resp_q             [NUM_MSHRS] [BEATS];
-  logic         [  NUM_MSHRS-1:0][  BEATS-1:0] beats_q;
-  logic         [  NUM_MSHRS-1:0]              has_write_q;
-  logic         [  NUM_MSHRS-1:0]              read_after_write_q;
-  logic         [  NUM_MSHRS-1:0]              victim_read_q;
-  logic         [  NUM_MSHRS-1:0]              victim_wait_q;
-  logic         [  NUM_MSHRS-1:0]              closed_q;
-  logic         [  NUM_MSHRS-1:0]              fill_started_q;
-  logic         [  NUM_MSHRS-1:0]              fill_spoiled_q;
-  logic         [  NUM_MSHRS-1:0]              fill_written_q;
-  logic         [  NUM_MSHRS-1:0]              injected_q;
-  logic         [  NUM_MSHRS-1:0]              send_started_q;
-  logic         [  NUM_MSHRS-1:0]              send_done_q;
-  logic         [  NUM_MSHRS-1:0]              stash_q;
-  logic         [MERGE_COUNT_W-1:0]            merged_reads_q     [NUM_MSHRS];
+  entry_state_e                                  state_q            [NUM_MSHRS];
+  entry_kind_e                                   kind_q             [NUM_MSHRS];
+  logic         [  LINE_ADDR_W-1:0]              line_q             [NUM_MSHRS];
+  logic         [        SET_W-1:0]              set_q              [NUM_MSHRS];
+  logic         [        WAY_W-1:0]              way_q              [NUM_MSHRS];
+  logic         [       PART_W-1:0]              part_q             [NUM_MSHRS];
+  mnd_resp_e                                     resp_q             [NUM_MSHRS] [BEATS];
+  logic         [    NUM_MSHRS-1:0][  BEATS-1:0] beats_q;
+  logic         [    NUM_MSHRS-1:0]              has_write_q;
+  logic         [    NUM_MSHRS-1:0]              read_after_write_q;
+  logic         [    NUM_MSHRS-1:0]              victim_read_q;
+  logic         [    NUM_MSHRS-1:0]              victim_wait_q;
+  logic         [    NUM_MSHRS-1:0]              closed_q;
+  logic         [    NUM_MSHRS-1:0]              fill_started_q;
+  logic         [    NUM_MSHRS-1:0]              fill_spoiled_q;
+  logic         [    NUM_MSHRS-1:0]              fill_written_q;
+  logic         [    NUM_MSHRS-1:0]              injected_q;
+  logic         [    NUM_MSHRS-1:0]              send_started_q;
+  logic         [    NUM_MSHRS-1:0]              send_done_q;
+  logic         [    NUM_MSHRS-1:0]              stash_q;
+  logic         [MERGE_COUNT_W-1:0]              merged_reads_q     [NUM_MSHRS];
 
-  logic         [  NUM_MSHRS-1:0]              active;
-  logic         [  NUM_MSHRS-1:0]              retired;
-  logic         [  NUM_MSHRS-1:0]              free;
-  logic         [  NUM_MSHRS-1:0]              kind_alloc;
-  logic         [  NUM_MSHRS-1:0]              kind_bypass_read;
-  logic         [  NUM_MSHRS-1:0]              kind_bypass_write;
-  logic         [  NUM_MSHRS-1:0]              fill_complete;
-  logic         [  NUM_MSHRS-1:0]              fill_error;
-  logic         [  NUM_MSHRS-1:0]              send_needed;
-  logic         [  NUM_MSHRS-1:0][COUNT_W-1:0] target_count;
-  logic         [  NUM_MSHRS-1:0]              targets_empty;
+  logic         [    NUM_MSHRS-1:0]              active;
+  logic         [    NUM_MSHRS-1:0]              retired;
+  logic         [    NUM_MSHRS-1:0]              free;
+  logic         [    NUM_MSHRS-1:0]              kind_alloc;
+  logic         [    NUM_MSHRS-1:0]              kind_bypass_read;
+  logic         [    NUM_MSHRS-1:0]              kind_bypass_write;
+  logic         [    NUM_MSHRS-1:0]              fill_complete;
+  logic         [    NUM_MSHRS-1:0]              fill_error;
+  logic         [    NUM_MSHRS-1:0]              send_needed;
+  logic         [    NUM_MSHRS-1:0][COUNT_W-1:0] target_count;
+  logic         [    NUM_MSHRS-1:0]              targets_empty;
 
   for (genvar entry = 0; entry < NUM_MSHRS; entry++) begin : g_status
     assign active[entry] = (state_q[entry] == ENTRY_ACTIVE);
@@ -253,7 +222,7 @@ module mnd_mshr_file
   // left by the entry's previous line never leak into the new one.
   assign buffer_write = command_alloc | (command_merge & command_write);
   assign target_push = ~command_write & (command_fill | command_bypass_read | command_merge);
-  assign mem_beat = mem_r.last;
+  assign mem_beat = wb.mem_r.last;
 
   mnd_mshr_buffer #(
       .NUM_MSHRS(NUM_MSHRS)
@@ -265,10 +234,10 @@ module mnd_mshr_file
       .write_empty         (command_merge & ~has_write_q[command_entry]),
       .write_entry         (command_alloc ? alloc_entry : command_entry),
       .write_data          (command_write ? command.wdata : '0),
-      .fill_valid          (mem_r_valid),
-      .fill_entry          (INDEX_W'(mem_r.id)),
+      .fill_valid          (wb.mem_r_valid),
+      .fill_entry          (INDEX_W'(wb.mem_r.id)),
       .fill_beat           (mem_beat),
-      .fill_data           (mem_r.data),
+      .fill_data           (wb.mem_r.data),
       .read_valid          (buffer_read_valid),
       .read_ready          (buffer_read_ready),
       .read_entry          (buffer_read_entry),
@@ -307,11 +276,11 @@ module mnd_mshr_file
       .push_after_write   (command_merge & has_write_q[command_entry]),
       .beat_present       (beats_q),
       .beat_resp          (resp_q),
-      .arrive_valid       (mem_r_valid),
-      .arrive_entry       (INDEX_W'(mem_r.id)),
+      .arrive_valid       (wb.mem_r_valid),
+      .arrive_entry       (INDEX_W'(wb.mem_r.id)),
       .arrive_beat        (mem_beat),
-      .arrive_resp        (mem_r.resp),
-      .arrive_data        (mem_r.data),
+      .arrive_resp        (wb.mem_r.resp),
+      .arrive_data        (wb.mem_r.data),
       .read_valid         (deliver_request),
       .read_grant         (deliver_grant),
       .read_entry         (deliver_entry),
@@ -335,20 +304,18 @@ module mnd_mshr_file
   // ==========================================================================
   // Miss-path operations to the data array
   // ==========================================================================
-  // A dirty victim is read out before the fill of its way is written. Victim
-  // reads go first because each one unblocks a fill.
   logic [NUM_MSHRS-1:0] fill_candidate;
   logic [NUM_MSHRS-1:0] victim_candidate;
   logic [NUM_MSHRS-1:0] send_candidate;
-  logic [NUM_MSHRS-1:0] fill_onehot;
-  logic [NUM_MSHRS-1:0] victim_onehot;
-  logic [NUM_MSHRS-1:0] send_onehot;
-  logic [  INDEX_W-1:0] fill_entry;
-  logic [  INDEX_W-1:0] victim_entry;
-  logic [  INDEX_W-1:0] send_entry;
-  logic                 fill_any;
-  logic                 victim_any;
-  logic                 send_any;
+  logic [NUM_MSHRS-1:0] victim_load_event;
+  logic [NUM_MSHRS-1:0] fill_start_event;
+  logic [NUM_MSHRS-1:0] fill_spoil_event;
+  logic [NUM_MSHRS-1:0] send_start_event;
+  logic [NUM_MSHRS-1:0] xfer_done;
+  logic                 stage_fill_check;
+  logic [  INDEX_W-1:0] stage_entry;
+  logic                 stage_corrected;
+  logic                 stage_uncorrectable;
 
   // Closing waits for the victim, so a closed entry without an error has its
   // victim out of the array.
@@ -357,278 +324,81 @@ module mnd_mshr_file
   assign victim_candidate = victim_read_q;
   // Merged bytes of a failed fill leave only once the entry is closed and no
   // late merge sits in S5, so that the row read holds every merged write.
-  assign send_candidate = send_needed & ~send_started_q & ~victim_wait_q & ~write_busy &
+  assign send_candidate = send_needed & ~send_started_q & ~victim_wait_q & ~wb.write_busy &
       (kind_bypass_write | (closed_q & ~merge_event));
 
-  mnd_prio_enc #(
-      .N(NUM_MSHRS)
-  ) u_fill_pick (
-      .bits  (fill_candidate),
-      .onehot(fill_onehot),
-      .index (fill_entry),
-      .valid (fill_any)
+  mnd_mshr_lineout #(
+      .NUM_MSHRS(NUM_MSHRS)
+  ) u_lineout (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .darray             (darray),
+      .wb                 (wb),
+      .fill_candidate     (fill_candidate),
+      .victim_candidate   (victim_candidate),
+      .send_candidate     (send_candidate),
+      .kind_alloc         (kind_alloc),
+      .has_write          (has_write_q),
+      .entry_line         (line_q),
+      .entry_set          (set_q),
+      .entry_way          (way_q),
+      .entry_part         (part_q),
+      .deliver_request    (deliver_request),
+      .deliver_entry      (deliver_entry),
+      .deliver_grant      (deliver_grant),
+      .buffer_read_valid  (buffer_read_valid),
+      .buffer_read_ready  (buffer_read_ready),
+      .buffer_read_entry  (buffer_read_entry),
+      .buffer_fill        (buffer_fill),
+      .buffer_fill_single (buffer_fill_single),
+      .buffer_fill_double (buffer_fill_double),
+      .buffer_merge       (buffer_merge),
+      .buffer_merge_single(buffer_merge_single),
+      .buffer_merge_double(buffer_merge_double),
+      .victim_load_event  (victim_load_event),
+      .fill_start_event   (fill_start_event),
+      .fill_spoil_event   (fill_spoil_event),
+      .send_start_event   (send_start_event),
+      .xfer_done          (xfer_done),
+      .stage_fill_check   (stage_fill_check),
+      .stage_entry        (stage_entry),
+      .stage_corrected    (stage_corrected),
+      .stage_uncorrectable(stage_uncorrectable)
   );
-
-  mnd_prio_enc #(
-      .N(NUM_MSHRS)
-  ) u_victim_pick (
-      .bits  (victim_candidate),
-      .onehot(victim_onehot),
-      .index (victim_entry),
-      .valid (victim_any)
-  );
-
-  mnd_prio_enc #(
-      .N(NUM_MSHRS)
-  ) u_send_pick (
-      .bits  (send_candidate),
-      .onehot(send_onehot),
-      .index (send_entry),
-      .valid (send_any)
-  );
-
-  // Buffer readers: delivery, fill write, send to memory
-  localparam int unsigned READERS = 3;
-  localparam int unsigned READ_DELIVER = 0;
-  localparam int unsigned READ_FILL = 1;
-  localparam int unsigned READ_SEND = 2;
-
-  logic                           miss_valid_q;
-  mnd_darray_miss_t               miss_q;
-  logic                           miss_free;
-  logic                           xfer_valid_q;
-  logic                           xfer_free;
-  logic                           stage_valid_q;
-  logic                           stage_send_q;
-  logic             [INDEX_W-1:0] stage_entry_q;
-  logic                           stage_fill_busy;
-  logic                           stage_send_busy;
-  logic                           victim_load;
-  logic             [READERS-1:0] read_request;
-  logic             [READERS-1:0] read_pick;
-  logic             [        1:0] read_pick_index;
-  logic                           read_any;
-  logic             [READERS-1:0] read_grant;
-
-  assign miss_free                  = ~miss_valid_q | darray.miss_ready;
-  assign xfer_free                  = ~xfer_valid_q | xfer_ready;
-  assign stage_fill_busy            = stage_valid_q & ~stage_send_q;
-  assign stage_send_busy            = stage_valid_q & stage_send_q;
-  assign victim_load                = victim_any & miss_free & ~stage_fill_busy;
-
-  assign read_request[READ_DELIVER] = deliver_request;
-  assign read_request[READ_FILL]    = fill_any & miss_free & ~stage_fill_busy & ~victim_load;
-  assign read_request[READ_SEND]    = send_any & xfer_free & ~stage_send_busy;
-
-  mnd_rr_arb #(
-      .N(READERS)
-  ) u_read_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (read_request),
-      .advance    (buffer_read_ready),
-      .grant      (read_pick),
-      .grant_index(read_pick_index),
-      .any        (read_any)
-  );
-
-  assign buffer_read_valid = read_any;
-  assign read_grant = buffer_read_ready ? read_pick : '0;
-  assign deliver_grant = read_grant[READ_DELIVER];
-
-  always_comb begin
-    case (read_pick_index)
-      2'(READ_FILL): buffer_read_entry = fill_entry;
-      2'(READ_SEND): buffer_read_entry = send_entry;
-      default:       buffer_read_entry = deliver_entry;
-    endcase
-  end
-
-  // Line-out stage: the row read last cycle goes to the array or to memory
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stage_valid_q <= 1'b0;
-      stage_send_q  <= 1'b0;
-      stage_entry_q <= '0;
-    end else begin
-      stage_valid_q <= read_grant[READ_FILL] | read_grant[READ_SEND];
-      stage_send_q  <= read_grant[READ_SEND];
-      stage_entry_q <= read_grant[READ_SEND] ? send_entry : fill_entry;
-    end
-  end
-
-  // Line-out errors
-  // Merged bytes count only once the entry has a write, and a fill word that
-  // they wholly overwrite is not used. A fill that finds an uncorrectable
-  // word is not written to the array: the entry fails as if memory had
-  // answered SLVERR, and its merged bytes go to memory with their errors.
-  logic                  stage_has_write;
-  logic [LINE_WORDS-1:0] stage_fill_used;
-  logic                  stage_merge_corrected;
-  logic                  stage_merge_uncorrectable;
-  logic                  stage_fill_corrected;
-  logic                  stage_fill_uncorrectable;
-  logic                  stage_spoiled;
-  logic                  stage_fill_ok;
-
-  assign stage_has_write = has_write_q[stage_entry_q];
-
-  for (genvar word = 0; word < LINE_WORDS; word++) begin : g_stage_used
-    assign stage_fill_used[word] = ~stage_has_write | ~&buffer_merge.be[word*(WORD_W/8)+:WORD_W/8];
-  end
-
-  assign stage_merge_corrected = stage_has_write & (|buffer_merge_single);
-  assign stage_merge_uncorrectable = stage_has_write & (|buffer_merge_double);
-  assign stage_fill_corrected = |(buffer_fill_single & stage_fill_used);
-  assign stage_fill_uncorrectable = |(buffer_fill_double & stage_fill_used);
-  assign stage_spoiled = stage_fill_uncorrectable | stage_merge_uncorrectable;
-  assign stage_fill_ok = stage_fill_busy & ~stage_spoiled;
-
-  logic [LINE_W-1:0] merged_line;
-
-  always_comb begin
-    merged_line = buffer_fill;
-    for (int unsigned byte_index = 0; byte_index < LINE_BE_W; byte_index++) begin
-      if (stage_has_write && buffer_merge.be[byte_index]) begin
-        merged_line[byte_index*8+:8] = buffer_merge.data[byte_index*8+:8];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      miss_valid_q <= 1'b0;
-    end else if (victim_load || stage_fill_ok) begin
-      miss_valid_q <= 1'b1;
-    end else if (darray.miss_ready) begin
-      miss_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (stage_fill_ok) begin
-      miss_q <= mnd_darray_miss_t'{
-          fill: 1'b1,
-          set: set_q[stage_entry_q],
-          way: way_q[stage_entry_q],
-          mshr: MSHR_W'(stage_entry_q),
-          data: merged_line
-      };
-    end else if (victim_load) begin
-      miss_q <= mnd_darray_miss_t'{
-          fill: 1'b0,
-          set: set_q[victim_entry],
-          way: way_q[victim_entry],
-          mshr: MSHR_W'(victim_entry),
-          data: '0
-      };
-    end
-  end
-
-  assign darray.miss_valid = miss_valid_q;
-  assign darray.miss       = miss_q;
-
-  // Rows sent to memory
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      xfer_valid_q <= 1'b0;
-    end else if (stage_send_busy) begin
-      xfer_valid_q <= 1'b1;
-    end else if (xfer_ready) begin
-      xfer_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (stage_send_busy) begin
-      xfer_entry <= stage_entry_q;
-      xfer_line <= line_q[stage_entry_q];
-      xfer_set <= set_q[stage_entry_q];
-      xfer_way <= way_q[stage_entry_q];
-      xfer_part <= part_q[stage_entry_q];
-      xfer_lost <= kind_alloc[stage_entry_q];
-      xfer_corrected <= |buffer_merge_single;
-      xfer_uncorrectable <= |buffer_merge_double;
-      xfer_data <= buffer_merge;
-    end
-  end
-
-  assign xfer_valid = xfer_valid_q;
-
-  logic [NUM_MSHRS-1:0] xfer_done;
-
-  assign xfer_done = (xfer_valid_q && xfer_ready) ? (NUM_MSHRS'(1) << xfer_entry) : '0;
 
   // ==========================================================================
   // Fix-up injection
   // ==========================================================================
-  logic        [NUM_MSHRS-1:0] done_candidate;
-  logic        [NUM_MSHRS-1:0] error_candidate;
-  logic        [NUM_MSHRS-1:0] inject_onehot;
-  logic        [  INDEX_W-1:0] inject_entry;
-  logic                        inject_any;
-  logic                        inject_held;
-  logic                        inject_load;
-  logic                        inject_valid_q;
-  mnd_inject_t                 inject_op_q;
+  logic [NUM_MSHRS-1:0] done_candidate;
+  logic [NUM_MSHRS-1:0] error_candidate;
+  logic [NUM_MSHRS-1:0] inject_event;
 
   // The error fix-up invalidates the way and retires the entry, so it waits
   // for the victim to leave the array and for the response of the write that
   // carries merged bytes. Until then the entry keeps its line and requests to
-  // it park. A merge in S5 in the cycle after closing still counts: it holds
-  // the load back rather than leaving the pick, which keeps the S5 command
-  // off the path through the pick.
+  // it park.
   assign done_candidate = fill_written_q & ~injected_q;
   assign error_candidate = active & kind_alloc & fill_error & closed_q & ~victim_wait_q &
-      ~injected_q & (~has_write_q | (send_done_q & ~write_busy));
+      ~injected_q & (~has_write_q | (send_done_q & ~wb.write_busy));
 
-  // Round robin, so that a steady stream of fills in low entries cannot
-  // keep a high entry's fix-up waiting
-  mnd_rr_arb #(
-      .N(NUM_MSHRS)
-  ) u_inject_pick (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (done_candidate | error_candidate),
-      .advance    (inject_load),
-      .grant      (inject_onehot),
-      .grant_index(inject_entry),
-      .any        (inject_any)
+  mnd_mshr_fixup #(
+      .NUM_MSHRS(NUM_MSHRS)
+  ) u_fixup (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .inject         (inject),
+      .done_candidate (done_candidate),
+      .error_candidate(error_candidate),
+      .merge_event    (merge_event),
+      .fill_error     (fill_error),
+      .has_write      (has_write_q),
+      .entry_line     (line_q),
+      .entry_set      (set_q),
+      .entry_way      (way_q),
+      .entry_part     (part_q),
+      .merged_reads   (merged_reads_q),
+      .inject_event   (inject_event)
   );
-
-  assign inject_held = |(inject_onehot & error_candidate & merge_event);
-  assign inject_load = inject_any & ~inject_held & (~inject_valid_q | inject.ready);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      inject_valid_q <= 1'b0;
-    end else if (inject_load) begin
-      inject_valid_q <= 1'b1;
-    end else if (inject.ready) begin
-      inject_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (inject_load) begin
-      inject_op_q <= mnd_inject_t'{
-          op: OP_FIXUP,
-          fixup: fill_error[inject_entry] ? FIXUP_FILL_ERROR : FIXUP_FILL_DONE,
-          maint_op: MAINT_CLEAN,
-          line: line_q[inject_entry],
-          set: set_q[inject_entry],
-          way: way_q[inject_entry],
-          mshr: MSHR_W'(inject_entry),
-          dirty: has_write_q[inject_entry] & ~fill_error[inject_entry],
-          part: part_q[inject_entry],
-          sweep_parts: '0,
-          merged_reads: merged_reads_q[inject_entry]
-      };
-    end
-  end
-
-  assign inject.valid = inject_valid_q;
-  assign inject.op    = inject_op_q;
 
   // ==========================================================================
   // Entry updates
@@ -637,20 +407,18 @@ module mnd_mshr_file
   logic [NUM_MSHRS-1:0] victim_event;
   logic [NUM_MSHRS-1:0] fill_done_event;
   logic [NUM_MSHRS-1:0] free_event;
-  logic [NUM_MSHRS-1:0] victim_load_event;
 
-  assign beat_event = mem_r_valid ? (NUM_MSHRS'(1) << INDEX_W'(mem_r.id)) : '0;
+  assign beat_event = wb.mem_r_valid ? (NUM_MSHRS'(1) << INDEX_W'(wb.mem_r.id)) : '0;
   assign victim_event = darray.victim_valid ? (NUM_MSHRS'(1) << INDEX_W'(darray.victim.mshr)) : '0;
   assign fill_done_event = darray.fill_done ?
       (NUM_MSHRS'(1) << INDEX_W'(darray.fill_done_mshr)) : '0;
-  assign victim_load_event = victim_load ? victim_onehot : '0;
 
   // An entry is freed once nothing of it remains in flight: its targets are
   // sent, and its write to memory, if any, has its response.
   assign free_event =
-      (retired & kind_alloc & targets_empty & ~write_busy) |
+      (retired & kind_alloc & targets_empty & ~wb.write_busy) |
       (active & kind_bypass_read & closed_q & fill_complete & targets_empty & ~merge_event) |
-      (active & kind_bypass_write & send_done_q & ~write_busy);
+      (active & kind_bypass_write & send_done_q & ~wb.write_busy);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -726,19 +494,19 @@ module mnd_mshr_file
             closed_q[entry] <= 1'b1;
           end
 
-          if (read_grant[READ_FILL] && fill_onehot[entry]) begin
+          if (fill_start_event[entry]) begin
             fill_started_q[entry] <= 1'b1;
           end
-          if (stage_fill_busy && stage_spoiled && stage_entry_q == INDEX_W'(entry)) begin
+          if (fill_spoil_event[entry]) begin
             fill_spoiled_q[entry] <= 1'b1;
           end
           if (fill_done_event[entry]) begin
             fill_written_q[entry] <= 1'b1;
           end
-          if (inject_load && inject_onehot[entry]) begin
+          if (inject_event[entry]) begin
             injected_q[entry] <= 1'b1;
           end
-          if (read_grant[READ_SEND] && send_onehot[entry]) begin
+          if (send_start_event[entry]) begin
             send_started_q[entry] <= 1'b1;
           end
           if (xfer_done[entry]) begin
@@ -804,7 +572,7 @@ module mnd_mshr_file
           resp_q[entry][0] <= RESP_OKAY;
           resp_q[entry][1] <= RESP_OKAY;
         end else if (beat_event[entry]) begin
-          resp_q[entry][mem_beat] <= mem_r.resp;
+          resp_q[entry][mem_beat] <= wb.mem_r.resp;
         end
       end
     end
@@ -813,16 +581,16 @@ module mnd_mshr_file
   // ==========================================================================
   // Write-back requests
   // ==========================================================================
-  assign fill_req_valid = command_fill | command_bypass_read;
-  assign fill_req_entry = alloc_entry;
-  assign fill_req_line = command.line;
-  assign victim_req_valid = command_clean | command_writeback | ((command_fill | command_nofill) &
+  assign wb.fill_req_valid = command_fill | command_bypass_read;
+  assign wb.fill_req_entry = alloc_entry;
+  assign wb.fill_req_line = command.line;
+  assign wb.victim_req_valid = command_clean | command_writeback | ((command_fill | command_nofill) &
       command.victim_dirty & (command.cmd != MSHR_REFETCH));
-  assign victim_req_entry = alloc_entry;
-  assign victim_req_line = command.victim_line;
-  assign victim_req_set = command.set;
-  assign victim_req_way = command.way;
-  assign victim_req_part = command.victim_owner;
+  assign wb.victim_req_entry = alloc_entry;
+  assign wb.victim_req_line = command.victim_line;
+  assign wb.victim_req_set = command.set;
+  assign wb.victim_req_way = command.way;
+  assign wb.victim_req_part = command.victim_owner;
 
   // ==========================================================================
   // Wake and fill error events
@@ -832,11 +600,11 @@ module mnd_mshr_file
   logic                       error_arrives;
   logic         [INDEX_W-1:0] beat_entry;
 
-  assign beat_entry = INDEX_W'(mem_r.id);
+  assign beat_entry = INDEX_W'(wb.mem_r.id);
   // The second beat of a fill decides the line's outcome. A poisoned fill
   // fails without a memory error, so it reports none.
-  assign error_arrives = mem_r_valid & ~mem_r_poisoned & beats_q[beat_entry][~mem_beat] &
-      (mem_r.resp[1] | resp_q[beat_entry][~mem_beat][1]);
+  assign error_arrives = wb.mem_r_valid & ~wb.mem_r_poisoned & beats_q[beat_entry][~mem_beat] &
+      (wb.mem_r.resp[1] | resp_q[beat_entry][~mem_beat][1]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -875,7 +643,7 @@ module mnd_mshr_file
     check_corrected     = 1'b0;
     check_uncorrectable = 1'b0;
     check_dirty         = 1'b0;
-    check_entry         = stage_entry_q;
+    check_entry         = stage_entry;
     if (modify_check) begin
       check_corrected     = modify_corrected;
       check_uncorrectable = modify_uncorrectable;
@@ -886,9 +654,9 @@ module mnd_mshr_file
       check_uncorrectable = deliver_uncorrectable;
       check_dirty         = deliver_dirty;
       check_entry         = deliver_check_entry;
-    end else if (stage_fill_busy) begin
-      check_corrected     = stage_fill_corrected | stage_merge_corrected;
-      check_uncorrectable = stage_fill_uncorrectable;
+    end else if (stage_fill_check) begin
+      check_corrected     = stage_corrected;
+      check_uncorrectable = stage_uncorrectable;
     end
   end
 

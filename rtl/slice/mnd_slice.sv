@@ -23,8 +23,6 @@ module mnd_slice
     mnd_maint_if.walker    maint
 );
 
-  localparam int unsigned INDEX_W = (NUM_MSHRS > 1) ? $clog2(NUM_MSHRS) : 1;
-
   // ==========================================================================
   // Reset copies
   // ==========================================================================
@@ -168,32 +166,8 @@ module mnd_slice
   // ==========================================================================
   logic                                               line_poisoned;
   logic                                               poison_full;
-  logic                                               fill_req_valid;
-  logic         [       INDEX_W-1:0]                  fill_req_entry;
-  logic         [   LINE_ADDR_W-1:0]                  fill_req_line;
-  logic                                               victim_req_valid;
-  logic         [       INDEX_W-1:0]                  victim_req_entry;
-  logic         [   LINE_ADDR_W-1:0]                  victim_req_line;
-  logic         [         SET_W-1:0]                  victim_req_set;
-  logic         [         WAY_W-1:0]                  victim_req_way;
-  logic         [        PART_W-1:0]                  victim_req_part;
-  logic                                               xfer_valid;
-  logic                                               xfer_ready;
-  logic         [       INDEX_W-1:0]                  xfer_entry;
-  logic         [   LINE_ADDR_W-1:0]                  xfer_line;
-  logic         [         SET_W-1:0]                  xfer_set;
-  logic         [         WAY_W-1:0]                  xfer_way;
-  logic         [        PART_W-1:0]                  xfer_part;
-  logic                                               xfer_lost;
-  mnd_wdata_t                                         xfer_data;
-  logic         [     NUM_MSHRS-1:0]                  write_busy;
-  logic                                               mem_r_valid;
-  mnd_mem_r_t                                         mem_r;
-  logic                                               mem_r_poisoned;
   mnd_err_evt_t                                       mshr_err;
   mnd_err_evt_t                                       mshr_buffer_err;
-  logic                                               xfer_corrected;
-  logic                                               xfer_uncorrectable;
   mnd_err_evt_t                                       write_err;
   mnd_err_evt_t                                       written_data_err;
   mnd_err_evt_t                                       poison_err;
@@ -202,43 +176,22 @@ module mnd_slice
   logic         [POISON_ENTRIES-1:0]                  poison_valid;
   logic         [POISON_ENTRIES-1:0][LINE_ADDR_W-1:0] poison_line;
 
+  mnd_miss_wb_if #(.NUM_MSHRS(NUM_MSHRS)) miss_wb ();
+
   mnd_mshr_file #(
       .NUM_MSHRS(NUM_MSHRS),
       .NUM_PORTS(NUM_PORTS)
   ) u_mshr (
-      .clk               (clk),
-      .rst_n             (rst_mshr_n),
-      .mshr              (mshr),
-      .darray            (darray),
-      .inject            (fixup_mshr),
-      .rdata             (miss_rdata),
-      .line_poisoned     (line_poisoned),
-      .fill_req_valid    (fill_req_valid),
-      .fill_req_entry    (fill_req_entry),
-      .fill_req_line     (fill_req_line),
-      .victim_req_valid  (victim_req_valid),
-      .victim_req_entry  (victim_req_entry),
-      .victim_req_line   (victim_req_line),
-      .victim_req_set    (victim_req_set),
-      .victim_req_way    (victim_req_way),
-      .victim_req_part   (victim_req_part),
-      .xfer_valid        (xfer_valid),
-      .xfer_ready        (xfer_ready),
-      .xfer_entry        (xfer_entry),
-      .xfer_line         (xfer_line),
-      .xfer_set          (xfer_set),
-      .xfer_way          (xfer_way),
-      .xfer_part         (xfer_part),
-      .xfer_lost         (xfer_lost),
-      .xfer_corrected    (xfer_corrected),
-      .xfer_uncorrectable(xfer_uncorrectable),
-      .xfer_data         (xfer_data),
-      .write_busy        (write_busy),
-      .mem_r_valid       (mem_r_valid),
-      .mem_r             (mem_r),
-      .mem_r_poisoned    (mem_r_poisoned),
-      .err               (mshr_err),
-      .buffer_err        (mshr_buffer_err)
+      .clk          (clk),
+      .rst_n        (rst_mshr_n),
+      .mshr         (mshr),
+      .darray       (darray),
+      .inject       (fixup_mshr),
+      .rdata        (miss_rdata),
+      .line_poisoned(line_poisoned),
+      .wb           (miss_wb),
+      .err          (mshr_err),
+      .buffer_err   (mshr_buffer_err)
   );
 
   // A whole-line write serialized in S5 clears its line from the poison
@@ -264,30 +217,7 @@ module mnd_slice
       .poison_full       (poison_full),
       .poison_valid      (poison_valid),
       .poison_line       (poison_line),
-      .fill_req_valid    (fill_req_valid),
-      .fill_req_entry    (fill_req_entry),
-      .fill_req_line     (fill_req_line),
-      .victim_req_valid  (victim_req_valid),
-      .victim_req_entry  (victim_req_entry),
-      .victim_req_line   (victim_req_line),
-      .victim_req_set    (victim_req_set),
-      .victim_req_way    (victim_req_way),
-      .victim_req_part   (victim_req_part),
-      .xfer_valid        (xfer_valid),
-      .xfer_ready        (xfer_ready),
-      .xfer_entry        (xfer_entry),
-      .xfer_line         (xfer_line),
-      .xfer_set          (xfer_set),
-      .xfer_way          (xfer_way),
-      .xfer_part         (xfer_part),
-      .xfer_lost         (xfer_lost),
-      .xfer_corrected    (xfer_corrected),
-      .xfer_uncorrectable(xfer_uncorrectable),
-      .xfer_data         (xfer_data),
-      .write_busy        (write_busy),
-      .mem_r_valid       (mem_r_valid),
-      .mem_r             (mem_r),
-      .mem_r_poisoned    (mem_r_poisoned),
+      .wb                (miss_wb),
       .write_err         (write_err),
       .data_err          (written_data_err),
       .poison_err        (poison_err)

@@ -24,38 +24,8 @@ module mnd_writeback
     output logic [POISON_ENTRIES-1:0]                  poison_valid,
     output logic [POISON_ENTRIES-1:0][LINE_ADDR_W-1:0] poison_line,
 
-    // Fill reads and dirty victims from the MSHR file
-    input logic                   fill_req_valid,
-    input logic [    INDEX_W-1:0] fill_req_entry,
-    input logic [LINE_ADDR_W-1:0] fill_req_line,
-    input logic                   victim_req_valid,
-    input logic [    INDEX_W-1:0] victim_req_entry,
-    input logic [LINE_ADDR_W-1:0] victim_req_line,
-    input logic [      SET_W-1:0] victim_req_set,
-    input logic [      WAY_W-1:0] victim_req_way,
-    input logic [     PART_W-1:0] victim_req_part,
-
-    // Bypass writes and merged bytes of failed fills
-    input  logic                         xfer_valid,
-    output logic                         xfer_ready,
-    input  logic       [    INDEX_W-1:0] xfer_entry,
-    input  logic       [LINE_ADDR_W-1:0] xfer_line,
-    input  logic       [      SET_W-1:0] xfer_set,
-    input  logic       [      WAY_W-1:0] xfer_way,
-    input  logic       [     PART_W-1:0] xfer_part,
-    input  logic                         xfer_lost,
-    input  logic                         xfer_corrected,
-    input  logic                         xfer_uncorrectable,
-    input  mnd_wdata_t                   xfer_data,
-
-    // Write reservation per slot, held until its write response
-    output logic [NUM_MSHRS-1:0] write_busy,
-
-    // Memory read beats to the MSHR file, and whether the beat's SLVERR
-    // comes from the poison table rather than from memory
-    output logic       mem_r_valid,
-    output mnd_mem_r_t mem_r,
-    output logic       mem_r_poisoned,
+    // Requests from the MSHR file and read beats back to it
+    mnd_miss_wb_if.writeback wb,
 
     // Lost data on a failed write, data errors of written lines, poison entries
     output mnd_err_evt_t write_err,
@@ -93,7 +63,7 @@ module mnd_writeback
   logic [  NUM_MSHRS-1:0]                write_cleared_q;
   logic [  NUM_MSHRS-1:0]                read_poisoned_q;
 
-  assign write_busy = write_valid_q;
+  assign wb.write_busy = write_valid_q;
 
   // ==========================================================================
   // Write responses
@@ -118,11 +88,11 @@ module mnd_writeback
   logic [NUM_MSHRS-1:0] clear_same_line;
 
   for (genvar slot = 0; slot < NUM_MSHRS; slot++) begin : g_compare
-    assign fill_same_line[slot] = write_valid_q[slot] & (write_line_q[slot] == fill_req_line);
+    assign fill_same_line[slot] = write_valid_q[slot] & (write_line_q[slot] == wb.fill_req_line);
     assign victim_same_line[slot] = write_valid_q[slot] &
         (INDEX_W'(slot) != victim_reg_entry_q) &
         (write_line_q[slot] == write_line_q[victim_reg_entry_q]);
-    assign xfer_same_line[slot] = write_valid_q[slot] & (write_line_q[slot] == xfer_line);
+    assign xfer_same_line[slot] = write_valid_q[slot] & (write_line_q[slot] == wb.xfer_line);
     assign clear_same_line[slot] = poison_clear_valid & write_valid_q[slot] &
         (write_line_q[slot] == poison_clear_line);
   end
@@ -132,8 +102,8 @@ module mnd_writeback
       victim_reg_valid_q <= 1'b0;
       victim_reg_entry_q <= '0;
     end else begin
-      victim_reg_valid_q <= victim_req_valid;
-      victim_reg_entry_q <= victim_req_entry;
+      victim_reg_valid_q <= wb.victim_req_valid;
+      victim_reg_entry_q <= wb.victim_req_entry;
     end
   end
 
@@ -150,13 +120,13 @@ module mnd_writeback
   logic       [INDEX_W-1:0] buffer_raddr;
   logic       [  ROW_W-1:0] buffer_rdata;
 
-  assign xfer_ready = ~darray.victim_valid;
-  assign xfer_fire = xfer_valid & xfer_ready;
+  assign wb.xfer_ready = ~darray.victim_valid;
+  assign xfer_fire = wb.xfer_valid & wb.xfer_ready;
   assign buffer_wen = darray.victim_valid | xfer_fire;
-  assign buffer_waddr = darray.victim_valid ? INDEX_W'(darray.victim.mshr) : xfer_entry;
+  assign buffer_waddr = darray.victim_valid ? INDEX_W'(darray.victim.mshr) : wb.xfer_entry;
   assign buffer_wdata = darray.victim_valid ? mnd_wdata_t
 '{data: darray.victim.data, be: '1}
-      : xfer_data;
+      : wb.xfer_data;
 
   // Each 64-bit word of the row, byte enables included, carries SECDED
   logic [CODE_ROW_W-1:0] buffer_code_wdata;
@@ -219,12 +189,12 @@ module mnd_writeback
   logic [NUM_MSHRS-1:0] read_issue;
   logic [NUM_MSHRS-1:0] write_issue;
 
-  assign fill_event = fill_req_valid ? (NUM_MSHRS'(1) << fill_req_entry) : '0;
-  assign victim_event = victim_req_valid ? (NUM_MSHRS'(1) << victim_req_entry) : '0;
+  assign fill_event = wb.fill_req_valid ? (NUM_MSHRS'(1) << wb.fill_req_entry) : '0;
+  assign victim_event = wb.victim_req_valid ? (NUM_MSHRS'(1) << wb.victim_req_entry) : '0;
   assign victim_data_event = darray.victim_valid ?
       (NUM_MSHRS'(1) << INDEX_W'(darray.victim.mshr)) : '0;
   assign victim_dep_event = victim_reg_valid_q ? (NUM_MSHRS'(1) << victim_reg_entry_q) : '0;
-  assign xfer_event = xfer_fire ? (NUM_MSHRS'(1) << xfer_entry) : '0;
+  assign xfer_event = xfer_fire ? (NUM_MSHRS'(1) << wb.xfer_entry) : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -268,10 +238,10 @@ module mnd_writeback
           write_dep_ok_q[slot]        <= 1'b1;
           write_data_ok_q[slot]       <= 1'b1;
           write_sent_q[slot]          <= 1'b0;
-          write_lost_q[slot]          <= xfer_lost;
+          write_lost_q[slot]          <= wb.xfer_lost;
           write_dep_q[slot]           <= xfer_same_line & ~response_clear;
-          write_corrected_q[slot]     <= xfer_corrected;
-          write_uncorrectable_q[slot] <= xfer_uncorrectable;
+          write_corrected_q[slot]     <= wb.xfer_corrected;
+          write_uncorrectable_q[slot] <= wb.xfer_uncorrectable;
           write_cleared_q[slot]       <= 1'b0;
         end else begin
           if (victim_dep_event[slot]) begin
@@ -302,18 +272,18 @@ module mnd_writeback
   always_ff @(posedge clk) begin
     for (int unsigned slot = 0; slot < NUM_MSHRS; slot++) begin
       if (fill_event[slot]) begin
-        read_line_q[slot] <= fill_req_line;
+        read_line_q[slot] <= wb.fill_req_line;
       end
       if (victim_event[slot]) begin
-        write_line_q[slot] <= victim_req_line;
-        write_set_q[slot]  <= victim_req_set;
-        write_way_q[slot]  <= victim_req_way;
-        write_part_q[slot] <= victim_req_part;
+        write_line_q[slot] <= wb.victim_req_line;
+        write_set_q[slot]  <= wb.victim_req_set;
+        write_way_q[slot]  <= wb.victim_req_way;
+        write_part_q[slot] <= wb.victim_req_part;
       end else if (xfer_event[slot]) begin
-        write_line_q[slot] <= xfer_line;
-        write_set_q[slot]  <= xfer_set;
-        write_way_q[slot]  <= xfer_way;
-        write_part_q[slot] <= xfer_part;
+        write_line_q[slot] <= wb.xfer_line;
+        write_set_q[slot]  <= wb.xfer_set;
+        write_way_q[slot]  <= wb.xfer_way;
+        write_part_q[slot] <= wb.xfer_part;
       end
     end
   end
@@ -473,13 +443,13 @@ module mnd_writeback
     end
   end
 
-  assign mem_r_valid    = mem_r_valid_q;
-  assign mem_r_poisoned = read_poisoned_q[INDEX_W'(mem_r_q.id)];
+  assign wb.mem_r_valid    = mem_r_valid_q;
+  assign wb.mem_r_poisoned = read_poisoned_q[INDEX_W'(mem_r_q.id)];
 
   always_comb begin
-    mem_r = mem_r_q;
-    if (mem_r_poisoned) begin
-      mem_r.resp = RESP_SLVERR;
+    wb.mem_r = mem_r_q;
+    if (wb.mem_r_poisoned) begin
+      wb.mem_r.resp = RESP_SLVERR;
     end
   end
 

@@ -3,6 +3,7 @@ rtl/if/mnd_darray_if.sv
 rtl/if/mnd_inject_if.sv
 rtl/if/mnd_mem_if.sv
 rtl/if/mnd_mshr_if.sv
+rtl/if/mnd_miss_wb_if.sv
 rtl/if/mnd_rdata_if.sv
 rtl/common/mnd_onehot_to_bin.sv
 rtl/common/mnd_prio_enc.sv
@@ -16,6 +17,8 @@ dv/models/fakeregfile_32x46.sv
 rtl/slice/mnd_mshr_buffer.sv
 rtl/slice/mnd_mshr_targets.sv
 rtl/slice/mnd_mshr_lookup.sv
+rtl/slice/mnd_mshr_lineout.sv
+rtl/slice/mnd_mshr_fixup.sv
 rtl/slice/mnd_mshr_file.sv
 rtl/common/mnd_secded_pkg.sv
 rtl/common/mnd_secded_enc.sv

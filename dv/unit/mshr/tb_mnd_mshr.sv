@@ -32,35 +32,12 @@ module tb_mnd_mshr;
   mnd_rdata_if rdata ();
   mnd_mem_if slice_mem[1] ();
   mnd_mem_if port_mem[1] ();
+  mnd_miss_wb_if #(.NUM_MSHRS(NUM_MSHRS)) miss_wb ();
 
   logic                                               line_poisoned;
   logic                                               poison_full;
-  logic                                               fill_req_valid;
-  logic         [       INDEX_W-1:0]                  fill_req_entry;
-  logic         [   LINE_ADDR_W-1:0]                  fill_req_line;
-  logic                                               victim_req_valid;
-  logic         [       INDEX_W-1:0]                  victim_req_entry;
-  logic         [   LINE_ADDR_W-1:0]                  victim_req_line;
-  logic         [         SET_W-1:0]                  victim_req_set;
-  logic         [         WAY_W-1:0]                  victim_req_way;
-  logic         [        PART_W-1:0]                  victim_req_part;
-  logic                                               xfer_valid;
-  logic                                               xfer_ready;
-  logic         [       INDEX_W-1:0]                  xfer_entry;
-  logic         [   LINE_ADDR_W-1:0]                  xfer_line;
-  logic         [         SET_W-1:0]                  xfer_set;
-  logic         [         WAY_W-1:0]                  xfer_way;
-  logic         [        PART_W-1:0]                  xfer_part;
-  logic                                               xfer_lost;
-  mnd_wdata_t                                         xfer_data;
-  logic         [     NUM_MSHRS-1:0]                  write_busy;
-  logic                                               mem_r_valid;
-  logic                                               mem_r_poisoned;
-  mnd_mem_r_t                                         mem_r;
   mnd_err_evt_t                                       mshr_err;
   mnd_err_evt_t                                       mshr_buffer_err;
-  logic                                               xfer_corrected;
-  logic                                               xfer_uncorrectable;
   mnd_err_evt_t                                       writeback_err;
   mnd_err_evt_t                                       written_data_err;
   mnd_err_evt_t                                       poison_err;
@@ -71,39 +48,16 @@ module tb_mnd_mshr;
       .NUM_MSHRS(NUM_MSHRS),
       .NUM_PORTS(NUM_PORTS)
   ) dut_mshr (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .mshr              (mshr),
-      .darray            (darray),
-      .inject            (inject),
-      .rdata             (rdata),
-      .line_poisoned     (line_poisoned),
-      .fill_req_valid    (fill_req_valid),
-      .fill_req_entry    (fill_req_entry),
-      .fill_req_line     (fill_req_line),
-      .victim_req_valid  (victim_req_valid),
-      .victim_req_entry  (victim_req_entry),
-      .victim_req_line   (victim_req_line),
-      .victim_req_set    (victim_req_set),
-      .victim_req_way    (victim_req_way),
-      .victim_req_part   (victim_req_part),
-      .xfer_valid        (xfer_valid),
-      .xfer_ready        (xfer_ready),
-      .xfer_entry        (xfer_entry),
-      .xfer_line         (xfer_line),
-      .xfer_set          (xfer_set),
-      .xfer_way          (xfer_way),
-      .xfer_part         (xfer_part),
-      .xfer_lost         (xfer_lost),
-      .xfer_corrected    (xfer_corrected),
-      .xfer_uncorrectable(xfer_uncorrectable),
-      .xfer_data         (xfer_data),
-      .write_busy        (write_busy),
-      .mem_r_valid       (mem_r_valid),
-      .mem_r             (mem_r),
-      .mem_r_poisoned    (mem_r_poisoned),
-      .err               (mshr_err),
-      .buffer_err        (mshr_buffer_err)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .mshr         (mshr),
+      .darray       (darray),
+      .inject       (inject),
+      .rdata        (rdata),
+      .line_poisoned(line_poisoned),
+      .wb           (miss_wb),
+      .err          (mshr_err),
+      .buffer_err   (mshr_buffer_err)
   );
 
   mnd_writeback #(
@@ -121,30 +75,7 @@ module tb_mnd_mshr;
       .poison_full       (poison_full),
       .poison_valid      (poison_valid),
       .poison_line       (poison_line),
-      .fill_req_valid    (fill_req_valid),
-      .fill_req_entry    (fill_req_entry),
-      .fill_req_line     (fill_req_line),
-      .victim_req_valid  (victim_req_valid),
-      .victim_req_entry  (victim_req_entry),
-      .victim_req_line   (victim_req_line),
-      .victim_req_set    (victim_req_set),
-      .victim_req_way    (victim_req_way),
-      .victim_req_part   (victim_req_part),
-      .xfer_valid        (xfer_valid),
-      .xfer_ready        (xfer_ready),
-      .xfer_entry        (xfer_entry),
-      .xfer_line         (xfer_line),
-      .xfer_set          (xfer_set),
-      .xfer_way          (xfer_way),
-      .xfer_part         (xfer_part),
-      .xfer_lost         (xfer_lost),
-      .xfer_corrected    (xfer_corrected),
-      .xfer_uncorrectable(xfer_uncorrectable),
-      .xfer_data         (xfer_data),
-      .write_busy        (write_busy),
-      .mem_r_valid       (mem_r_valid),
-      .mem_r             (mem_r),
-      .mem_r_poisoned    (mem_r_poisoned),
+      .wb                (miss_wb),
       .write_err         (writeback_err),
       .data_err          (written_data_err),
       .poison_err        (poison_err)
@@ -190,10 +121,10 @@ module tb_mnd_mshr;
       .miss_way             (darray.miss.way),
       .victim_valid         (darray.victim_valid),
       .victim_mshr          (darray.victim.mshr),
-      .xfer_valid           (xfer_valid),
-      .xfer_ready           (xfer_ready),
-      .xfer_entry           (xfer_entry),
-      .xfer_line            (xfer_line),
+      .xfer_valid           (miss_wb.xfer_valid),
+      .xfer_ready           (miss_wb.xfer_ready),
+      .xfer_entry           (miss_wb.xfer_entry),
+      .xfer_line            (miss_wb.xfer_line),
       .ar_valid             (slice_mem[0].ar_valid),
       .ar_ready             (slice_mem[0].ar_ready),
       .ar_line              (slice_mem[0].ar.line),
@@ -207,11 +138,11 @@ module tb_mnd_mshr;
       .b_id                 (slice_mem[0].b.id),
       .buffer_modify_check  (dut_mshr.modify_check),
       .buffer_deliver_check (dut_mshr.deliver_check),
-      .buffer_line_out      (dut_mshr.stage_valid_q),
+      .buffer_line_out      (dut_mshr.u_lineout.stage_valid_q),
       .deliver_uncorrectable(dut_mshr.deliver_uncorrectable),
       .deliver_resp         (dut_mshr.u_targets.stage_resp),
       .fill_spoiled         (dut_mshr.fill_spoiled_q),
-      .xfer_uncorrectable   (xfer_uncorrectable),
+      .xfer_uncorrectable   (miss_wb.xfer_uncorrectable),
       .written_uncorrectable(dut_writeback.write_uncorrectable_q),
       .buffer_err_valid     (mshr_buffer_err.valid)
   );
@@ -911,7 +842,7 @@ module tb_mnd_mshr;
 
   // Lost merged bytes are reported with the write that carries them
   always @(posedge clk) begin
-    if (rst_n && xfer_valid && xfer_ready && xfer_lost) begin
+    if (rst_n && miss_wb.xfer_valid && miss_wb.xfer_ready && miss_wb.xfer_lost) begin
       count_lost_write++;
     end
   end
@@ -959,7 +890,7 @@ module tb_mnd_mshr;
           fixup_kind[inject.op.line]  = inject.op.fixup;
         end
       end
-      if (mem_r_valid && !mem_r.last) begin
+      if (miss_wb.mem_r_valid && !miss_wb.mem_r.last) begin
         fill_first_cycle = now;
       end
     end
@@ -1296,7 +1227,7 @@ module tb_mnd_mshr;
 
   function automatic bit quiet();
     return !s4_busy && parked.size() == 0 && replay.size() == 0 && fixups.size() == 0 &&
-        reads_open == 0 && (&dut_mshr.free) && write_busy == '0 && !mshr.cmd_valid;
+        reads_open == 0 && (&dut_mshr.free) && miss_wb.write_busy == '0 && !mshr.cmd_valid;
   endfunction
 
   task automatic drain();

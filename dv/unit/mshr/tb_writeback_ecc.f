@@ -1,6 +1,7 @@
 rtl/pkg/mnd_pkg.sv
 rtl/if/mnd_darray_if.sv
 rtl/if/mnd_mem_if.sv
+rtl/if/mnd_miss_wb_if.sv
 rtl/common/mnd_onehot_to_bin.sv
 rtl/common/mnd_prio_enc.sv
 rtl/common/mnd_fifo.sv

@@ -24,6 +24,7 @@ module tb_writeback_ecc;
   // ==========================================================================
   mnd_mem_if mem ();
   mnd_darray_if darray ();
+  mnd_miss_wb_if #(.NUM_MSHRS(NUM_MSHRS)) wb ();
 
   logic         [   LINE_ADDR_W-1:0]                  s4_line;
   logic                                               s4_poisoned;
@@ -32,17 +33,6 @@ module tb_writeback_ecc;
   logic                                               poison_full;
   logic         [POISON_ENTRIES-1:0]                  poison_valid;
   logic         [POISON_ENTRIES-1:0][LINE_ADDR_W-1:0] poison_line;
-  logic                                               fill_req_valid;
-  logic         [       INDEX_W-1:0]                  fill_req_entry;
-  logic         [   LINE_ADDR_W-1:0]                  fill_req_line;
-  logic                                               victim_req_valid;
-  logic         [       INDEX_W-1:0]                  victim_req_entry;
-  logic         [   LINE_ADDR_W-1:0]                  victim_req_line;
-  logic                                               xfer_ready;
-  logic         [     NUM_MSHRS-1:0]                  write_busy;
-  logic                                               mem_r_valid;
-  logic                                               mem_r_poisoned;
-  mnd_mem_r_t                                         mem_r;
   mnd_err_evt_t                                       write_err;
   mnd_err_evt_t                                       data_err;
   mnd_err_evt_t                                       poison_err;
@@ -62,34 +52,26 @@ module tb_writeback_ecc;
       .poison_full       (poison_full),
       .poison_valid      (poison_valid),
       .poison_line       (poison_line),
-      .fill_req_valid    (fill_req_valid),
-      .fill_req_entry    (fill_req_entry),
-      .fill_req_line     (fill_req_line),
-      .victim_req_valid  (victim_req_valid),
-      .victim_req_entry  (victim_req_entry),
-      .victim_req_line   (victim_req_line),
-      .victim_req_set    (SET_W'(5)),
-      .victim_req_way    (WAY_W'(9)),
-      .victim_req_part   (PART_W'(3)),
-      .xfer_valid        (1'b0),
-      .xfer_ready        (xfer_ready),
-      .xfer_entry        ('0),
-      .xfer_line         ('0),
-      .xfer_set          ('0),
-      .xfer_way          ('0),
-      .xfer_part         ('0),
-      .xfer_lost         (1'b0),
-      .xfer_corrected    (1'b0),
-      .xfer_uncorrectable(1'b0),
-      .xfer_data         ('0),
-      .write_busy        (write_busy),
-      .mem_r_valid       (mem_r_valid),
-      .mem_r             (mem_r),
-      .mem_r_poisoned    (mem_r_poisoned),
+      .wb                (wb),
       .write_err         (write_err),
       .data_err          (data_err),
       .poison_err        (poison_err)
   );
+
+  // Victims only: every write-back carries one set, way and owner
+  assign wb.victim_req_set     = SET_W'(5);
+  assign wb.victim_req_way     = WAY_W'(9);
+  assign wb.victim_req_part    = PART_W'(3);
+  assign wb.xfer_valid         = 1'b0;
+  assign wb.xfer_entry         = '0;
+  assign wb.xfer_line          = '0;
+  assign wb.xfer_set           = '0;
+  assign wb.xfer_way           = '0;
+  assign wb.xfer_part          = '0;
+  assign wb.xfer_lost          = 1'b0;
+  assign wb.xfer_corrected     = 1'b0;
+  assign wb.xfer_uncorrectable = 1'b0;
+  assign wb.xfer_data          = '0;
 
   initial begin
     clk = 1'b0;
@@ -179,7 +161,7 @@ module tb_writeback_ecc;
         $error("write error event with every B OKAY");
         errors++;
       end
-      if (mem_r_valid) r_log.push_back(mem_r.resp);
+      if (wb.mem_r_valid) r_log.push_back(wb.mem_r.resp);
     end
   end
 
@@ -211,11 +193,11 @@ module tb_writeback_ecc;
                              input logic [LINE_W-1:0] data, input bit corrected,
                              input bit uncorrectable);
     @(negedge clk);
-    victim_req_valid = 1'b1;
-    victim_req_entry = INDEX_W'(entry);
-    victim_req_line  = line;
+    wb.victim_req_valid = 1'b1;
+    wb.victim_req_entry = INDEX_W'(entry);
+    wb.victim_req_line  = line;
     @(negedge clk);
-    victim_req_valid = 1'b0;
+    wb.victim_req_valid = 1'b0;
     repeat (2) @(negedge clk);
     darray.victim_valid = 1'b1;
     darray.victim = '{
@@ -230,11 +212,11 @@ module tb_writeback_ecc;
 
   task automatic send_fill(input int unsigned entry, input logic [LINE_ADDR_W-1:0] line);
     @(negedge clk);
-    fill_req_valid = 1'b1;
-    fill_req_entry = INDEX_W'(entry);
-    fill_req_line  = line;
+    wb.fill_req_valid = 1'b1;
+    wb.fill_req_entry = INDEX_W'(entry);
+    wb.fill_req_line  = line;
     @(negedge clk);
-    fill_req_valid = 1'b0;
+    wb.fill_req_valid = 1'b0;
   endtask
 
   task automatic settle();
@@ -322,19 +304,19 @@ module tb_writeback_ecc;
     logic [LINE_W-1:0] data;
     logic [LINE_W-1:0] held_data[2];
 
-    errors           = 0;
-    cycle            = 0;
-    aw_hold          = 1'b0;
-    s4_line          = '0;
-    clear_valid      = 1'b0;
-    clear_line       = '0;
-    fill_req_valid   = 1'b0;
-    fill_req_entry   = '0;
-    fill_req_line    = '0;
-    victim_req_valid = 1'b0;
-    victim_req_entry = '0;
-    victim_req_line  = '0;
-    rst_n            = 1'b0;
+    errors              = 0;
+    cycle               = 0;
+    aw_hold             = 1'b0;
+    s4_line             = '0;
+    clear_valid         = 1'b0;
+    clear_line          = '0;
+    wb.fill_req_valid   = 1'b0;
+    wb.fill_req_entry   = '0;
+    wb.fill_req_line    = '0;
+    wb.victim_req_valid = 1'b0;
+    wb.victim_req_entry = '0;
+    wb.victim_req_line  = '0;
+    rst_n               = 1'b0;
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
 

@@ -6,6 +6,7 @@ rtl/if/mnd_inject_if.sv
 rtl/if/mnd_maint_if.sv
 rtl/if/mnd_mem_if.sv
 rtl/if/mnd_mshr_if.sv
+rtl/if/mnd_miss_wb_if.sv
 rtl/if/mnd_rdata_if.sv
 rtl/if/mnd_rsp_credit_if.sv
 rtl/if/mnd_sched_pipe_if.sv
@@ -40,6 +41,8 @@ rtl/slice/mnd_data_array.sv
 rtl/slice/mnd_mshr_buffer.sv
 rtl/slice/mnd_mshr_targets.sv
 rtl/slice/mnd_mshr_lookup.sv
+rtl/slice/mnd_mshr_lineout.sv
+rtl/slice/mnd_mshr_fixup.sv
 rtl/slice/mnd_mshr_file.sv
 rtl/slice/mnd_poison_table.sv
 rtl/slice/mnd_writeback.sv

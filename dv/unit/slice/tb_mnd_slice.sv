@@ -442,7 +442,7 @@ module tb_mnd_slice;
   int unsigned ordered_writes;
 
   always @(posedge clk) begin
-    if (rst_n && dut.u_writeback.fill_req_valid && dut.u_writeback.fill_same_line != '0) begin
+    if (rst_n && dut.miss_wb.fill_req_valid && dut.u_writeback.fill_same_line != '0) begin
       ordered_reads++;
     end
     if (rst_n && dut.u_writeback.xfer_fire && dut.u_writeback.xfer_same_line != '0) begin
