@@ -116,25 +116,20 @@ module mnd_mshr_buffer
   logic [WDATA_WORDS-1:0] ram_single;
   logic [WDATA_WORDS-1:0] ram_double;
 
-  for (genvar word = 0; word < WDATA_WORDS; word++) begin : g_row_decode
-    logic [CHECK_W-1:0] read_check;
-    logic [ WORD_W-1:0] read_data;
-
-    assign {read_check, read_data} = buffer_code_rdata[word*ECC_WORD_W+:ECC_WORD_W];
-
-    /* verilator lint_off PINCONNECTEMPTY */
-    mnd_secded_dec #(
-        .DATA_W(WORD_W)
-    ) u_dec (
-        .data        (read_data),
-        .check       (read_check),
-        .corrected   (ram_row[word*WORD_W+:WORD_W]),
-        .single_error(ram_single[word]),
-        .double_error(ram_double[word]),
-        .syndrome    ()
-    );
-    /* verilator lint_on PINCONNECTEMPTY */
-  end
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Only the corrected row and the error flags are used.
+  mnd_secded_row_dec #(
+      .WORDS (WDATA_WORDS),
+      .DATA_W(WORD_W)
+  ) u_row_dec (
+      .code_row    (buffer_code_rdata),
+      .raw         (),
+      .check       (),
+      .corrected   (ram_row),
+      .single_error(ram_single),
+      .double_error(ram_double)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // ==========================================================================
   // Merge and write stages
@@ -321,27 +316,19 @@ module mnd_mshr_buffer
         .wdata(fill_code)
     );
 
-    for (genvar word = 0; word < WORDS_PER_BEAT; word++) begin : g_decode
-      localparam int unsigned INDEX = beat * WORDS_PER_BEAT + word;
-
-      logic [CHECK_W-1:0] read_check;
-      logic [ WORD_W-1:0] read_data;
-
-      assign {read_check, read_data} = bank_code_rdata[word*ECC_WORD_W+:ECC_WORD_W];
-
-      /* verilator lint_off PINCONNECTEMPTY */
-      mnd_secded_dec #(
-          .DATA_W(WORD_W)
-      ) u_dec (
-          .data        (read_data),
-          .check       (read_check),
-          .corrected   (read_fill[INDEX*WORD_W+:WORD_W]),
-          .single_error(read_fill_single[INDEX]),
-          .double_error(read_fill_double[INDEX]),
-          .syndrome    ()
-      );
-      /* verilator lint_on PINCONNECTEMPTY */
-    end
+    /* verilator lint_off PINCONNECTEMPTY */
+    mnd_secded_row_dec #(
+        .WORDS (WORDS_PER_BEAT),
+        .DATA_W(WORD_W)
+    ) u_row_dec (
+        .code_row    (bank_code_rdata),
+        .raw         (),
+        .check       (),
+        .corrected   (read_fill[beat*DATA_W+:DATA_W]),
+        .single_error(read_fill_single[beat*WORDS_PER_BEAT+:WORDS_PER_BEAT]),
+        .double_error(read_fill_double[beat*WORDS_PER_BEAT+:WORDS_PER_BEAT])
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
   end
 
 endmodule

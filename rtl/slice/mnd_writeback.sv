@@ -136,8 +136,6 @@ module mnd_writeback
 
   for (genvar word = 0; word < ROW_WORDS; word++) begin : g_buffer_code
     logic [CHECK_W-1:0] write_check;
-    logic [CHECK_W-1:0] read_check;
-    logic [ WORD_W-1:0] read_data;
 
     mnd_secded_enc #(
         .DATA_W(WORD_W)
@@ -149,21 +147,22 @@ module mnd_writeback
     assign buffer_code_wdata[word*ECC_WORD_W+:ECC_WORD_W] = {
       write_check, buffer_wdata[word*WORD_W+:WORD_W]
     };
-    assign {read_check, read_data} = buffer_code_rdata[word*ECC_WORD_W+:ECC_WORD_W];
-
-    /* verilator lint_off PINCONNECTEMPTY */
-    mnd_secded_dec #(
-        .DATA_W(WORD_W)
-    ) u_dec (
-        .data        (read_data),
-        .check       (read_check),
-        .corrected   (buffer_rdata[word*WORD_W+:WORD_W]),
-        .single_error(buffer_single[word]),
-        .double_error(buffer_double[word]),
-        .syndrome    ()
-    );
-    /* verilator lint_on PINCONNECTEMPTY */
   end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Only the corrected row and the error flags are used.
+  mnd_secded_row_dec #(
+      .WORDS (ROW_WORDS),
+      .DATA_W(WORD_W)
+  ) u_row_dec (
+      .code_row    (buffer_code_rdata),
+      .raw         (),
+      .check       (),
+      .corrected   (buffer_rdata),
+      .single_error(buffer_single),
+      .double_error(buffer_double)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   mnd_ram_1r1w #(
       .DEPTH(NUM_MSHRS),
