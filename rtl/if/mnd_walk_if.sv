@@ -19,13 +19,19 @@ interface mnd_walk_if #(
   // MSHR entries in use
   logic           [NUM_MSHRS-1:0] mshr_busy;
 
+  // Memory writes held at the drain point, until each has its response
+  logic                           write_snapshot;
+  logic                           write_pending;
+
   modport walker(
       output sel,
       input result_valid,
       input result_set,
       input result_again,
       input result_next_way,
-      input mshr_busy
+      input mshr_busy,
+      output write_snapshot,
+      input write_pending
   );
   modport pipe(
       input sel,
@@ -40,6 +46,8 @@ interface mnd_walk_if #(
       input result_set,
       input result_again,
       input result_next_way,
-      input mshr_busy
+      input mshr_busy,
+      input write_snapshot,
+      input write_pending
   );
 endinterface

@@ -83,7 +83,8 @@ module mnd_slice
       .walk  (walk)
   );
 
-  assign walk.mshr_busy = mshr.busy[NUM_MSHRS-1:0];
+  assign walk.mshr_busy     = mshr.busy[NUM_MSHRS-1:0];
+  assign walk.write_pending = 1'b0;
 
   // ==========================================================================
   // Scheduler and lookup pipeline

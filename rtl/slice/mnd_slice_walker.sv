@@ -172,9 +172,12 @@ module mnd_slice_walker
   // ==========================================================================
   // Walk sequence
   // ==========================================================================
-  // The walk ends once every operation has left S5 and every MSHR that was in
-  // use at that point has freed. That covers the walk's own write-backs and
-  // every memory write of a selected line queued before the walk.
+  // The walk ends once every operation has left S5, every MSHR that was in
+  // use at that point has freed and every memory write held then has its
+  // response. That covers the walk's own write-backs and every memory write
+  // of a selected line queued before the walk.
+  assign walk.write_snapshot = (state_q == WALK_RUN) && (remaining_q == '0) && (tokens_q == '0);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q     <= WALK_IDLE;
@@ -210,7 +213,7 @@ module mnd_slice_walker
         end
         WALK_DRAIN: begin
           pending_q <= pending_q & walk.mshr_busy;
-          if ((pending_q & walk.mshr_busy) == '0) begin
+          if ((pending_q & walk.mshr_busy) == '0 && !walk.write_pending) begin
             done_q  <= 1'b1;
             state_q <= WALK_IDLE;
           end

@@ -219,6 +219,7 @@ module tb_mnd_slice_walker;
   longint               command_cycle;
 
   assign walk.mshr_busy = busy;
+  assign walk.write_pending = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
