@@ -9,12 +9,14 @@ module mnd_fv_miss
     parameter  int unsigned NUM_PORTS     = 1,
     parameter  int unsigned LINES         = 4,
     parameter  int unsigned TAGS          = 4,
+    parameter  int unsigned WRITE_SLOTS   = 2,
     parameter  bit          CHECK_MSHR    = 1,
     parameter  bit          CHECK_ANSWERS = 1,
     parameter  bit          CHECK_ORDER   = 1,
     localparam int unsigned INDEX_W       = $clog2(NUM_MSHRS),
     localparam int unsigned LINE_SEL_W    = $clog2(LINES),
-    localparam int unsigned TAG_SEL_W     = $clog2(TAGS)
+    localparam int unsigned TAG_SEL_W     = $clog2(TAGS),
+    localparam int unsigned SLOT_W        = $clog2(WRITE_SLOTS)
 ) (
     input logic clk,
     input logic rst_n,
@@ -33,6 +35,7 @@ module mnd_fv_miss
     input logic                        s4_bypass,
     input logic                        s4_evict,
     input logic                        s4_evict_dirty,
+    input logic                        s4_replace,
     input logic       [LINE_SEL_W-1:0] s4_evict_sel,
     input logic       [   INDEX_W-1:0] s4_fixup_pick,
     input mnd_wdata_t                  s5_wdata,
@@ -57,8 +60,11 @@ module mnd_fv_miss
     input mnd_resp_e               r_resp,
     input logic      [ DATA_W-1:0] r_data,
     input logic                    b_give,
-    input logic      [INDEX_W-1:0] b_pick,
-    input mnd_resp_e               b_resp
+    input logic      [ SLOT_W-1:0] b_pick,
+    input mnd_resp_e               b_resp,
+
+    // Walk drain point
+    input logic walk_snapshot
 );
 
   // ==========================================================================
@@ -76,6 +82,7 @@ module mnd_fv_miss
   mnd_err_evt_t                                       writeback_err;
   mnd_err_evt_t                                       written_data_err;
   mnd_err_evt_t                                       poison_err;
+  logic                                               walk_pending;
   logic         [POISON_ENTRIES-1:0]                  poison_valid;
   logic         [POISON_ENTRIES-1:0][LINE_ADDR_W-1:0] poison_line;
   logic                                               s4_poisoned;
@@ -98,7 +105,8 @@ module mnd_fv_miss
   );
 
   mnd_writeback #(
-      .NUM_MSHRS(NUM_MSHRS)
+      .NUM_MSHRS  (NUM_MSHRS),
+      .WRITE_SLOTS(WRITE_SLOTS)
   ) u_writeback (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -112,6 +120,8 @@ module mnd_fv_miss
       .poison_valid      (poison_valid),
       .poison_line       (poison_line),
       .wb                (miss_wb),
+      .walk_snapshot     (walk_snapshot),
+      .walk_pending      (walk_pending),
       .write_err         (writeback_err),
       .data_err          (written_data_err),
       .poison_err        (poison_err)
@@ -162,6 +172,7 @@ module mnd_fv_miss
   logic                            s4_new_miss;
   logic                            s4_allocate;
   logic                            s4_retire;
+  logic                            s4_writeback;
   logic                            s5_valid_q;
   mnd_mshr_cmd_t                   s5_cmd_q;
 
@@ -177,6 +188,9 @@ module mnd_fv_miss
   assign s4_new_miss = s4_request & ~s4_stall & ~mshr.s4_match &
       (line_state_q[s4_line_sel] == LINE_ABSENT) & mshr.s4_alloc_ok;
   assign s4_allocate = s4_new_miss & ~s4_bypass;
+  // A full-line write over a dirty victim may complete in its own lookup,
+  // with an entry that only carries the victim's write-back
+  assign s4_writeback = s4_allocate & s4_write & s4_full & s4_replace & s4_evict & s4_evict_dirty;
   assign s4_retire = s4_fixup & fixup_owed_q[s4_fixup_pick];
   assign s4_read_target = (s4_merge | s4_new_miss) & ~s4_write;
 
@@ -225,7 +239,8 @@ module mnd_fv_miss
     end else if (s4_bypass) begin
       s5_cmd_q.cmd <= s4_write ? MSHR_BYPASS_WRITE : MSHR_BYPASS_READ;
     end else begin
-      s5_cmd_q.cmd <= (s4_write && s4_full) ? MSHR_ALLOC_NOFILL : MSHR_ALLOC_FILL;
+      s5_cmd_q.cmd <= s4_writeback ? MSHR_WRITEBACK :
+          (s4_write && s4_full) ? MSHR_ALLOC_NOFILL : MSHR_ALLOC_FILL;
       s5_cmd_q.victim_dirty <= s4_evict & s4_evict_dirty;
       s5_cmd_q.victim_line <= s4_evict_line;
     end
@@ -255,7 +270,7 @@ module mnd_fv_miss
       read_owed_q  <= '0;
     end else begin
       if (s4_allocate) begin
-        line_state_q[s4_line_sel] <= LINE_PENDING;
+        line_state_q[s4_line_sel] <= s4_writeback ? LINE_PRESENT : LINE_PENDING;
         if (s4_evict) begin
           line_state_q[s4_evict_sel] <= LINE_ABSENT;
         end
@@ -302,6 +317,11 @@ module mnd_fv_miss
       victim_owed_q <= '0;
       fill_owed_q   <= '0;
     end else begin
+      // The array's replace operation reads the victim of a write-back-only
+      // entry without a miss-path request
+      if (mshr.cmd_valid && mshr.cmd.cmd == MSHR_WRITEBACK) begin
+        victim_owed_q[u_mshr.alloc_entry] <= 1'b1;
+      end
       if (darray.miss_valid && darray.miss_ready) begin
         if (darray.miss.fill) begin
           fill_owed_q[INDEX_W'(darray.miss.mshr)] <= 1'b1;
@@ -336,9 +356,9 @@ module mnd_fv_miss
   // ==========================================================================
   // Memory: two read beats in order per ID, one response per write
   // ==========================================================================
-  logic [NUM_MSHRS-1:0] read_open_q;
-  logic [NUM_MSHRS-1:0] read_second_q;
-  logic [NUM_MSHRS-1:0] write_open_q;
+  logic [  NUM_MSHRS-1:0] read_open_q;
+  logic [  NUM_MSHRS-1:0] read_second_q;
+  logic [WRITE_SLOTS-1:0] write_open_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -357,7 +377,7 @@ module mnd_fv_miss
         end
       end
       if (mem.aw_valid && mem.aw_ready) begin
-        write_open_q[INDEX_W'(mem.aw.id)] <= 1'b1;
+        write_open_q[SLOT_W'(mem.aw.id)] <= 1'b1;
       end
       if (mem.b_valid) begin
         write_open_q[b_pick] <= 1'b0;
@@ -445,7 +465,8 @@ module mnd_fv_miss
 
   if (CHECK_ORDER) begin : g_order_props
     mnd_fv_order_props #(
-        .NUM_MSHRS(NUM_MSHRS)
+        .NUM_MSHRS  (NUM_MSHRS),
+        .WRITE_SLOTS(WRITE_SLOTS)
     ) u_props (
         .clk             (clk),
         .rst_n           (rst_n),
@@ -467,6 +488,7 @@ module mnd_fv_miss
         .aw_ready        (mem.aw_ready),
         .aw_id           (mem.aw.id),
         .aw_line         (mem.aw.line),
+        .aw_entry        (u_writeback.aw_entry_q),
         .b_valid         (mem.b_valid),
         .b_id            (mem.b.id),
         .write_busy      (miss_wb.write_busy)

@@ -54,15 +54,21 @@ module mnd_fv_mshr_props
   // Command decode
   // ==========================================================================
   logic alloc;
+  logic alloc_writeback;
   logic alloc_kind;
   logic alloc_fill_read;
   logic alloc_write;
   logic merge;
   logic retire;
 
+  // A write-back-only entry carries the victim of a no-fill allocation and
+  // never holds a line.
   assign alloc = cmd_valid & (cmd_kind == MSHR_ALLOC_FILL || cmd_kind == MSHR_ALLOC_NOFILL ||
-                              cmd_kind == MSHR_BYPASS_READ || cmd_kind == MSHR_BYPASS_WRITE);
-  assign alloc_kind = cmd_kind == MSHR_ALLOC_FILL || cmd_kind == MSHR_ALLOC_NOFILL;
+                              cmd_kind == MSHR_BYPASS_READ || cmd_kind == MSHR_BYPASS_WRITE ||
+                              cmd_kind == MSHR_WRITEBACK);
+  assign alloc_writeback = cmd_valid & (cmd_kind == MSHR_WRITEBACK);
+  assign alloc_kind = cmd_kind == MSHR_ALLOC_FILL || cmd_kind == MSHR_ALLOC_NOFILL ||
+      cmd_kind == MSHR_WRITEBACK;
   assign alloc_fill_read = alloc & (cmd_kind == MSHR_ALLOC_FILL || cmd_kind == MSHR_BYPASS_READ);
   assign alloc_write = alloc & ((alloc_kind & cmd_victim_dirty) | (cmd_kind == MSHR_BYPASS_WRITE));
   assign merge = cmd_valid & (cmd_kind == MSHR_MERGE);
@@ -148,17 +154,17 @@ module mnd_fv_mshr_props
 
         if (alloc && alloc_entry == INDEX_W'(entry)) begin
           busy_q[entry] <= 1'b1;
-          matching_q[entry] <= 1'b1;
+          matching_q[entry] <= ~alloc_writeback;
           kind_q[entry] <= (cmd_kind == MSHR_BYPASS_READ) ? SHADOW_BYPASS_READ :
                            (cmd_kind == MSHR_BYPASS_WRITE) ? SHADOW_BYPASS_WRITE : SHADOW_ALLOC;
           line_q[entry] <= cmd_line;
-          has_write_q[entry] <= cmd_write & alloc_kind;
+          has_write_q[entry] <= cmd_write & alloc_kind & ~alloc_writeback;
           read_after_write_q[entry] <= 1'b0;
           fill_owed_q[entry] <= alloc_fill_read;
           fill_error_q[entry] <= 1'b0;
           fill_written_q[entry] <= 1'b0;
           write_owed_q[entry] <= alloc_write;
-          retired_q[entry] <= 1'b0;
+          retired_q[entry] <= alloc_writeback;
         end
       end
     end

@@ -52,6 +52,7 @@ rtl/slice/mnd_mshr_lineout.sv
 rtl/slice/mnd_mshr_fixup.sv
 rtl/slice/mnd_mshr_file.sv
 rtl/slice/mnd_poison_table.sv
+rtl/slice/mnd_write_slots.sv
 rtl/slice/mnd_writeback.sv
 rtl/slice/mnd_slice_rsp.sv
 rtl/slice/mnd_err_merge.sv

@@ -5,10 +5,12 @@
 module mnd_chk_mshr
   import mnd_pkg::*;
 #(
-    parameter  int unsigned NUM_MSHRS  = DEF_MSHRS,
+    parameter  int unsigned NUM_MSHRS   = DEF_MSHRS,
+    parameter  int unsigned WRITE_SLOTS = DEF_MSHRS,
     // Cycles an entry may stay allocated before it counts as lost
-    parameter  int unsigned FREE_BOUND = 20000,
-    localparam int unsigned INDEX_W    = (NUM_MSHRS > 1) ? $clog2(NUM_MSHRS) : 1
+    parameter  int unsigned FREE_BOUND  = 20000,
+    localparam int unsigned INDEX_W     = (NUM_MSHRS > 1) ? $clog2(NUM_MSHRS) : 1,
+    localparam int unsigned SLOT_W      = (WRITE_SLOTS > 1) ? $clog2(WRITE_SLOTS) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -53,6 +55,7 @@ module mnd_chk_mshr
     input logic                   aw_ready,
     input logic [LINE_ADDR_W-1:0] aw_line,
     input logic [     MSHR_W-1:0] aw_id,
+    input logic [    INDEX_W-1:0] aw_entry,
     input logic                   b_valid,
     input logic                   b_ready,
     input logic [     MSHR_W-1:0] b_id,
@@ -102,14 +105,17 @@ module mnd_chk_mshr
   // ==========================================================================
   longint unsigned                   now_q;
   logic            [  NUM_MSHRS-1:0] victim_owed_q;
-  logic            [      SET_W-1:0] alloc_set_q   [NUM_MSHRS];
-  logic            [      WAY_W-1:0] alloc_way_q   [NUM_MSHRS];
+  logic            [      SET_W-1:0] alloc_set_q    [  NUM_MSHRS];
+  logic            [      WAY_W-1:0] alloc_way_q    [  NUM_MSHRS];
   logic            [  NUM_MSHRS-1:0] read_owed_q;
-  longint unsigned                   read_serial_q [NUM_MSHRS];
+  longint unsigned                   read_serial_q  [  NUM_MSHRS];
   logic            [  NUM_MSHRS-1:0] write_open_q;
-  logic            [LINE_ADDR_W-1:0] write_line_q  [NUM_MSHRS];
-  longint unsigned                   write_serial_q[NUM_MSHRS];
-  logic            [    COUNT_W-1:0] busy_cycles_q [NUM_MSHRS];
+  logic            [LINE_ADDR_W-1:0] write_line_q   [  NUM_MSHRS];
+  longint unsigned                   write_serial_q [  NUM_MSHRS];
+  logic            [WRITE_SLOTS-1:0] flight_q;
+  logic            [LINE_ADDR_W-1:0] flight_line_q  [WRITE_SLOTS];
+  longint unsigned                   flight_serial_q[WRITE_SLOTS];
+  logic            [    COUNT_W-1:0] busy_cycles_q  [  NUM_MSHRS];
 
   logic                              ar_fire;
   logic                              aw_fire;
@@ -129,6 +135,7 @@ module mnd_chk_mshr
       victim_owed_q <= '0;
       read_owed_q   <= '0;
       write_open_q  <= '0;
+      flight_q      <= '0;
       for (int unsigned entry = 0; entry < NUM_MSHRS; entry++) begin
         busy_cycles_q[entry] <= '0;
       end
@@ -149,8 +156,15 @@ module mnd_chk_mshr
       if (ar_fire) begin
         read_owed_q[INDEX_W'(ar_id)] <= 1'b0;
       end
+      // A write moves from its entry to its write ID when it leaves
+      if (aw_fire) begin
+        write_open_q[aw_entry]          <= 1'b0;
+        flight_q[SLOT_W'(aw_id)]        <= 1'b1;
+        flight_line_q[SLOT_W'(aw_id)]   <= aw_line;
+        flight_serial_q[SLOT_W'(aw_id)] <= write_serial_q[aw_entry];
+      end
       if (b_fire) begin
-        write_open_q[INDEX_W'(b_id)] <= 1'b0;
+        flight_q[SLOT_W'(b_id)] <= 1'b0;
       end
 
       if (alloc) begin
@@ -201,13 +215,23 @@ module mnd_chk_mshr
     read_before_write  = 1'b0;
     write_before_write = 1'b0;
     stuck_entry        = 1'b0;
+    for (int unsigned slot = 0; slot < WRITE_SLOTS; slot++) begin
+      if (ar_fire && flight_q[slot] && flight_line_q[slot] == ar_line &&
+          flight_serial_q[slot] < read_serial_q[INDEX_W'(ar_id)]) begin
+        read_before_write = 1'b1;
+      end
+      if (aw_fire && flight_q[slot] && flight_line_q[slot] == aw_line &&
+          flight_serial_q[slot] < write_serial_q[aw_entry]) begin
+        write_before_write = 1'b1;
+      end
+    end
     for (int unsigned slot = 0; slot < NUM_MSHRS; slot++) begin
       if (ar_fire && write_open_q[slot] && write_line_q[slot] == ar_line &&
           write_serial_q[slot] < read_serial_q[INDEX_W'(ar_id)]) begin
         read_before_write = 1'b1;
       end
-      if (aw_fire && slot != int'(aw_id) && write_open_q[slot] && write_line_q[slot] == aw_line &&
-          write_serial_q[slot] < write_serial_q[INDEX_W'(aw_id)]) begin
+      if (aw_fire && slot != int'(aw_entry) && write_open_q[slot] &&
+          write_line_q[slot] == aw_line && write_serial_q[slot] < write_serial_q[aw_entry]) begin
         write_before_write = 1'b1;
       end
       if (busy_cycles_q[slot] == COUNT_W'(FREE_BOUND)) begin
@@ -255,8 +279,16 @@ module mnd_chk_mshr
   else $error("write of line %h passed an earlier write of the line", aw_line);
 
   a_write_announced :
-  assert property (@(posedge clk) disable iff (reset) aw_fire |-> write_open_q[INDEX_W'(aw_id)])
-  else $error("write from MSHR %0d with no write outstanding", aw_id);
+  assert property (@(posedge clk) disable iff (reset) aw_fire |-> write_open_q[aw_entry])
+  else $error("write from MSHR %0d with no write outstanding", aw_entry);
+
+  a_write_id_unused :
+  assert property (@(posedge clk) disable iff (reset) aw_fire |-> !flight_q[SLOT_W'(aw_id)])
+  else $error("write ID %0d reused before its response", aw_id);
+
+  a_response_owed :
+  assert property (@(posedge clk) disable iff (reset) b_fire |-> flight_q[SLOT_W'(b_id)])
+  else $error("write response for ID %0d with no write outstanding", b_id);
 
   // The line buffer has one read port, so one error record covers a cycle
   a_buffer_one_read_out :

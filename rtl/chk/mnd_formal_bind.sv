@@ -52,7 +52,8 @@ bind mnd_mshr_file mnd_chk_formal_mshr #(
 // Per-line memory order
 // ============================================================================
 bind mnd_writeback mnd_chk_formal_order #(
-    .NUM_MSHRS(NUM_MSHRS)
+    .NUM_MSHRS  (NUM_MSHRS),
+    .WRITE_SLOTS(WRITE_SLOTS)
 ) u_chk_formal_order (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -74,6 +75,7 @@ bind mnd_writeback mnd_chk_formal_order #(
     .aw_ready        (mem.aw_ready),
     .aw_id           (mem.aw.id),
     .aw_line         (mem.aw.line),
+    .aw_entry        (aw_entry_q),
     .b_valid         (mem.b_valid),
     .b_ready         (mem.b_ready),
     .b_id            (mem.b.id),

@@ -41,6 +41,7 @@ bind mnd_slice mnd_chk_mshr #(
     .aw_ready             (mem.aw_ready),
     .aw_line              (mem.aw.line),
     .aw_id                (mem.aw.id),
+    .aw_entry             (u_writeback.aw_entry_q),
     .b_valid              (mem.b_valid),
     .b_ready              (mem.b_ready),
     .b_id                 (mem.b.id),

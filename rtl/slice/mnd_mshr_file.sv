@@ -374,9 +374,10 @@ module mnd_mshr_file
   logic [NUM_MSHRS-1:0] inject_event;
 
   // The error fix-up invalidates the way and retires the entry, so it waits
-  // for the victim to leave the array and for the response of the write that
-  // carries merged bytes. Until then the entry keeps its line and requests to
-  // it park.
+  // for the victim to leave the array and for the write that carries merged
+  // bytes to leave the slice. Until then the entry keeps its line and
+  // requests to it park. Later fills of the line wait for that write's
+  // response in the write-back unit.
   assign done_candidate = fill_written_q & ~injected_q;
   assign error_candidate = active & kind_alloc & fill_error & closed_q & ~victim_wait_q &
       ~injected_q & (~has_write_q | (send_done_q & ~wb.write_busy));
@@ -414,7 +415,7 @@ module mnd_mshr_file
       (NUM_MSHRS'(1) << INDEX_W'(darray.fill_done_mshr)) : '0;
 
   // An entry is freed once nothing of it remains in flight: its targets are
-  // sent, and its write to memory, if any, has its response.
+  // sent, and its write to memory, if any, has left the slice.
   assign free_event =
       (retired & kind_alloc & targets_empty & ~wb.write_busy) |
       (active & kind_bypass_read & closed_q & fill_complete & targets_empty & ~merge_event) |

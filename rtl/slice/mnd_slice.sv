@@ -83,8 +83,7 @@ module mnd_slice
       .walk  (walk)
   );
 
-  assign walk.mshr_busy     = mshr.busy[NUM_MSHRS-1:0];
-  assign walk.write_pending = 1'b0;
+  assign walk.mshr_busy = mshr.busy[NUM_MSHRS-1:0];
 
   // ==========================================================================
   // Scheduler and lookup pipeline
@@ -219,6 +218,8 @@ module mnd_slice
       .poison_valid      (poison_valid),
       .poison_line       (poison_line),
       .wb                (miss_wb),
+      .walk_snapshot     (walk.write_snapshot),
+      .walk_pending      (walk.write_pending),
       .write_err         (write_err),
       .data_err          (written_data_err),
       .poison_err        (poison_err)

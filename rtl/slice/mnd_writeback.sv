@@ -7,7 +7,9 @@ module mnd_writeback
 #(
     parameter  int unsigned NUM_MSHRS   = DEF_MSHRS,
     parameter  int unsigned SLICE_INDEX = 0,
-    localparam int unsigned INDEX_W     = (NUM_MSHRS > 1) ? $clog2(NUM_MSHRS) : 1
+    parameter  int unsigned WRITE_SLOTS = DEF_MSHRS,
+    localparam int unsigned INDEX_W     = (NUM_MSHRS > 1) ? $clog2(NUM_MSHRS) : 1,
+    localparam int unsigned SLOT_W      = (WRITE_SLOTS > 1) ? $clog2(WRITE_SLOTS) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -27,6 +29,10 @@ module mnd_writeback
     // Requests from the MSHR file and read beats back to it
     mnd_miss_wb_if.writeback wb,
 
+    // Writes held at a walk's drain point, until each has its response
+    input  logic walk_snapshot,
+    output logic walk_pending,
+
     // Lost data on a failed write, data errors of written lines, poison entries
     output mnd_err_evt_t write_err,
     output mnd_err_evt_t data_err,
@@ -38,61 +44,129 @@ module mnd_writeback
   localparam int unsigned CHECK_W = ECC_WORD_W - WORD_W;
   localparam int unsigned CODE_ROW_W = ROW_WORDS * ECC_WORD_W;
 
+  // The write ID names the write slot, so slots never outnumber the IDs
+  if (WRITE_SLOTS > MAX_MSHRS) begin : g_bad_slots
+    $error("write slots exceed the write ID space");
+  end
+
   // ==========================================================================
   // Slot state
   // ==========================================================================
-  // Slot i belongs to MSHR i. It holds at most one fill read and one write,
-  // and each waits for the write responses of the slots in its dependency
-  // vector: the earlier writes of the same line.
-  logic [  NUM_MSHRS-1:0]                read_pending_q;
-  logic [  NUM_MSHRS-1:0][NUM_MSHRS-1:0] read_dep_q;
-  logic [LINE_ADDR_W-1:0]                read_line_q           [NUM_MSHRS];
+  // Slot i belongs to MSHR i. It holds at most one fill read and one write
+  // until that write leaves the slice. A loaded write moves into a write
+  // slot, where its line stays until the response. Each read and write waits
+  // for the earlier writes of its line, named in two dependency vectors: one
+  // over the writes not yet loaded and one over the write slots.
+  logic [  NUM_MSHRS-1:0]                  read_pending_q;
+  logic [  NUM_MSHRS-1:0][  NUM_MSHRS-1:0] read_dep_q;
+  logic [  NUM_MSHRS-1:0][WRITE_SLOTS-1:0] read_slot_dep_q;
+  logic [  NUM_MSHRS-1:0]                  read_waited_poison_q;
+  logic [LINE_ADDR_W-1:0]                  read_line_q           [NUM_MSHRS];
+  logic [  NUM_MSHRS-1:0][WRITE_SLOTS-1:0] write_slot_dep_q;
 
-  logic [  NUM_MSHRS-1:0]                write_valid_q;
-  logic [  NUM_MSHRS-1:0]                write_dep_ok_q;
-  logic [  NUM_MSHRS-1:0]                write_data_ok_q;
-  logic [  NUM_MSHRS-1:0]                write_sent_q;
-  logic [  NUM_MSHRS-1:0]                write_lost_q;
-  logic [  NUM_MSHRS-1:0][NUM_MSHRS-1:0] write_dep_q;
-  logic [LINE_ADDR_W-1:0]                write_line_q          [NUM_MSHRS];
-  logic [      SET_W-1:0]                write_set_q           [NUM_MSHRS];
-  logic [      WAY_W-1:0]                write_way_q           [NUM_MSHRS];
-  logic [     PART_W-1:0]                write_part_q          [NUM_MSHRS];
-  logic [  NUM_MSHRS-1:0]                write_corrected_q;
-  logic [  NUM_MSHRS-1:0]                write_uncorrectable_q;
-  logic [  NUM_MSHRS-1:0]                write_cleared_q;
-  logic [  NUM_MSHRS-1:0]                read_poisoned_q;
+  logic [  NUM_MSHRS-1:0]                  write_valid_q;
+  logic [  NUM_MSHRS-1:0]                  write_dep_ok_q;
+  logic [  NUM_MSHRS-1:0]                  write_data_ok_q;
+  logic [  NUM_MSHRS-1:0]                  write_sent_q;
+  logic [  NUM_MSHRS-1:0]                  write_lost_q;
+  logic [  NUM_MSHRS-1:0][  NUM_MSHRS-1:0] write_dep_q;
+  logic [LINE_ADDR_W-1:0]                  write_line_q          [NUM_MSHRS];
+  logic [      SET_W-1:0]                  write_set_q           [NUM_MSHRS];
+  logic [      WAY_W-1:0]                  write_way_q           [NUM_MSHRS];
+  logic [     PART_W-1:0]                  write_part_q          [NUM_MSHRS];
+  logic [  NUM_MSHRS-1:0]                  write_corrected_q;
+  logic [  NUM_MSHRS-1:0]                  write_uncorrectable_q;
+  logic [  NUM_MSHRS-1:0]                  write_cleared_q;
+  logic [  NUM_MSHRS-1:0]                  read_poisoned_q;
 
   assign wb.write_busy = write_valid_q;
 
   // ==========================================================================
-  // Write responses
+  // Write slots
   // ==========================================================================
-  logic [  INDEX_W-1:0] response_entry;
-  logic [NUM_MSHRS-1:0] response_clear;
+  // A write takes a slot when it is loaded for its AW and keeps it until its
+  // response. The slot index is the write ID.
+  logic                   slot_free_any;
+  logic [     SLOT_W-1:0] slot_free;
+  logic                   slot_release_poisoned;
+  logic                   slot_release_lost;
+  logic [LINE_ADDR_W-1:0] slot_release_line;
+  logic [      SET_W-1:0] slot_release_set;
+  logic [      WAY_W-1:0] slot_release_way;
+  logic [     PART_W-1:0] slot_release_part;
+  logic [WRITE_SLOTS-1:0] slot_fill_same_line;
+  logic [WRITE_SLOTS-1:0] slot_victim_same_line;
+  logic [WRITE_SLOTS-1:0] slot_xfer_same_line;
+  logic [WRITE_SLOTS-1:0] slot_busy;
+  logic [WRITE_SLOTS-1:0] slot_take;
+  logic [WRITE_SLOTS-1:0] slot_release;
+  logic [  NUM_MSHRS-1:0] write_issue;
+  logic [    INDEX_W-1:0] write_pick_index;
+  logic                   write_load;
+  logic                   stage_valid_q;
+  logic [    INDEX_W-1:0] stage_entry_q;
+  logic [     SLOT_W-1:0] stage_slot_q;
+  logic                   stage_uncorrectable;
+  logic                   victim_reg_valid_q;
+  logic [    INDEX_W-1:0] victim_reg_entry_q;
 
-  assign mem.b_ready    = 1'b1;
-  assign response_entry = INDEX_W'(mem.b.id);
-  assign response_clear = mem.b_valid ? (NUM_MSHRS'(1) << response_entry) : '0;
+  assign mem.b_ready = 1'b1;
+
+  mnd_write_slots #(
+      .SLOTS(WRITE_SLOTS)
+  ) u_slots (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .free_any        (slot_free_any),
+      .free_slot       (slot_free),
+      .take_valid      (write_load),
+      .take_line       (write_line_q[write_pick_index]),
+      .take_set        (write_set_q[write_pick_index]),
+      .take_way        (write_way_q[write_pick_index]),
+      .take_part       (write_part_q[write_pick_index]),
+      .take_lost       (write_lost_q[write_pick_index]),
+      .mark_valid      (stage_valid_q),
+      .mark_slot       (stage_slot_q),
+      .mark_poisoned   (stage_uncorrectable),
+      .release_valid   (mem.b_valid),
+      .release_slot    (SLOT_W'(mem.b.id)),
+      .release_poisoned(slot_release_poisoned),
+      .release_lost    (slot_release_lost),
+      .release_line    (slot_release_line),
+      .release_set     (slot_release_set),
+      .release_way     (slot_release_way),
+      .release_part    (slot_release_part),
+      .fill_line       (wb.fill_req_line),
+      .fill_same_line  (slot_fill_same_line),
+      .victim_line     (write_line_q[victim_reg_entry_q]),
+      .victim_same_line(slot_victim_same_line),
+      .xfer_line       (wb.xfer_line),
+      .xfer_same_line  (slot_xfer_same_line),
+      .busy            (slot_busy),
+      .take_onehot     (slot_take),
+      .release_onehot  (slot_release)
+  );
 
   // ==========================================================================
   // Same-line writes outstanding
   // ==========================================================================
-  // Three lines are compared against every reserved write each cycle: the S5
-  // fill line, the victim reserved last cycle and the row being handed over.
-  logic                 victim_reg_valid_q;
-  logic [  INDEX_W-1:0] victim_reg_entry_q;
+  // Three lines are compared against every write not yet loaded each cycle:
+  // the S5 fill line, the victim reserved last cycle and the row being
+  // handed over. The write slots compare the same three.
+  logic [NUM_MSHRS-1:0] write_waiting;
   logic [NUM_MSHRS-1:0] fill_same_line;
   logic [NUM_MSHRS-1:0] victim_same_line;
   logic [NUM_MSHRS-1:0] xfer_same_line;
   logic [NUM_MSHRS-1:0] clear_same_line;
 
+  assign write_waiting = write_valid_q & ~write_sent_q;
+
   for (genvar slot = 0; slot < NUM_MSHRS; slot++) begin : g_compare
-    assign fill_same_line[slot] = write_valid_q[slot] & (write_line_q[slot] == wb.fill_req_line);
-    assign victim_same_line[slot] = write_valid_q[slot] &
+    assign fill_same_line[slot] = write_waiting[slot] & (write_line_q[slot] == wb.fill_req_line);
+    assign victim_same_line[slot] = write_waiting[slot] &
         (INDEX_W'(slot) != victim_reg_entry_q) &
         (write_line_q[slot] == write_line_q[victim_reg_entry_q]);
-    assign xfer_same_line[slot] = write_valid_q[slot] & (write_line_q[slot] == wb.xfer_line);
+    assign xfer_same_line[slot] = write_waiting[slot] & (write_line_q[slot] == wb.xfer_line);
     assign clear_same_line[slot] = poison_clear_valid & write_valid_q[slot] &
         (write_line_q[slot] == poison_clear_line);
   end
@@ -105,6 +179,38 @@ module mnd_writeback
       victim_reg_valid_q <= wb.victim_req_valid;
       victim_reg_entry_q <= wb.victim_req_entry;
     end
+  end
+
+  // ==========================================================================
+  // Slot dependencies
+  // ==========================================================================
+  // A dependency on a write loaded this cycle moves to the slot it takes, and
+  // one on a slot leaves with its response. The newest earlier write of a
+  // line answers last, so the poison flag of the last response a fill waited
+  // for is the one its data carries.
+  logic [WRITE_SLOTS-1:0]                  fill_slot_dep;
+  logic [WRITE_SLOTS-1:0]                  victim_slot_dep;
+  logic [WRITE_SLOTS-1:0]                  xfer_slot_dep;
+  logic                                    fill_waited_poison;
+  logic [  NUM_MSHRS-1:0][WRITE_SLOTS-1:0] read_slot_dep_next;
+  logic [  NUM_MSHRS-1:0][WRITE_SLOTS-1:0] write_slot_dep_next;
+  logic [  NUM_MSHRS-1:0]                  read_waited_poison_next;
+
+  assign fill_slot_dep = (slot_fill_same_line & ~slot_release) |
+      ((|(fill_same_line & write_issue)) ? slot_take : '0);
+  assign victim_slot_dep = (slot_victim_same_line & ~slot_release) |
+      ((|(victim_same_line & write_issue)) ? slot_take : '0);
+  assign xfer_slot_dep = (slot_xfer_same_line & ~slot_release) |
+      ((|(xfer_same_line & write_issue)) ? slot_take : '0);
+  assign fill_waited_poison = (|(slot_fill_same_line & slot_release)) & slot_release_poisoned;
+
+  for (genvar slot = 0; slot < NUM_MSHRS; slot++) begin : g_slot_dep
+    assign read_slot_dep_next[slot] = (read_slot_dep_q[slot] & ~slot_release) |
+        ((|(read_dep_q[slot] & write_issue)) ? slot_take : '0);
+    assign write_slot_dep_next[slot] = (write_slot_dep_q[slot] & ~slot_release) |
+        ((|(write_dep_q[slot] & write_issue)) ? slot_take : '0);
+    assign read_waited_poison_next[slot] = (|(read_slot_dep_q[slot] & slot_release)) ?
+        slot_release_poisoned : read_waited_poison_q[slot];
   end
 
   // ==========================================================================
@@ -186,7 +292,7 @@ module mnd_writeback
   logic [NUM_MSHRS-1:0] victim_dep_event;
   logic [NUM_MSHRS-1:0] xfer_event;
   logic [NUM_MSHRS-1:0] read_issue;
-  logic [NUM_MSHRS-1:0] write_issue;
+  logic [NUM_MSHRS-1:0] write_release;
 
   assign fill_event = wb.fill_req_valid ? (NUM_MSHRS'(1) << wb.fill_req_entry) : '0;
   assign victim_event = wb.victim_req_valid ? (NUM_MSHRS'(1) << wb.victim_req_entry) : '0;
@@ -199,6 +305,9 @@ module mnd_writeback
     if (!rst_n) begin
       read_pending_q        <= '0;
       read_dep_q            <= '0;
+      read_slot_dep_q       <= '0;
+      read_waited_poison_q  <= '0;
+      write_slot_dep_q      <= '0;
       write_valid_q         <= '0;
       write_dep_ok_q        <= '0;
       write_data_ok_q       <= '0;
@@ -212,13 +321,17 @@ module mnd_writeback
       for (int unsigned slot = 0; slot < NUM_MSHRS; slot++) begin
         // Fill read
         if (fill_event[slot]) begin
-          read_pending_q[slot] <= 1'b1;
-          read_dep_q[slot]     <= fill_same_line & ~response_clear;
+          read_pending_q[slot]       <= 1'b1;
+          read_dep_q[slot]           <= fill_same_line & ~write_issue;
+          read_slot_dep_q[slot]      <= fill_slot_dep;
+          read_waited_poison_q[slot] <= fill_waited_poison;
         end else begin
           if (read_issue[slot]) begin
             read_pending_q[slot] <= 1'b0;
           end
-          read_dep_q[slot] <= read_dep_q[slot] & ~response_clear;
+          read_dep_q[slot]           <= read_dep_q[slot] & ~write_issue;
+          read_slot_dep_q[slot]      <= read_slot_dep_next[slot];
+          read_waited_poison_q[slot] <= read_waited_poison_next[slot];
         end
 
         // Write
@@ -229,6 +342,7 @@ module mnd_writeback
           write_sent_q[slot]          <= 1'b0;
           write_lost_q[slot]          <= 1'b0;
           write_dep_q[slot]           <= '0;
+          write_slot_dep_q[slot]      <= '0;
           write_corrected_q[slot]     <= 1'b0;
           write_uncorrectable_q[slot] <= 1'b0;
           write_cleared_q[slot]       <= 1'b0;
@@ -238,16 +352,19 @@ module mnd_writeback
           write_data_ok_q[slot]       <= 1'b1;
           write_sent_q[slot]          <= 1'b0;
           write_lost_q[slot]          <= wb.xfer_lost;
-          write_dep_q[slot]           <= xfer_same_line & ~response_clear;
+          write_dep_q[slot]           <= xfer_same_line & ~write_issue;
+          write_slot_dep_q[slot]      <= xfer_slot_dep;
           write_corrected_q[slot]     <= wb.xfer_corrected;
           write_uncorrectable_q[slot] <= wb.xfer_uncorrectable;
           write_cleared_q[slot]       <= 1'b0;
         end else begin
           if (victim_dep_event[slot]) begin
-            write_dep_ok_q[slot] <= 1'b1;
-            write_dep_q[slot]    <= victim_same_line & ~response_clear;
+            write_dep_ok_q[slot]   <= 1'b1;
+            write_dep_q[slot]      <= victim_same_line & ~write_issue;
+            write_slot_dep_q[slot] <= victim_slot_dep;
           end else begin
-            write_dep_q[slot] <= write_dep_q[slot] & ~response_clear;
+            write_dep_q[slot]      <= write_dep_q[slot] & ~write_issue;
+            write_slot_dep_q[slot] <= write_slot_dep_next[slot];
           end
           if (victim_data_event[slot]) begin
             write_data_ok_q[slot]       <= 1'b1;
@@ -260,7 +377,7 @@ module mnd_writeback
           if (write_issue[slot]) begin
             write_sent_q[slot] <= 1'b1;
           end
-          if (response_clear[slot]) begin
+          if (write_release[slot]) begin
             write_valid_q[slot] <= 1'b0;
           end
         end
@@ -299,7 +416,8 @@ module mnd_writeback
   mnd_mem_ar_t                 ar_q;
 
   for (genvar slot = 0; slot < NUM_MSHRS; slot++) begin : g_read_candidate
-    assign read_candidate[slot] = read_pending_q[slot] & (read_dep_q[slot] == '0);
+    assign read_candidate[slot] = read_pending_q[slot] & (read_dep_q[slot] == '0) &
+        (read_slot_dep_q[slot] == '0);
   end
 
   assign read_load = read_any & (~ar_valid_q | mem.ar_ready);
@@ -342,24 +460,23 @@ module mnd_writeback
   // Write issue
   // ==========================================================================
   // The victim buffer row is read one cycle before it enters the AW register,
-  // so one write leaves every two cycles, as fast as its two W beats.
+  // so one write leaves every two cycles, as fast as its two W beats. With
+  // every write slot taken, a write keeps its victim-buffer entry and waits.
   logic        [NUM_MSHRS-1:0] write_candidate;
   logic        [NUM_MSHRS-1:0] write_pick;
-  logic        [  INDEX_W-1:0] write_pick_index;
   logic                        write_any;
-  logic                        write_load;
-  logic                        stage_valid_q;
-  logic        [  INDEX_W-1:0] stage_entry_q;
   logic                        aw_valid_q;
+  logic        [  INDEX_W-1:0] aw_entry_q;
   mnd_mem_aw_t                 aw_q;
   mnd_wdata_t                  stage_row;
 
   for (genvar slot = 0; slot < NUM_MSHRS; slot++) begin : g_write_candidate
     assign write_candidate[slot] = write_valid_q[slot] & write_dep_ok_q[slot] &
-        write_data_ok_q[slot] & ~write_sent_q[slot] & (write_dep_q[slot] == '0);
+        write_data_ok_q[slot] & ~write_sent_q[slot] & (write_dep_q[slot] == '0) &
+        (write_slot_dep_q[slot] == '0);
   end
 
-  assign write_load = write_any & ~stage_valid_q & (~aw_valid_q | mem.aw_ready);
+  assign write_load = write_any & slot_free_any & ~stage_valid_q & (~aw_valid_q | mem.aw_ready);
 
   mnd_rr_arb #(
       .N(NUM_MSHRS)
@@ -391,6 +508,12 @@ module mnd_writeback
   end
 
   always_ff @(posedge clk) begin
+    if (write_load) begin
+      stage_slot_q <= slot_free;
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (!rst_n) begin
       aw_valid_q <= 1'b0;
     end else if (stage_valid_q) begin
@@ -402,18 +525,48 @@ module mnd_writeback
 
   always_ff @(posedge clk) begin
     if (stage_valid_q) begin
+      aw_entry_q <= stage_entry_q;
       aw_q <= mnd_mem_aw_t'{
           line: write_line_q[stage_entry_q],
-          id: MSHR_W'(stage_entry_q),
+          id: MSHR_W'(stage_slot_q),
           data: stage_row.data,
           be: stage_row.be
       };
     end
   end
 
-  assign mem.aw_valid = aw_valid_q;
-  assign mem.aw       = aw_q;
-  assign mem.aw_slice = SLICE_W'(SLICE_INDEX);
+  assign mem.aw_valid  = aw_valid_q;
+  assign mem.aw        = aw_q;
+  assign mem.aw_slice  = SLICE_W'(SLICE_INDEX);
+
+  // The AW carries the whole line, so the entry frees at its handshake
+  assign write_release = (aw_valid_q && mem.aw_ready) ? (NUM_MSHRS'(1) << aw_entry_q) : '0;
+
+  // ==========================================================================
+  // Writes a walk waits for
+  // ==========================================================================
+  // A write held at the snapshot is followed from its victim-buffer entry
+  // into its write slot, and leaves the set at its response.
+  logic [  NUM_MSHRS-1:0] walk_entry_now;
+  logic [WRITE_SLOTS-1:0] walk_slot_now;
+  logic [  NUM_MSHRS-1:0] walk_entry_q;
+  logic [WRITE_SLOTS-1:0] walk_slot_q;
+
+  assign walk_entry_now = walk_snapshot ? write_waiting : walk_entry_q;
+  assign walk_slot_now  = walk_snapshot ? slot_busy : walk_slot_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walk_entry_q <= '0;
+      walk_slot_q  <= '0;
+    end else begin
+      walk_entry_q <= walk_entry_now & ~write_issue;
+      walk_slot_q  <= (walk_slot_now & ~slot_release) |
+          ((|(walk_entry_now & write_issue)) ? slot_take : '0);
+    end
+  end
+
+  assign walk_pending = |{walk_entry_q, walk_slot_q};
 
   // ==========================================================================
   // Read data to the MSHR file
@@ -461,11 +614,11 @@ module mnd_writeback
     end else begin
       write_err <= mnd_err_evt_t'{
           valid: mem.b_valid & mem.b.resp[1],
-          kind: write_lost_q[response_entry] ? ERR_MERGE_LOST : ERR_WB_RESP,
-          part: write_part_q[response_entry],
-          line: write_line_q[response_entry],
-          set: write_set_q[response_entry],
-          way: write_way_q[response_entry]
+          kind: slot_release_lost ? ERR_MERGE_LOST : ERR_WB_RESP,
+          part: slot_release_part,
+          line: slot_release_line,
+          set: slot_release_set,
+          way: slot_release_way
       };
     end
   end
@@ -475,12 +628,12 @@ module mnd_writeback
   // ==========================================================================
   // A line is poisoned as its row leaves the victim buffer for memory, when
   // the array read, the MSHR line buffer read or the victim buffer read found
-  // an uncorrectable word. A fill
-  // read of the line waits for that write's response, so it is issued only
-  // after the entry exists and is checked against the table one cycle after
-  // its address is loaded.
+  // an uncorrectable word. A fill read of the line waits for that write's
+  // response, so it is issued only after the entry exists and is checked
+  // against the table one cycle after its address is loaded. A fill that
+  // waited for a poisoned write fails as well, which covers a full table and
+  // a clear by a later whole-line write.
   logic               stage_corrected;
-  logic               stage_uncorrectable;
   logic               poison_add;
   logic               poison_entered;
   logic               poison_dropped;
@@ -522,7 +675,7 @@ module mnd_writeback
       check_valid_q <= read_load;
       check_entry_q <= read_pick_index;
       if (check_valid_q) begin
-        read_poisoned_q[check_entry_q] <= check_hit;
+        read_poisoned_q[check_entry_q] <= check_hit | read_waited_poison_q[check_entry_q];
       end
     end
   end

@@ -25,6 +25,7 @@ rtl/common/mnd_secded_enc.sv
 rtl/common/mnd_secded_dec.sv
 rtl/common/mnd_secded_row_dec.sv
 rtl/slice/mnd_poison_table.sv
+rtl/slice/mnd_write_slots.sv
 rtl/slice/mnd_writeback.sv
 rtl/mem/mnd_mem_xbar.sv
 rtl/mem/mnd_mem_port.sv

@@ -7,6 +7,7 @@ module tb_mnd_mshr;
   import mnd_miss_tb_pkg::*;
 
   localparam int unsigned NUM_MSHRS = 8;
+  localparam int unsigned WRITE_SLOTS = 4;
   localparam int unsigned NUM_PORTS = 4;
   localparam int unsigned SET_BITS = 2;
   localparam int unsigned NUM_SETS = 1 << SET_BITS;
@@ -41,6 +42,8 @@ module tb_mnd_mshr;
   mnd_err_evt_t                                       writeback_err;
   mnd_err_evt_t                                       written_data_err;
   mnd_err_evt_t                                       poison_err;
+  logic                                               walk_snapshot;
+  logic                                               walk_pending;
   logic         [POISON_ENTRIES-1:0]                  poison_valid;
   logic         [POISON_ENTRIES-1:0][LINE_ADDR_W-1:0] poison_line;
 
@@ -62,7 +65,8 @@ module tb_mnd_mshr;
 
   mnd_writeback #(
       .NUM_MSHRS  (NUM_MSHRS),
-      .SLICE_INDEX(0)
+      .SLICE_INDEX(0),
+      .WRITE_SLOTS(WRITE_SLOTS)
   ) dut_writeback (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -76,6 +80,8 @@ module tb_mnd_mshr;
       .poison_valid      (poison_valid),
       .poison_line       (poison_line),
       .wb                (miss_wb),
+      .walk_snapshot     (walk_snapshot),
+      .walk_pending      (walk_pending),
       .write_err         (writeback_err),
       .data_err          (written_data_err),
       .poison_err        (poison_err)
@@ -98,7 +104,8 @@ module tb_mnd_mshr;
   );
 
   mnd_chk_mshr #(
-      .NUM_MSHRS(NUM_MSHRS)
+      .NUM_MSHRS  (NUM_MSHRS),
+      .WRITE_SLOTS(WRITE_SLOTS)
   ) u_chk_mshr (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -133,6 +140,7 @@ module tb_mnd_mshr;
       .aw_ready             (slice_mem[0].aw_ready),
       .aw_line              (slice_mem[0].aw.line),
       .aw_id                (slice_mem[0].aw.id),
+      .aw_entry             (dut_writeback.aw_entry_q),
       .b_valid              (slice_mem[0].b_valid),
       .b_ready              (slice_mem[0].b_ready),
       .b_id                 (slice_mem[0].b.id),
@@ -248,6 +256,13 @@ module tb_mnd_mshr;
   int unsigned           count_answer_checks;
   int unsigned           count_retire_probes;
   int unsigned           count_error_writes;
+  int unsigned           count_slot_waits;
+  int unsigned           count_poison_waits;
+
+  // Lines whose victims the array reads out uncorrectable, and lines whose
+  // next read must fail because it waits for a poisoned write-back
+  bit                    victim_spoiled      [    line_t];
+  bit                    read_must_fail      [    line_t];
   function automatic line_data_t reference_value(line_t line);
     if (reference.exists(line)) begin
       return reference[line];
@@ -359,6 +374,10 @@ module tb_mnd_mshr;
     reads_open++;
   endfunction
 
+  function automatic bit read_fails(line_t line);
+    return read_error_line(line) || read_must_fail.exists(line);
+  endfunction
+
   function automatic op_t directed_op(line_t line, bit write);
     op_t op;
     op = new_request();
@@ -425,17 +444,16 @@ module tb_mnd_mshr;
                    fix_way
                    ));
       end  // Bytes merged into a failed fill are written to memory, and the entry
-      // keeps its line until that write's response
+      // keeps its line until that write has left
       if (op.fixup.fixup == FIXUP_FILL_ERROR && line_has_write.exists(
               op.fixup.line
           ) && line_has_write[op.fixup.line]) begin
-        if (!last_b_cycle.exists(
+        if (!last_aw_cycle.exists(
                 op.fixup.line
-            ) || last_b_cycle[op.fixup.line] < alloc_cycle[op.fixup.line] ||
-                last_b_cycle[op.fixup.line] >= last_inject_cycle[op.fixup.line]) begin
-          check_fail(
-              $sformatf(
-              "line %h: error fix-up before the response of its merged-byte write", op.fixup.line));
+            ) || last_aw_cycle[op.fixup.line] < alloc_cycle[op.fixup.line] ||
+                last_aw_cycle[op.fixup.line] >= last_inject_cycle[op.fixup.line]) begin
+          check_fail($sformatf(
+                     "line %h: error fix-up before its merged-byte write left", op.fixup.line));
         end
         count_error_writes++;
       end
@@ -500,7 +518,7 @@ module tb_mnd_mshr;
         count_merge_write++;
       end else begin
         count_merge_read++;
-        open_read(op, (holder[op.line] != HOLDER_NOFILL) && read_error_line(op.line));
+        open_read(op, (holder[op.line] != HOLDER_NOFILL) && read_fails(op.line));
       end
     end else begin
       bit allocate;
@@ -550,7 +568,7 @@ module tb_mnd_mshr;
         line_has_write[op.line] = op.write;
         alloc_cycle[op.line] = now;
         if (op.write && op.full) count_nofill++;
-        if (!op.write) open_read(op, read_error_line(op.line));
+        if (!op.write) open_read(op, read_fails(op.line));
       end else begin
         next_cmd.cmd = op.write ? MSHR_BYPASS_WRITE : MSHR_BYPASS_READ;
         holder[op.line] = HOLDER_BYPASS;
@@ -558,7 +576,7 @@ module tb_mnd_mshr;
           count_bypass_write++;
         end else begin
           count_bypass_read++;
-          open_read(op, read_error_line(op.line));
+          open_read(op, read_fails(op.line));
         end
       end
     end
@@ -686,6 +704,7 @@ module tb_mnd_mshr;
     bit                fill;
     logic [MSHR_W-1:0] mshr;
     line_data_t        data;
+    bit                uncorrectable;
   } array_event_t;
 
   array_event_t    array_events[$];
@@ -710,6 +729,7 @@ module tb_mnd_mshr;
         way = int'(darray.miss.way);
         event_entry.due = now + $urandom_range(array_delay_max);
         event_entry.fill = darray.miss.fill;
+        event_entry.uncorrectable = 1'b0;
         event_entry.mshr = darray.miss.mshr;
         if (darray.miss.fill) begin
           if (!tags[set][way].pending) begin
@@ -739,6 +759,7 @@ module tb_mnd_mshr;
           end
           victim_owed[set][way] = 1'b0;
           event_entry.data = array_data[set][way];
+          event_entry.uncorrectable = victim_spoiled.exists(victim_line[set][way]);
         end
         array_events.push_back(event_entry);
       end
@@ -765,7 +786,7 @@ module tb_mnd_mshr;
                   mshr: array_events[index].mshr,
                   data: array_events[index].data,
                   corrected: 1'b0,
-                  uncorrectable: 1'b0
+                  uncorrectable: array_events[index].uncorrectable
               };
               victim_sent = 1'b1;
               array_events.delete(index);
@@ -861,6 +882,9 @@ module tb_mnd_mshr;
   line_t           write_line_of    [1<<MSHR_W];
   longint unsigned fill_first_cycle;
   longint unsigned last_b_cycle     [   line_t];
+  longint unsigned last_aw_cycle    [   line_t];
+  longint unsigned aw_history       [   line_t] [$];
+  longint unsigned b_history        [   line_t] [$];
   longint unsigned last_inject_cycle[   line_t];
   always @(posedge clk) begin
     if (rst_n) begin
@@ -871,7 +895,9 @@ module tb_mnd_mshr;
         ar_id[slice_mem[0].ar.line]    = slice_mem[0].ar.id;
       end
       if (slice_mem[0].aw_valid && slice_mem[0].aw_ready) begin
-        write_line_of[slice_mem[0].aw.id] = slice_mem[0].aw.line;
+        write_line_of[slice_mem[0].aw.id]   = slice_mem[0].aw.line;
+        last_aw_cycle[slice_mem[0].aw.line] = now;
+        aw_history[slice_mem[0].aw.line].push_back(now);
         if (!aw_cycle.exists(slice_mem[0].aw.line)) begin
           aw_cycle[slice_mem[0].aw.line] = now;
           aw_id[slice_mem[0].aw.line]    = slice_mem[0].aw.id;
@@ -879,6 +905,7 @@ module tb_mnd_mshr;
       end
       if (slice_mem[0].b_valid && slice_mem[0].b_ready) begin
         last_b_cycle[write_line_of[slice_mem[0].b.id]] = now;
+        b_history[write_line_of[slice_mem[0].b.id]].push_back(now);
         if (!b_cycle.exists(write_line_of[slice_mem[0].b.id])) begin
           b_cycle[write_line_of[slice_mem[0].b.id]] = now;
         end
@@ -905,6 +932,8 @@ module tb_mnd_mshr;
     fixup_cycle.delete();
     fixup_kind.delete();
     answer_id.delete();
+    aw_history.delete();
+    b_history.delete();
   endfunction
 
   // Lines of the directed cases lie outside the random pool
@@ -929,9 +958,9 @@ module tb_mnd_mshr;
   // or takes the last free entry. Memory holds every response back, so the
   // entries stay as the sequence leaves them until it is released.
   task automatic same_cycle_case();
-    line_t line[10];
+    line_t line[11];
     op_t   op;
-    for (int index = 0; index < 10; index++) line[index] = fresh_line(index % NUM_SETS, 4'h3);
+    for (int index = 0; index < 11; index++) line[index] = fresh_line(index % NUM_SETS, 4'h3);
     clear_log();
     u_memory.response_percent = 0;
 
@@ -969,7 +998,8 @@ module tb_mnd_mshr;
     op.expect_merge_ok = 0;
     directed.push_back(op);
 
-    // 2: bypass write takes nothing
+    // 2: bypass write takes nothing, and its entry frees once the write
+    // has left
     op = directed_op(line[2], 1'b1);
     op.be = partial_be();
     op.force_alloc = 0;
@@ -1010,16 +1040,16 @@ module tb_mnd_mshr;
       directed.push_back(op);
     end
 
-    // 5: three more allocations take every entry; the last is in S5 when the
+    // 5: four more allocations take every entry; the last is in S5 when the
     // next miss asks
-    for (int index = 5; index < 8; index++) begin
+    for (int index = 5; index < 9; index++) begin
       op = directed_op(line[index], 1'b0);
       op.force_alloc = 1;
       op.expect_match = 0;
       op.expect_alloc_ok = 1;
       directed.push_back(op);
     end
-    for (int index = 8; index < 10; index++) begin
+    for (int index = 9; index < 11; index++) begin
       op = directed_op(line[index], 1'b0);
       op.expect_match = 0;
       op.expect_alloc_ok = 0;
@@ -1034,13 +1064,18 @@ module tb_mnd_mshr;
     u_memory.response_percent = 100;
     wait_quiet();
 
-    // The entry named in S4 is the one whose memory ID carries the line
+    // The entry named in S4 is the one whose read ID carries the line. A
+    // write ID names a write slot, not an entry, and a read behind a write
+    // takes a new entry.
     foreach (answer_id[line_key]) begin
-      if (ar_id.exists(
+      if (!ar_id.exists(
               line_key
-          ) ? (ar_id[line_key] != answer_id[line_key]) : aw_id.exists(
+          ) ? !aw_id.exists(
               line_key
-          ) ? (aw_id[line_key] != answer_id[line_key]) : 1'b1) begin
+          ) : (!aw_cycle.exists(
+              line_key
+          ) || aw_cycle[line_key] > ar_cycle[line_key]) &&
+              ar_id[line_key] != answer_id[line_key]) begin
         check_fail(
             $sformatf(
             "line %h: S4 named MSHR %0d, memory saw another ID", line_key, answer_id[line_key]));
@@ -1100,9 +1135,9 @@ module tb_mnd_mshr;
 
   // A fill fails while the dirty victim of its way is still in the array.
   // The error fix-up waits for the victim, the merged bytes go to memory
-  // after the victim's write-back, and the entry keeps its line until the
-  // response of that write. Without a merged write only the victim is
-  // waited for.
+  // once the victim's write-back has left the entry's victim-buffer entry,
+  // and the entry keeps its line until that write has left too. Without a
+  // merged write only the victim is waited for.
   task automatic fill_error_victim_case(bit merge);
     line_t victim;
     line_t line;
@@ -1150,6 +1185,8 @@ module tb_mnd_mshr;
 
     if (!b_cycle.exists(
             victim
+        ) || !aw_cycle.exists(
+            victim
         ) || !fixup_cycle.exists(
             line
         ) || (merge && (!aw_cycle.exists(
@@ -1159,8 +1196,8 @@ module tb_mnd_mshr;
         )))) begin
       check_fail("fill error case: a step never happened");
     end else if (merge) begin
-      if (aw_cycle[line] <= b_cycle[victim]) begin
-        check_fail("merged bytes written before the victim's write-back response");
+      if (aw_cycle[line] <= aw_cycle[victim]) begin
+        check_fail("merged bytes written before the victim's write-back left");
       end
       if (fixup_kind[line] != FIXUP_FILL_ERROR) begin
         check_fail("fill error case: the first fix-up of the line is not an error fix-up");
@@ -1218,6 +1255,141 @@ module tb_mnd_mshr;
     end
   endtask
 
+  // A full-line write into a chosen way, which leaves the line dirty there
+  task automatic write_line(line_t line, int way);
+    op_t op;
+    op = directed_op(line, 1'b1);
+    op.be = '1;
+    op.full = 1'b1;
+    op.force_alloc = 1;
+    op.force_way = way;
+    directed.push_back(op);
+  endtask
+
+  function automatic int unsigned slot_writes_open();
+    int unsigned count = 0;
+    foreach (aw_history[line_key]) begin
+      count += aw_history[line_key].size();
+      if (b_history.exists(line_key)) count -= b_history[line_key].size();
+    end
+    return count;
+  endfunction
+
+  // Every write slot waits for its response. The next write-back keeps its
+  // victim-buffer entry and its MSHR; the line is then written again by a
+  // full-line write and written back a second time, and the two writes of
+  // the line reach memory in order, the second after the first one's
+  // response. A walk's snapshot holds until the last response.
+  task automatic write_slots_case();
+    line_t others[WRITE_SLOTS];
+    line_t fillers[WRITE_SLOTS + 1];
+    line_t line;
+    line_t last;
+    clear_log();
+    line = fresh_line(0, 4'h6);
+    for (int index = 0; index < WRITE_SLOTS; index++) begin
+      others[index] = fresh_line(index % NUM_SETS, 4'h5);
+      write_line(others[index], 0);
+    end
+    for (int index = 0; index <= WRITE_SLOTS; index++) begin
+      fillers[index] = fresh_line(index % NUM_SETS, 4'h7);
+    end
+    last = fresh_line(0, 4'h7);
+    write_line(line, 1);
+    wait_quiet();
+    clear_log();
+
+    u_memory.hold_writes = 1'b1;
+    for (int index = 0; index < WRITE_SLOTS; index++) write_line(fillers[index], 0);
+    wait (slot_writes_open() == WRITE_SLOTS);
+    write_line(fillers[WRITE_SLOTS], 1);
+    wait_cycles(60);
+    if (dut_writeback.slot_busy != '1 || miss_wb.write_busy == '0 || aw_history.exists(line)) begin
+      check_fail("write slots full: the next write-back did not wait in its entry");
+    end
+    @(negedge clk);
+    walk_snapshot = 1'b1;
+    @(negedge clk);
+    walk_snapshot = 1'b0;
+
+    write_line(line, 0);
+    wait (directed.size() == 0 && tags[0][0].line == line && !tags[0][0].pending);
+    write_line(last, 0);
+    wait_cycles(60);
+    if (aw_history.exists(line) || !walk_pending) begin
+      check_fail("write slots full: a write-back left, or the walk stopped waiting");
+    end
+    count_slot_waits++;
+
+    u_memory.hold_writes = 1'b0;
+    wait_quiet();
+    if (walk_pending) begin
+      check_fail("walk still waiting after every write has its response");
+    end
+    if (!aw_history.exists(
+            line
+        ) || aw_history[line].size() != 2 || !b_history.exists(
+            line
+        ) || b_history[line].size() != 2 || aw_history[line][1] <= b_history[line][0]) begin
+      check_fail($sformatf("line %h: second write-back not after the first one's response", line));
+    end
+  endtask
+
+  // A read of a line whose write-back carries an uncorrectable row waits for
+  // that write's response and then fails. The poison table is full, so only
+  // the write's own poison flag fails the read.
+  task automatic poisoned_writeback_case();
+    line_t spoiled[POISON_ENTRIES];
+    line_t line;
+    line_t filler;
+    op_t   op;
+    clear_log();
+    for (int index = 0; index < POISON_ENTRIES; index++) begin
+      spoiled[index] = fresh_line(index % NUM_SETS, 4'h8);
+      write_line(spoiled[index], 0);
+    end
+    line = fresh_line(1, 4'h9);
+    write_line(line, 1);
+    wait_quiet();
+    for (int index = 0; index < POISON_ENTRIES; index++) begin
+      victim_spoiled[spoiled[index]] = 1'b1;
+      write_line(fresh_line(index % NUM_SETS, 4'hB), 0);
+    end
+    wait_quiet();
+    if (!poison_full) begin
+      check_fail("poisoned write-back case: the poison table did not fill");
+    end
+
+    clear_log();
+    u_memory.hold_writes = 1'b1;
+    victim_spoiled[line] = 1'b1;
+    filler = fresh_line(1, 4'hB);
+    write_line(filler, 1);
+    wait (aw_history.exists(line));
+    read_must_fail[line] = 1'b1;
+    op = directed_op(line, 1'b0);
+    op.force_alloc = 1;
+    op.force_way = 0;
+    directed.push_back(op);
+    wait_cycles(100);
+    if (ar_cycle.exists(line)) begin
+      check_fail("fill read of a line passed its poisoned write-back");
+    end
+    u_memory.hold_writes = 1'b0;
+    wait_quiet();
+    if (!ar_cycle.exists(
+            line
+        ) || !b_cycle.exists(
+            line
+        ) || ar_cycle[line] <= b_cycle[line] || fixup_kind[line] != FIXUP_FILL_ERROR) begin
+      check_fail("read behind a poisoned write-back did not fail after its response");
+    end
+    count_poison_waits++;
+    read_must_fail.delete(line);
+    foreach (spoiled[index]) victim_spoiled.delete(spoiled[index]);
+    victim_spoiled.delete(line);
+  endtask
+
   // ==========================================================================
   // Phases
   // ==========================================================================
@@ -1227,7 +1399,8 @@ module tb_mnd_mshr;
 
   function automatic bit quiet();
     return !s4_busy && parked.size() == 0 && replay.size() == 0 && fixups.size() == 0 &&
-        reads_open == 0 && (&dut_mshr.free) && miss_wb.write_busy == '0 && !mshr.cmd_valid;
+        reads_open == 0 && (&dut_mshr.free) && miss_wb.write_busy == '0 &&
+        dut_writeback.slot_busy == '0 && !mshr.cmd_valid;
   endfunction
 
   task automatic drain();
@@ -1272,9 +1445,12 @@ module tb_mnd_mshr;
     inject_ready_percent = 70;
     rdata_ready_percent = 80;
     retire_probe = 1'b0;
+    walk_snapshot = 1'b0;
     count_answer_checks = 0;
     count_retire_probes = 0;
     count_error_writes = 0;
+    count_slot_waits = 0;
+    count_poison_waits = 0;
     reads_open = 0;
     for (int port = 0; port < NUM_PORTS; port++) begin
       port_open_tag[port] = 0;
@@ -1345,6 +1521,8 @@ module tb_mnd_mshr;
     fill_error_victim_case(1'b1);
     fill_error_victim_case(1'b0);
     writeback_pending_case();
+    write_slots_case();
+    poisoned_writeback_case();
     final_check();
     $display("directed answers checked %0d, retire probes %0d, failed fills with writes %0d",
              count_answer_checks, count_retire_probes, count_error_writes);
@@ -1357,7 +1535,8 @@ module tb_mnd_mshr;
     if (count_nofill == 0 || count_bypass_read == 0 || count_bypass_write == 0 ||
         count_merge_read == 0 || count_merge_write == 0 || count_park_merge == 0 ||
         count_park_alloc == 0 || count_wake == 0 || count_dirty_victim == 0 ||        count_fill_error == 0 || count_lost_write == 0 || count_answer_checks == 0 ||
-        count_retire_probes == 0 || count_error_writes == 0) begin
+        count_retire_probes == 0 || count_error_writes == 0 || count_slot_waits == 0 ||
+        count_poison_waits == 0) begin
       check_fail("a case was never reached");
     end
     if (errors != 0) begin

@@ -16,6 +16,7 @@ rtl/common/mnd_secded_enc.sv
 rtl/common/mnd_secded_dec.sv
 rtl/common/mnd_secded_row_dec.sv
 rtl/slice/mnd_poison_table.sv
+rtl/slice/mnd_write_slots.sv
 rtl/slice/mnd_writeback.sv
 rtl/chk/mnd_chk_reset_window.sv
 rtl/chk/mnd_chk_valid_ready.sv

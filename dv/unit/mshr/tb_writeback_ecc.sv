@@ -36,6 +36,7 @@ module tb_writeback_ecc;
   mnd_err_evt_t                                       write_err;
   mnd_err_evt_t                                       data_err;
   mnd_err_evt_t                                       poison_err;
+  logic                                               walk_pending;
 
   mnd_writeback #(
       .NUM_MSHRS  (NUM_MSHRS),
@@ -53,6 +54,8 @@ module tb_writeback_ecc;
       .poison_valid      (poison_valid),
       .poison_line       (poison_line),
       .wb                (wb),
+      .walk_snapshot     (1'b0),
+      .walk_pending      (walk_pending),
       .write_err         (write_err),
       .data_err          (data_err),
       .poison_err        (poison_err)
