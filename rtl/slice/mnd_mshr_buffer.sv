@@ -35,6 +35,9 @@ module mnd_mshr_buffer
     output logic       [WDATA_WORDS-1:0] read_merge_single,
     output logic       [WDATA_WORDS-1:0] read_merge_double,
 
+    // The reader reported a corrected word of the row read out this cycle
+    input logic read_reported,
+
     // Errors found by the read of a merge
     output logic               modify_check,
     output logic [INDEX_W-1:0] modify_check_entry,
@@ -186,6 +189,28 @@ module mnd_mshr_buffer
   assign modify_corrected     = modify_check & (|buffer_single);
   assign modify_uncorrectable = modify_check & (|buffer_double);
 
+  // Corrected rows written back
+  // A row whose single-bit error a reader reports goes back through the
+  // write stage corrected, so the upset is reported once. An error in words
+  // the reader does not use stays until a reader reports it. The port was
+  // the reader's in the read cycle, so only a fresh row can compete for the
+  // write stage, and it goes first.
+  logic               reader_valid_q;
+  logic [INDEX_W-1:0] reader_entry_q;
+  logic               scrub;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reader_valid_q <= 1'b0;
+      reader_entry_q <= '0;
+    end else begin
+      reader_valid_q <= read_valid & read_ready;
+      reader_entry_q <= read_entry;
+    end
+  end
+
+  assign scrub = reader_valid_q & ~modify_valid_q & read_reported & (|buffer_single);
+
   // Write stage
   logic                         store_valid_q;
   logic       [    INDEX_W-1:0] store_entry_q;
@@ -196,7 +221,7 @@ module mnd_mshr_buffer
     if (!rst_n) begin
       store_valid_q <= 1'b0;
     end else begin
-      store_valid_q <= modify_valid_q;
+      store_valid_q <= modify_valid_q | scrub;
     end
   end
 
@@ -205,6 +230,10 @@ module mnd_mshr_buffer
       store_entry_q <= modify_entry_q;
       store_row_q   <= modify_row;
       store_keep_q  <= modify_keep;
+    end else if (scrub) begin
+      store_entry_q <= reader_entry_q;
+      store_row_q   <= buffer_row;
+      store_keep_q  <= buffer_double;
     end
   end
 
@@ -229,8 +258,8 @@ module mnd_mshr_buffer
   // ==========================================================================
   // Forwarding of rows not yet in the RAM
   // ==========================================================================
-  // A row read in the cycle its merge is formed takes the write stage's row
-  // one cycle later. A row read in the cycle it is written gets the old row
+  // A row read in the cycle its merge or its corrected copy is formed takes
+  // the write stage's row one cycle later. A row read in the cycle it is written gets the old row
   // from the RAM, so the written row is kept for one cycle and replaces it.
   // Forwarded rows are already corrected, and kept words read as double
   // errors.
@@ -244,7 +273,8 @@ module mnd_mshr_buffer
       ahead_q   <= 1'b0;
       forward_q <= 1'b0;
     end else begin
-      ahead_q   <= buffer_ren & modify_valid_q & (buffer_raddr == modify_entry_q);
+      ahead_q <= buffer_ren & ((modify_valid_q & (buffer_raddr == modify_entry_q)) |
+                               (scrub & (buffer_raddr == reader_entry_q)));
       forward_q <= buffer_ren & store_valid_q & (buffer_raddr == store_entry_q);
     end
   end

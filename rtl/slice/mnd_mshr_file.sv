@@ -202,6 +202,8 @@ module mnd_mshr_file
   // Line buffer and targets
   // ==========================================================================
   logic                         buffer_write;
+  logic                         deliver_row_corrected;
+  logic                         stage_row_corrected;
   logic                         target_push;
   logic                         buffer_read_valid;
   logic                         buffer_read_ready;
@@ -247,6 +249,7 @@ module mnd_mshr_file
       .read_merge          (buffer_merge),
       .read_merge_single   (buffer_merge_single),
       .read_merge_double   (buffer_merge_double),
+      .read_reported       (deliver_row_corrected | stage_row_corrected),
       .modify_check        (modify_check),
       .modify_check_entry  (modify_check_entry),
       .modify_corrected    (modify_corrected),
@@ -296,6 +299,7 @@ module mnd_mshr_file
       .check_corrected    (deliver_corrected),
       .check_uncorrectable(deliver_uncorrectable),
       .check_dirty        (deliver_dirty),
+      .check_row_corrected(deliver_row_corrected),
       .out_valid          (rdata.valid),
       .out_ready          (rdata.ready),
       .out_beat           (rdata.beat)
@@ -363,7 +367,8 @@ module mnd_mshr_file
       .stage_fill_check   (stage_fill_check),
       .stage_entry        (stage_entry),
       .stage_corrected    (stage_corrected),
-      .stage_uncorrectable(stage_uncorrectable)
+      .stage_uncorrectable(stage_uncorrectable),
+      .stage_row_corrected(stage_row_corrected)
   );
 
   // ==========================================================================

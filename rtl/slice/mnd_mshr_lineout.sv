@@ -54,7 +54,10 @@ module mnd_mshr_lineout
     output logic               stage_fill_check,
     output logic [INDEX_W-1:0] stage_entry,
     output logic               stage_corrected,
-    output logic               stage_uncorrectable
+    output logic               stage_uncorrectable,
+
+    // Row error reported by the line-out stage, fill write or memory row
+    output logic stage_row_corrected
 );
 
   logic [NUM_MSHRS-1:0] fill_onehot;
@@ -284,5 +287,6 @@ module mnd_mshr_lineout
   assign stage_entry         = stage_entry_q;
   assign stage_corrected     = stage_fill_corrected | stage_merge_corrected;
   assign stage_uncorrectable = stage_fill_uncorrectable;
+  assign stage_row_corrected = stage_send_busy ? (|buffer_merge_single) : stage_merge_corrected;
 
 endmodule

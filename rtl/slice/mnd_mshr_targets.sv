@@ -54,6 +54,7 @@ module mnd_mshr_targets
     output logic               check_corrected,
     output logic               check_uncorrectable,
     output logic               check_dirty,
+    output logic               check_row_corrected,
 
     // Beats toward the slice response unit
     output logic       out_valid,
@@ -424,6 +425,7 @@ module mnd_mshr_targets
   assign check_corrected = stage_valid_q & (merge_corrected | (|(fill_single & fill_used)));
   assign check_uncorrectable = stage_valid_q & (merge_uncorrectable | (|(fill_double & fill_used)));
   assign check_dirty = merge_uncorrectable;
+  assign check_row_corrected = stage_valid_q & merge_corrected;
 
   // An uncorrectable word answers SLVERR, unless memory already failed the beat
   assign stage_resp = (check_uncorrectable && !stage_beat_q.resp[1]) ? RESP_SLVERR :

@@ -148,14 +148,15 @@ endtask
 
 // A partial store merges into a fill that waits for its second beat, and the
 // merged-write row then takes a flip in the store's word or in the byte
-// enables. A single-bit error is corrected at every read-out that uses the
-// word: each delivery of a beat to a read merged after the store, and the
-// fill write. A double-bit error answers SLVERR on those transfers; at the
-// fill write the line is not allocated, and the row goes to memory as read
-// and poisons the line until a full-line write. A second partial store into
-// the damaged word keeps it damaged and reports at its merge, and one that
-// covers the word reports and rewrites it clean. A flip in the row before any
-// write merged has no effect, in the store's word or another.
+// enables. A single-bit error is reported by the first read-out that uses the
+// word, the delivery of a beat to a read merged after the store, which writes
+// the row back corrected, so it is counted once. A double-bit error answers
+// SLVERR on those transfers; at the fill write the line is not allocated,
+// and the row goes to memory as read and poisons the line until a full-line
+// write. A second partial store into the damaged word keeps it damaged and
+// reports at its merge, and one that covers the word reports and rewrites it
+// clean. A flip in the row before any write merged has no effect, in the
+// store's word or another.
 task automatic test_ecc_mshr_merge();
   ecc_setup();
   for (int round = 0; round < 8; round++) begin
@@ -213,7 +214,7 @@ task automatic test_ecc_mshr_merge();
       merged = make_line_read(addr_of(line), 5, 1);
       send(1, merged);
       repeat (12) @(posedge clk);
-      readouts = early ? 0 : $countones(damaged);
+      readouts = early ? 0 : uncorrectable ? $countones(damaged) : 1;
       expect_buffer_events(line, owner, way, poisoned ? ERR_DATA_UNCORR_DIRTY : ERR_DATA_CORR,
                            readouts);
     end
@@ -222,8 +223,6 @@ task automatic test_ecc_mshr_merge();
     if (poisoned) begin
       model.fill_dropped(line);
       model.buffer_row_poisoned(slice, owner, line, model.set_of(line), way, cycle);
-    end else if (!early && !covering) begin
-      expect_buffer_events(line, owner, way, ERR_DATA_CORR, 1);
     end
 
     read_line_now(3, line, ANY_WAY_PART, poisoned ? RESP_SLVERR : RESP_OKAY, {where, " reread"});

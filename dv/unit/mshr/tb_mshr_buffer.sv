@@ -43,6 +43,7 @@ module tb_mshr_buffer;
   mnd_wdata_t                    read_merge;
   logic        [WDATA_WORDS-1:0] read_merge_single;
   logic        [WDATA_WORDS-1:0] read_merge_double;
+  logic                          read_reported;
   logic                          modify_check;
   logic        [    INDEX_W-1:0] modify_check_entry;
   logic                          modify_corrected;
@@ -71,6 +72,7 @@ module tb_mshr_buffer;
       .read_merge          (read_merge),
       .read_merge_single   (read_merge_single),
       .read_merge_double   (read_merge_double),
+      .read_reported       (read_reported),
       .modify_check        (modify_check),
       .modify_check_entry  (modify_check_entry),
       .modify_corrected    (modify_corrected),
@@ -276,6 +278,9 @@ module tb_mshr_buffer;
   int unsigned    reads;
   int unsigned    merge_reads;
   int unsigned    forwarded;
+  int unsigned    scrubs;
+  int unsigned    unreported;
+  bit             report_next;
 
   task automatic idle_inputs();
     write_valid = 1'b0;
@@ -295,6 +300,8 @@ module tb_mshr_buffer;
     @(negedge clk);
     cycle++;
     if (pending_read.valid) compare(pending_read);
+    read_reported = report_next;
+    report_next   = 1'b0;
     compare_modify(pending_modify);
     pending_read.valid = 1'b0;
     pending_modify = '{valid: 1'b0, entry: 0, corrected: 1'b0, uncorrectable: 1'b0};
@@ -322,6 +329,28 @@ module tb_mshr_buffer;
       pending_read = snapshot(read_entry);
       reads++;
       if (cycle - row_written[read_entry] < SETTLE) forwarded++;
+
+      // A single-bit error that the reader reports goes back corrected,
+      // unless a fresh row takes the write stage
+      report_next = $urandom_range(3) != 0;
+      if (!report_next) begin
+        foreach (row_flips[read_entry][word]) begin
+          if (row_flips[read_entry][word] == 1) unreported++;
+        end
+      end
+      if (!write_valid && report_next) begin
+        bit scrubbed = 1'b0;
+        for (int word = 0; word < WDATA_WORDS; word++) begin
+          if (row_flips[read_entry][word] == 1) begin
+            row_flips[read_entry][word] = 0;
+            scrubbed = 1'b1;
+          end
+        end
+        if (scrubbed) begin
+          row_written[read_entry] = cycle;
+          scrubs++;
+        end
+      end
     end
     if (write_valid && !write_fresh && !write_empty) begin
       pending_modify.valid = 1'b1;
@@ -350,6 +379,10 @@ module tb_mshr_buffer;
     reads              = 0;
     merge_reads        = 0;
     forwarded          = 0;
+    scrubs             = 0;
+    unreported         = 0;
+    report_next        = 1'b0;
+    read_reported      = 1'b0;
     pending_read.valid = 1'b0;
     pending_modify     = '{valid: 1'b0, entry: 0, corrected: 1'b0, uncorrectable: 1'b0};
     idle_inputs();
@@ -382,15 +415,19 @@ module tb_mshr_buffer;
     idle_inputs();
     repeat (SETTLE) step(1'b0);
 
+    // The last random inputs are taken at the next edge, then the bus idles
     repeat (CYCLES) step(1'b1);
-    idle_inputs();
+    @(posedge clk);
+    #1 idle_inputs();
     step(1'b0);
     step(1'b0);
 
     $display("%0d reads, %0d of them within %0d cycles of a write, %0d merge reads", reads,
              forwarded, SETTLE, merge_reads);
-    if (reads < CYCLES / 8 || forwarded < CYCLES / 100 || merge_reads < CYCLES / 8) begin
-      $error("too few reads, forwarded reads or merge reads");
+    $display("%0d rows corrected, %0d single-bit errors read and not reported", scrubs, unreported);
+    if (reads < CYCLES / 8 || forwarded < CYCLES / 100 || merge_reads < CYCLES / 8 ||
+        scrubs == 0 || unreported == 0) begin
+      $error("too few reads, forwarded reads, merge reads, corrected or unreported rows");
       errors++;
     end
     if (errors != 0) $fatal(1, "MSHR buffer test failed with %0d errors", errors);
