@@ -25,6 +25,7 @@ module mnd_chk_poison
     input logic                        ar_ready,
     input logic      [LINE_ADDR_W-1:0] ar_line,
     input logic      [     MSHR_W-1:0] ar_id,
+    input logic      [  NUM_MSHRS-1:0] ar_waited_poisoned,
     input logic                        r_valid,
     input logic      [     MSHR_W-1:0] r_id,
     input mnd_resp_e                   r_resp,
@@ -99,8 +100,10 @@ module mnd_chk_poison
   // Poisoned fills
   // ==========================================================================
   // A fill read whose line was in the table in the first cycle its address
-  // was presented must see every beat answered SLVERR, and no other fill may
-  // see its responses changed.
+  // was presented, or that waited for the response of a poisoned write, must
+  // see every beat answered SLVERR, and no other fill may see its responses
+  // changed. The waited-for flag is the write-back unit's own; the unit test
+  // and the order checker cover how it is formed.
   logic [NUM_MSHRS-1:0] issued_poisoned_q;
   logic                 ar_poisoned;
   logic                 ar_waiting_q;
@@ -129,7 +132,8 @@ module mnd_chk_poison
     if (reset) begin
       issued_poisoned_q <= '0;
     end else if (ar_new) begin
-      issued_poisoned_q[ar_id[$clog2(NUM_MSHRS)-1:0]] <= ar_poisoned;
+      issued_poisoned_q[ar_id[$clog2(NUM_MSHRS)-1:0]] <= ar_poisoned |
+          ar_waited_poisoned[ar_id[$clog2(NUM_MSHRS)-1:0]];
     end
   end
 
