@@ -427,9 +427,14 @@ module mnd_mshr_targets
   assign check_dirty = merge_uncorrectable;
   assign check_row_corrected = stage_valid_q & merge_corrected;
 
-  // An uncorrectable word answers SLVERR, unless memory already failed the beat
+  // An uncorrectable word answers SLVERR, unless memory already failed the
+  // beat. A beat wholly written by bytes merged ahead of the target uses no
+  // fill data, so a failed fill does not fail it.
+  logic stage_covered;
+
+  assign stage_covered = stage_after_write_q & (&stage_enables);
   assign stage_resp = (check_uncorrectable && !stage_beat_q.resp[1]) ? RESP_SLVERR :
-      stage_beat_q.resp;
+      (stage_covered && !check_uncorrectable) ? RESP_OKAY : stage_beat_q.resp;
 
   // ==========================================================================
   // Output queue

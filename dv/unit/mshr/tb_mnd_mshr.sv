@@ -263,6 +263,10 @@ module tb_mnd_mshr;
   // next read must fail because it waits for a poisoned write-back
   bit                    victim_spoiled      [    line_t];
   bit                    read_must_fail      [    line_t];
+
+  // Lines whose MSHR took a full-line write: reads merged after it use no
+  // fill data
+  bit                    line_full_write     [    line_t];
   function automatic line_data_t reference_value(line_t line);
     if (reference.exists(line)) begin
       return reference[line];
@@ -513,12 +517,14 @@ module tb_mnd_mshr;
       next_cmd_valid = 1'b1;
       next_cmd.cmd   = MSHR_MERGE;
       if (op.write) line_has_write[op.line] = 1'b1;
+      if (op.write && op.full) line_full_write[op.line] = 1'b1;
       next_cmd.id = MSHR_W'(match_id);
       if (op.write) begin
         count_merge_write++;
       end else begin
         count_merge_read++;
-        open_read(op, (holder[op.line] != HOLDER_NOFILL) && read_fails(op.line));
+        open_read(op, (holder[op.line] != HOLDER_NOFILL) && !line_full_write.exists(op.line
+                  ) && read_fails(op.line));
       end
     end else begin
       bit allocate;
@@ -566,12 +572,14 @@ module tb_mnd_mshr;
         holder[op.line]   = (op.write && op.full) ? HOLDER_NOFILL : HOLDER_FILL;
         count_alloc++;
         line_has_write[op.line] = op.write;
+        line_full_write.delete(op.line);
         alloc_cycle[op.line] = now;
         if (op.write && op.full) count_nofill++;
         if (!op.write) open_read(op, read_fails(op.line));
       end else begin
         next_cmd.cmd = op.write ? MSHR_BYPASS_WRITE : MSHR_BYPASS_READ;
         holder[op.line] = HOLDER_BYPASS;
+        line_full_write.delete(op.line);
         if (op.write) begin
           count_bypass_write++;
         end else begin
