@@ -7,6 +7,7 @@ module tb_mnd_mshr;
   import mnd_miss_tb_pkg::*;
 
   localparam int unsigned NUM_MSHRS = 8;
+  localparam int unsigned WRITE_SLOTS = 4;
   localparam int unsigned NUM_PORTS = 4;
   localparam int unsigned SET_BITS = 2;
   localparam int unsigned NUM_SETS = 1 << SET_BITS;
@@ -32,38 +33,17 @@ module tb_mnd_mshr;
   mnd_rdata_if rdata ();
   mnd_mem_if slice_mem[1] ();
   mnd_mem_if port_mem[1] ();
+  mnd_miss_wb_if #(.NUM_MSHRS(NUM_MSHRS)) miss_wb ();
 
   logic                                               line_poisoned;
   logic                                               poison_full;
-  logic                                               fill_req_valid;
-  logic         [       INDEX_W-1:0]                  fill_req_entry;
-  logic         [   LINE_ADDR_W-1:0]                  fill_req_line;
-  logic                                               victim_req_valid;
-  logic         [       INDEX_W-1:0]                  victim_req_entry;
-  logic         [   LINE_ADDR_W-1:0]                  victim_req_line;
-  logic         [         SET_W-1:0]                  victim_req_set;
-  logic         [         WAY_W-1:0]                  victim_req_way;
-  logic         [        PART_W-1:0]                  victim_req_part;
-  logic                                               xfer_valid;
-  logic                                               xfer_ready;
-  logic         [       INDEX_W-1:0]                  xfer_entry;
-  logic         [   LINE_ADDR_W-1:0]                  xfer_line;
-  logic         [         SET_W-1:0]                  xfer_set;
-  logic         [         WAY_W-1:0]                  xfer_way;
-  logic         [        PART_W-1:0]                  xfer_part;
-  logic                                               xfer_lost;
-  mnd_wdata_t                                         xfer_data;
-  logic         [     NUM_MSHRS-1:0]                  write_busy;
-  logic                                               mem_r_valid;
-  logic                                               mem_r_poisoned;
-  mnd_mem_r_t                                         mem_r;
   mnd_err_evt_t                                       mshr_err;
   mnd_err_evt_t                                       mshr_buffer_err;
-  logic                                               xfer_corrected;
-  logic                                               xfer_uncorrectable;
   mnd_err_evt_t                                       writeback_err;
   mnd_err_evt_t                                       written_data_err;
   mnd_err_evt_t                                       poison_err;
+  logic                                               walk_snapshot;
+  logic                                               walk_pending;
   logic         [POISON_ENTRIES-1:0]                  poison_valid;
   logic         [POISON_ENTRIES-1:0][LINE_ADDR_W-1:0] poison_line;
 
@@ -71,44 +51,22 @@ module tb_mnd_mshr;
       .NUM_MSHRS(NUM_MSHRS),
       .NUM_PORTS(NUM_PORTS)
   ) dut_mshr (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .mshr              (mshr),
-      .darray            (darray),
-      .inject            (inject),
-      .rdata             (rdata),
-      .line_poisoned     (line_poisoned),
-      .fill_req_valid    (fill_req_valid),
-      .fill_req_entry    (fill_req_entry),
-      .fill_req_line     (fill_req_line),
-      .victim_req_valid  (victim_req_valid),
-      .victim_req_entry  (victim_req_entry),
-      .victim_req_line   (victim_req_line),
-      .victim_req_set    (victim_req_set),
-      .victim_req_way    (victim_req_way),
-      .victim_req_part   (victim_req_part),
-      .xfer_valid        (xfer_valid),
-      .xfer_ready        (xfer_ready),
-      .xfer_entry        (xfer_entry),
-      .xfer_line         (xfer_line),
-      .xfer_set          (xfer_set),
-      .xfer_way          (xfer_way),
-      .xfer_part         (xfer_part),
-      .xfer_lost         (xfer_lost),
-      .xfer_corrected    (xfer_corrected),
-      .xfer_uncorrectable(xfer_uncorrectable),
-      .xfer_data         (xfer_data),
-      .write_busy        (write_busy),
-      .mem_r_valid       (mem_r_valid),
-      .mem_r             (mem_r),
-      .mem_r_poisoned    (mem_r_poisoned),
-      .err               (mshr_err),
-      .buffer_err        (mshr_buffer_err)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .mshr         (mshr),
+      .darray       (darray),
+      .inject       (inject),
+      .rdata        (rdata),
+      .line_poisoned(line_poisoned),
+      .wb           (miss_wb),
+      .err          (mshr_err),
+      .buffer_err   (mshr_buffer_err)
   );
 
   mnd_writeback #(
       .NUM_MSHRS  (NUM_MSHRS),
-      .SLICE_INDEX(0)
+      .SLICE_INDEX(0),
+      .WRITE_SLOTS(WRITE_SLOTS)
   ) dut_writeback (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -121,30 +79,9 @@ module tb_mnd_mshr;
       .poison_full       (poison_full),
       .poison_valid      (poison_valid),
       .poison_line       (poison_line),
-      .fill_req_valid    (fill_req_valid),
-      .fill_req_entry    (fill_req_entry),
-      .fill_req_line     (fill_req_line),
-      .victim_req_valid  (victim_req_valid),
-      .victim_req_entry  (victim_req_entry),
-      .victim_req_line   (victim_req_line),
-      .victim_req_set    (victim_req_set),
-      .victim_req_way    (victim_req_way),
-      .victim_req_part   (victim_req_part),
-      .xfer_valid        (xfer_valid),
-      .xfer_ready        (xfer_ready),
-      .xfer_entry        (xfer_entry),
-      .xfer_line         (xfer_line),
-      .xfer_set          (xfer_set),
-      .xfer_way          (xfer_way),
-      .xfer_part         (xfer_part),
-      .xfer_lost         (xfer_lost),
-      .xfer_corrected    (xfer_corrected),
-      .xfer_uncorrectable(xfer_uncorrectable),
-      .xfer_data         (xfer_data),
-      .write_busy        (write_busy),
-      .mem_r_valid       (mem_r_valid),
-      .mem_r             (mem_r),
-      .mem_r_poisoned    (mem_r_poisoned),
+      .wb                (miss_wb),
+      .walk_snapshot     (walk_snapshot),
+      .walk_pending      (walk_pending),
       .write_err         (writeback_err),
       .data_err          (written_data_err),
       .poison_err        (poison_err)
@@ -167,7 +104,8 @@ module tb_mnd_mshr;
   );
 
   mnd_chk_mshr #(
-      .NUM_MSHRS(NUM_MSHRS)
+      .NUM_MSHRS  (NUM_MSHRS),
+      .WRITE_SLOTS(WRITE_SLOTS)
   ) u_chk_mshr (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -190,10 +128,10 @@ module tb_mnd_mshr;
       .miss_way             (darray.miss.way),
       .victim_valid         (darray.victim_valid),
       .victim_mshr          (darray.victim.mshr),
-      .xfer_valid           (xfer_valid),
-      .xfer_ready           (xfer_ready),
-      .xfer_entry           (xfer_entry),
-      .xfer_line            (xfer_line),
+      .xfer_valid           (miss_wb.xfer_valid),
+      .xfer_ready           (miss_wb.xfer_ready),
+      .xfer_entry           (miss_wb.xfer_entry),
+      .xfer_line            (miss_wb.xfer_line),
       .ar_valid             (slice_mem[0].ar_valid),
       .ar_ready             (slice_mem[0].ar_ready),
       .ar_line              (slice_mem[0].ar.line),
@@ -202,16 +140,17 @@ module tb_mnd_mshr;
       .aw_ready             (slice_mem[0].aw_ready),
       .aw_line              (slice_mem[0].aw.line),
       .aw_id                (slice_mem[0].aw.id),
+      .aw_entry             (dut_writeback.aw_entry_q),
       .b_valid              (slice_mem[0].b_valid),
       .b_ready              (slice_mem[0].b_ready),
       .b_id                 (slice_mem[0].b.id),
       .buffer_modify_check  (dut_mshr.modify_check),
       .buffer_deliver_check (dut_mshr.deliver_check),
-      .buffer_line_out      (dut_mshr.stage_valid_q),
+      .buffer_line_out      (dut_mshr.u_lineout.stage_valid_q),
       .deliver_uncorrectable(dut_mshr.deliver_uncorrectable),
       .deliver_resp         (dut_mshr.u_targets.stage_resp),
       .fill_spoiled         (dut_mshr.fill_spoiled_q),
-      .xfer_uncorrectable   (xfer_uncorrectable),
+      .xfer_uncorrectable   (miss_wb.xfer_uncorrectable),
       .written_uncorrectable(dut_writeback.write_uncorrectable_q),
       .buffer_err_valid     (mshr_buffer_err.valid)
   );
@@ -317,6 +256,17 @@ module tb_mnd_mshr;
   int unsigned           count_answer_checks;
   int unsigned           count_retire_probes;
   int unsigned           count_error_writes;
+  int unsigned           count_slot_waits;
+  int unsigned           count_poison_waits;
+
+  // Lines whose victims the array reads out uncorrectable, and lines whose
+  // next read must fail because it waits for a poisoned write-back
+  bit                    victim_spoiled      [    line_t];
+  bit                    read_must_fail      [    line_t];
+
+  // Lines whose MSHR took a full-line write: reads merged after it use no
+  // fill data
+  bit                    line_full_write     [    line_t];
   function automatic line_data_t reference_value(line_t line);
     if (reference.exists(line)) begin
       return reference[line];
@@ -428,6 +378,10 @@ module tb_mnd_mshr;
     reads_open++;
   endfunction
 
+  function automatic bit read_fails(line_t line);
+    return read_error_line(line) || read_must_fail.exists(line);
+  endfunction
+
   function automatic op_t directed_op(line_t line, bit write);
     op_t op;
     op = new_request();
@@ -494,17 +448,16 @@ module tb_mnd_mshr;
                    fix_way
                    ));
       end  // Bytes merged into a failed fill are written to memory, and the entry
-      // keeps its line until that write's response
+      // keeps its line until that write has left
       if (op.fixup.fixup == FIXUP_FILL_ERROR && line_has_write.exists(
               op.fixup.line
           ) && line_has_write[op.fixup.line]) begin
-        if (!last_b_cycle.exists(
+        if (!last_aw_cycle.exists(
                 op.fixup.line
-            ) || last_b_cycle[op.fixup.line] < alloc_cycle[op.fixup.line] ||
-                last_b_cycle[op.fixup.line] >= last_inject_cycle[op.fixup.line]) begin
-          check_fail(
-              $sformatf(
-              "line %h: error fix-up before the response of its merged-byte write", op.fixup.line));
+            ) || last_aw_cycle[op.fixup.line] < alloc_cycle[op.fixup.line] ||
+                last_aw_cycle[op.fixup.line] >= last_inject_cycle[op.fixup.line]) begin
+          check_fail($sformatf(
+                     "line %h: error fix-up before its merged-byte write left", op.fixup.line));
         end
         count_error_writes++;
       end
@@ -564,12 +517,14 @@ module tb_mnd_mshr;
       next_cmd_valid = 1'b1;
       next_cmd.cmd   = MSHR_MERGE;
       if (op.write) line_has_write[op.line] = 1'b1;
+      if (op.write && op.full) line_full_write[op.line] = 1'b1;
       next_cmd.id = MSHR_W'(match_id);
       if (op.write) begin
         count_merge_write++;
       end else begin
         count_merge_read++;
-        open_read(op, (holder[op.line] != HOLDER_NOFILL) && read_error_line(op.line));
+        open_read(op, (holder[op.line] != HOLDER_NOFILL) && !line_full_write.exists(op.line
+                  ) && read_fails(op.line));
       end
     end else begin
       bit allocate;
@@ -617,17 +572,19 @@ module tb_mnd_mshr;
         holder[op.line]   = (op.write && op.full) ? HOLDER_NOFILL : HOLDER_FILL;
         count_alloc++;
         line_has_write[op.line] = op.write;
+        line_full_write.delete(op.line);
         alloc_cycle[op.line] = now;
         if (op.write && op.full) count_nofill++;
-        if (!op.write) open_read(op, read_error_line(op.line));
+        if (!op.write) open_read(op, read_fails(op.line));
       end else begin
         next_cmd.cmd = op.write ? MSHR_BYPASS_WRITE : MSHR_BYPASS_READ;
         holder[op.line] = HOLDER_BYPASS;
+        line_full_write.delete(op.line);
         if (op.write) begin
           count_bypass_write++;
         end else begin
           count_bypass_read++;
-          open_read(op, read_error_line(op.line));
+          open_read(op, read_fails(op.line));
         end
       end
     end
@@ -755,6 +712,7 @@ module tb_mnd_mshr;
     bit                fill;
     logic [MSHR_W-1:0] mshr;
     line_data_t        data;
+    bit                uncorrectable;
   } array_event_t;
 
   array_event_t    array_events[$];
@@ -779,6 +737,7 @@ module tb_mnd_mshr;
         way = int'(darray.miss.way);
         event_entry.due = now + $urandom_range(array_delay_max);
         event_entry.fill = darray.miss.fill;
+        event_entry.uncorrectable = 1'b0;
         event_entry.mshr = darray.miss.mshr;
         if (darray.miss.fill) begin
           if (!tags[set][way].pending) begin
@@ -808,6 +767,7 @@ module tb_mnd_mshr;
           end
           victim_owed[set][way] = 1'b0;
           event_entry.data = array_data[set][way];
+          event_entry.uncorrectable = victim_spoiled.exists(victim_line[set][way]);
         end
         array_events.push_back(event_entry);
       end
@@ -834,7 +794,7 @@ module tb_mnd_mshr;
                   mshr: array_events[index].mshr,
                   data: array_events[index].data,
                   corrected: 1'b0,
-                  uncorrectable: 1'b0
+                  uncorrectable: array_events[index].uncorrectable
               };
               victim_sent = 1'b1;
               array_events.delete(index);
@@ -911,7 +871,7 @@ module tb_mnd_mshr;
 
   // Lost merged bytes are reported with the write that carries them
   always @(posedge clk) begin
-    if (rst_n && xfer_valid && xfer_ready && xfer_lost) begin
+    if (rst_n && miss_wb.xfer_valid && miss_wb.xfer_ready && miss_wb.xfer_lost) begin
       count_lost_write++;
     end
   end
@@ -930,6 +890,9 @@ module tb_mnd_mshr;
   line_t           write_line_of    [1<<MSHR_W];
   longint unsigned fill_first_cycle;
   longint unsigned last_b_cycle     [   line_t];
+  longint unsigned last_aw_cycle    [   line_t];
+  longint unsigned aw_history       [   line_t] [$];
+  longint unsigned b_history        [   line_t] [$];
   longint unsigned last_inject_cycle[   line_t];
   always @(posedge clk) begin
     if (rst_n) begin
@@ -940,7 +903,9 @@ module tb_mnd_mshr;
         ar_id[slice_mem[0].ar.line]    = slice_mem[0].ar.id;
       end
       if (slice_mem[0].aw_valid && slice_mem[0].aw_ready) begin
-        write_line_of[slice_mem[0].aw.id] = slice_mem[0].aw.line;
+        write_line_of[slice_mem[0].aw.id]   = slice_mem[0].aw.line;
+        last_aw_cycle[slice_mem[0].aw.line] = now;
+        aw_history[slice_mem[0].aw.line].push_back(now);
         if (!aw_cycle.exists(slice_mem[0].aw.line)) begin
           aw_cycle[slice_mem[0].aw.line] = now;
           aw_id[slice_mem[0].aw.line]    = slice_mem[0].aw.id;
@@ -948,6 +913,7 @@ module tb_mnd_mshr;
       end
       if (slice_mem[0].b_valid && slice_mem[0].b_ready) begin
         last_b_cycle[write_line_of[slice_mem[0].b.id]] = now;
+        b_history[write_line_of[slice_mem[0].b.id]].push_back(now);
         if (!b_cycle.exists(write_line_of[slice_mem[0].b.id])) begin
           b_cycle[write_line_of[slice_mem[0].b.id]] = now;
         end
@@ -959,7 +925,7 @@ module tb_mnd_mshr;
           fixup_kind[inject.op.line]  = inject.op.fixup;
         end
       end
-      if (mem_r_valid && !mem_r.last) begin
+      if (miss_wb.mem_r_valid && !miss_wb.mem_r.last) begin
         fill_first_cycle = now;
       end
     end
@@ -974,6 +940,8 @@ module tb_mnd_mshr;
     fixup_cycle.delete();
     fixup_kind.delete();
     answer_id.delete();
+    aw_history.delete();
+    b_history.delete();
   endfunction
 
   // Lines of the directed cases lie outside the random pool
@@ -998,9 +966,9 @@ module tb_mnd_mshr;
   // or takes the last free entry. Memory holds every response back, so the
   // entries stay as the sequence leaves them until it is released.
   task automatic same_cycle_case();
-    line_t line[10];
+    line_t line[11];
     op_t   op;
-    for (int index = 0; index < 10; index++) line[index] = fresh_line(index % NUM_SETS, 4'h3);
+    for (int index = 0; index < 11; index++) line[index] = fresh_line(index % NUM_SETS, 4'h3);
     clear_log();
     u_memory.response_percent = 0;
 
@@ -1038,7 +1006,8 @@ module tb_mnd_mshr;
     op.expect_merge_ok = 0;
     directed.push_back(op);
 
-    // 2: bypass write takes nothing
+    // 2: bypass write takes nothing, and its entry frees once the write
+    // has left
     op = directed_op(line[2], 1'b1);
     op.be = partial_be();
     op.force_alloc = 0;
@@ -1079,16 +1048,16 @@ module tb_mnd_mshr;
       directed.push_back(op);
     end
 
-    // 5: three more allocations take every entry; the last is in S5 when the
+    // 5: four more allocations take every entry; the last is in S5 when the
     // next miss asks
-    for (int index = 5; index < 8; index++) begin
+    for (int index = 5; index < 9; index++) begin
       op = directed_op(line[index], 1'b0);
       op.force_alloc = 1;
       op.expect_match = 0;
       op.expect_alloc_ok = 1;
       directed.push_back(op);
     end
-    for (int index = 8; index < 10; index++) begin
+    for (int index = 9; index < 11; index++) begin
       op = directed_op(line[index], 1'b0);
       op.expect_match = 0;
       op.expect_alloc_ok = 0;
@@ -1103,13 +1072,18 @@ module tb_mnd_mshr;
     u_memory.response_percent = 100;
     wait_quiet();
 
-    // The entry named in S4 is the one whose memory ID carries the line
+    // The entry named in S4 is the one whose read ID carries the line. A
+    // write ID names a write slot, not an entry, and a read behind a write
+    // takes a new entry.
     foreach (answer_id[line_key]) begin
-      if (ar_id.exists(
+      if (!ar_id.exists(
               line_key
-          ) ? (ar_id[line_key] != answer_id[line_key]) : aw_id.exists(
+          ) ? !aw_id.exists(
               line_key
-          ) ? (aw_id[line_key] != answer_id[line_key]) : 1'b1) begin
+          ) : (!aw_cycle.exists(
+              line_key
+          ) || aw_cycle[line_key] > ar_cycle[line_key]) &&
+              ar_id[line_key] != answer_id[line_key]) begin
         check_fail(
             $sformatf(
             "line %h: S4 named MSHR %0d, memory saw another ID", line_key, answer_id[line_key]));
@@ -1169,9 +1143,9 @@ module tb_mnd_mshr;
 
   // A fill fails while the dirty victim of its way is still in the array.
   // The error fix-up waits for the victim, the merged bytes go to memory
-  // after the victim's write-back, and the entry keeps its line until the
-  // response of that write. Without a merged write only the victim is
-  // waited for.
+  // once the victim's write-back has left the entry's victim-buffer entry,
+  // and the entry keeps its line until that write has left too. Without a
+  // merged write only the victim is waited for.
   task automatic fill_error_victim_case(bit merge);
     line_t victim;
     line_t line;
@@ -1219,6 +1193,8 @@ module tb_mnd_mshr;
 
     if (!b_cycle.exists(
             victim
+        ) || !aw_cycle.exists(
+            victim
         ) || !fixup_cycle.exists(
             line
         ) || (merge && (!aw_cycle.exists(
@@ -1228,8 +1204,8 @@ module tb_mnd_mshr;
         )))) begin
       check_fail("fill error case: a step never happened");
     end else if (merge) begin
-      if (aw_cycle[line] <= b_cycle[victim]) begin
-        check_fail("merged bytes written before the victim's write-back response");
+      if (aw_cycle[line] <= aw_cycle[victim]) begin
+        check_fail("merged bytes written before the victim's write-back left");
       end
       if (fixup_kind[line] != FIXUP_FILL_ERROR) begin
         check_fail("fill error case: the first fix-up of the line is not an error fix-up");
@@ -1287,6 +1263,141 @@ module tb_mnd_mshr;
     end
   endtask
 
+  // A full-line write into a chosen way, which leaves the line dirty there
+  task automatic write_line(line_t line, int way);
+    op_t op;
+    op = directed_op(line, 1'b1);
+    op.be = '1;
+    op.full = 1'b1;
+    op.force_alloc = 1;
+    op.force_way = way;
+    directed.push_back(op);
+  endtask
+
+  function automatic int unsigned slot_writes_open();
+    int unsigned count = 0;
+    foreach (aw_history[line_key]) begin
+      count += aw_history[line_key].size();
+      if (b_history.exists(line_key)) count -= b_history[line_key].size();
+    end
+    return count;
+  endfunction
+
+  // Every write slot waits for its response. The next write-back keeps its
+  // victim-buffer entry and its MSHR; the line is then written again by a
+  // full-line write and written back a second time, and the two writes of
+  // the line reach memory in order, the second after the first one's
+  // response. A walk's snapshot holds until the last response.
+  task automatic write_slots_case();
+    line_t others[WRITE_SLOTS];
+    line_t fillers[WRITE_SLOTS + 1];
+    line_t line;
+    line_t last;
+    clear_log();
+    line = fresh_line(0, 4'h6);
+    for (int index = 0; index < WRITE_SLOTS; index++) begin
+      others[index] = fresh_line(index % NUM_SETS, 4'h5);
+      write_line(others[index], 0);
+    end
+    for (int index = 0; index <= WRITE_SLOTS; index++) begin
+      fillers[index] = fresh_line(index % NUM_SETS, 4'h7);
+    end
+    last = fresh_line(0, 4'h7);
+    write_line(line, 1);
+    wait_quiet();
+    clear_log();
+
+    u_memory.hold_writes = 1'b1;
+    for (int index = 0; index < WRITE_SLOTS; index++) write_line(fillers[index], 0);
+    wait (slot_writes_open() == WRITE_SLOTS);
+    write_line(fillers[WRITE_SLOTS], 1);
+    wait_cycles(60);
+    if (dut_writeback.slot_busy != '1 || miss_wb.write_busy == '0 || aw_history.exists(line)) begin
+      check_fail("write slots full: the next write-back did not wait in its entry");
+    end
+    @(negedge clk);
+    walk_snapshot = 1'b1;
+    @(negedge clk);
+    walk_snapshot = 1'b0;
+
+    write_line(line, 0);
+    wait (directed.size() == 0 && tags[0][0].line == line && !tags[0][0].pending);
+    write_line(last, 0);
+    wait_cycles(60);
+    if (aw_history.exists(line) || !walk_pending) begin
+      check_fail("write slots full: a write-back left, or the walk stopped waiting");
+    end
+    count_slot_waits++;
+
+    u_memory.hold_writes = 1'b0;
+    wait_quiet();
+    if (walk_pending) begin
+      check_fail("walk still waiting after every write has its response");
+    end
+    if (!aw_history.exists(
+            line
+        ) || aw_history[line].size() != 2 || !b_history.exists(
+            line
+        ) || b_history[line].size() != 2 || aw_history[line][1] <= b_history[line][0]) begin
+      check_fail($sformatf("line %h: second write-back not after the first one's response", line));
+    end
+  endtask
+
+  // A read of a line whose write-back carries an uncorrectable row waits for
+  // that write's response and then fails. The poison table is full, so only
+  // the write's own poison flag fails the read.
+  task automatic poisoned_writeback_case();
+    line_t spoiled[POISON_ENTRIES];
+    line_t line;
+    line_t filler;
+    op_t   op;
+    clear_log();
+    for (int index = 0; index < POISON_ENTRIES; index++) begin
+      spoiled[index] = fresh_line(index % NUM_SETS, 4'h8);
+      write_line(spoiled[index], 0);
+    end
+    line = fresh_line(1, 4'h9);
+    write_line(line, 1);
+    wait_quiet();
+    for (int index = 0; index < POISON_ENTRIES; index++) begin
+      victim_spoiled[spoiled[index]] = 1'b1;
+      write_line(fresh_line(index % NUM_SETS, 4'hB), 0);
+    end
+    wait_quiet();
+    if (!poison_full) begin
+      check_fail("poisoned write-back case: the poison table did not fill");
+    end
+
+    clear_log();
+    u_memory.hold_writes = 1'b1;
+    victim_spoiled[line] = 1'b1;
+    filler = fresh_line(1, 4'hB);
+    write_line(filler, 1);
+    wait (aw_history.exists(line));
+    read_must_fail[line] = 1'b1;
+    op = directed_op(line, 1'b0);
+    op.force_alloc = 1;
+    op.force_way = 0;
+    directed.push_back(op);
+    wait_cycles(100);
+    if (ar_cycle.exists(line)) begin
+      check_fail("fill read of a line passed its poisoned write-back");
+    end
+    u_memory.hold_writes = 1'b0;
+    wait_quiet();
+    if (!ar_cycle.exists(
+            line
+        ) || !b_cycle.exists(
+            line
+        ) || ar_cycle[line] <= b_cycle[line] || fixup_kind[line] != FIXUP_FILL_ERROR) begin
+      check_fail("read behind a poisoned write-back did not fail after its response");
+    end
+    count_poison_waits++;
+    read_must_fail.delete(line);
+    foreach (spoiled[index]) victim_spoiled.delete(spoiled[index]);
+    victim_spoiled.delete(line);
+  endtask
+
   // ==========================================================================
   // Phases
   // ==========================================================================
@@ -1296,7 +1407,8 @@ module tb_mnd_mshr;
 
   function automatic bit quiet();
     return !s4_busy && parked.size() == 0 && replay.size() == 0 && fixups.size() == 0 &&
-        reads_open == 0 && (&dut_mshr.free) && write_busy == '0 && !mshr.cmd_valid;
+        reads_open == 0 && (&dut_mshr.free) && miss_wb.write_busy == '0 &&
+        dut_writeback.slot_busy == '0 && !mshr.cmd_valid;
   endfunction
 
   task automatic drain();
@@ -1341,9 +1453,12 @@ module tb_mnd_mshr;
     inject_ready_percent = 70;
     rdata_ready_percent = 80;
     retire_probe = 1'b0;
+    walk_snapshot = 1'b0;
     count_answer_checks = 0;
     count_retire_probes = 0;
     count_error_writes = 0;
+    count_slot_waits = 0;
+    count_poison_waits = 0;
     reads_open = 0;
     for (int port = 0; port < NUM_PORTS; port++) begin
       port_open_tag[port] = 0;
@@ -1414,6 +1529,8 @@ module tb_mnd_mshr;
     fill_error_victim_case(1'b1);
     fill_error_victim_case(1'b0);
     writeback_pending_case();
+    write_slots_case();
+    poisoned_writeback_case();
     final_check();
     $display("directed answers checked %0d, retire probes %0d, failed fills with writes %0d",
              count_answer_checks, count_retire_probes, count_error_writes);
@@ -1426,7 +1543,8 @@ module tb_mnd_mshr;
     if (count_nofill == 0 || count_bypass_read == 0 || count_bypass_write == 0 ||
         count_merge_read == 0 || count_merge_write == 0 || count_park_merge == 0 ||
         count_park_alloc == 0 || count_wake == 0 || count_dirty_victim == 0 ||        count_fill_error == 0 || count_lost_write == 0 || count_answer_checks == 0 ||
-        count_retire_probes == 0 || count_error_writes == 0) begin
+        count_retire_probes == 0 || count_error_writes == 0 || count_slot_waits == 0 ||
+        count_poison_waits == 0) begin
       check_fail("a case was never reached");
     end
     if (errors != 0) begin
