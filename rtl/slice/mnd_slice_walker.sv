@@ -27,11 +27,12 @@ module mnd_slice_walker
     $error("walker parameters out of range");
   end
 
-  typedef enum logic [1:0] {
-    WALK_IDLE  = 2'd0,
-    WALK_SETUP = 2'd1,
-    WALK_RUN   = 2'd2,
-    WALK_DRAIN = 2'd3
+  typedef enum logic [2:0] {
+    WALK_IDLE  = 3'd0,
+    WALK_SETUP = 3'd1,
+    WALK_START = 3'd2,
+    WALK_RUN   = 3'd3,
+    WALK_DRAIN = 3'd4
   } walk_state_e;
 
   walk_state_e                      state_q;
@@ -46,28 +47,37 @@ module mnd_slice_walker
   // Sets to visit
   // ==========================================================================
   // A range shorter than NUM_SETS lines visits only its own sets, starting at
-  // the set of its base and wrapping at the top. The subtract runs in the
-  // setup cycle, from the command register.
-  logic           [LINE_ADDR_W-1:0] span;
-  logic                             range_empty;
-  logic                             range_whole;
-  logic           [    COUNT_W-1:0] setup_count;
-  logic           [   SET_BITS-1:0] setup_first;
+  // the set of its base and wrapping at the top. The subtract and the order
+  // compare run in the setup cycle from the command register, and the count
+  // is formed from their registers in the start cycle.
+  logic [LINE_ADDR_W-1:0] span;
+  logic [LINE_ADDR_W-1:0] span_q;
+  logic                   range_empty_q;
+  logic                   range_whole;
+  logic [    COUNT_W-1:0] setup_count;
+  logic [   SET_BITS-1:0] setup_first;
 
-  assign span        = cmd_q.limit - cmd_q.base;
-  assign range_empty = cmd_q.limit < cmd_q.base;
-  assign range_whole = span >= LINE_ADDR_W'(NUM_SETS - 1);
+  assign span = cmd_q.limit - cmd_q.base;
+
+  always_ff @(posedge clk) begin
+    if (state_q == WALK_SETUP) begin
+      span_q        <= span;
+      range_empty_q <= cmd_q.limit < cmd_q.base;
+    end
+  end
+
+  assign range_whole = span_q >= LINE_ADDR_W'(NUM_SETS - 1);
 
   always_comb begin
     setup_first = '0;
     setup_count = COUNT_W'(NUM_SETS);
     case (cmd_q.kind)
       MAINT_BY_RANGE: begin
-        if (range_empty) begin
+        if (range_empty_q) begin
           setup_count = '0;
         end else if (!range_whole) begin
           setup_first = cmd_q.base[SET_BITS-1:0];
-          setup_count = COUNT_W'(span[SET_BITS-1:0]) + 1'b1;
+          setup_count = COUNT_W'(span_q[SET_BITS-1:0]) + 1'b1;
         end
       end
       MAINT_BY_SET_WAY: begin
@@ -194,6 +204,9 @@ module mnd_slice_walker
           end
         end
         WALK_SETUP: begin
+          state_q <= WALK_START;
+        end
+        WALK_START: begin
           cursor_q    <= setup_first;
           remaining_q <= setup_count;
           state_q     <= WALK_RUN;

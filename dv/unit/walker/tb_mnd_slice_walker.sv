@@ -239,8 +239,9 @@ module tb_mnd_slice_walker;
       owed       <= '0;
       owed_known <= 1'b0;
     end else begin
-      // A walk with no visit takes its snapshot two cycles after the command
-      if (walking && !owed_known && ((first_total == 0 && cycle == command_cycle + 2) ||
+      // A walk with no visit takes its snapshot three cycles after the
+      // command, behind its two setup cycles
+      if (walking && !owed_known && ((first_total == 0 && cycle == command_cycle + 3) ||
           (first_total != 0 && in_pipe.size() == 0 && !result_valid &&
            first_total_left() == 0 && revisits_left() == 0 && !inject.valid &&
            cycle == last_result_cycle + 1))) begin
