@@ -13,6 +13,7 @@ interface mnd_sched_pipe_if #(
   logic                          issue_valid;
   logic        [     SLOT_W-1:0] issue_slot;
   mnd_op_e                       issue_op;
+  logic        [      SET_W-1:0] issue_set;
   mnd_req_t                      issue_req;
   mnd_inject_t                   issue_inject;
 
@@ -43,6 +44,7 @@ interface mnd_sched_pipe_if #(
       output issue_valid,
       output issue_slot,
       output issue_op,
+      output issue_set,
       output issue_req,
       output issue_inject,
       input probe_valid,
@@ -65,6 +67,7 @@ interface mnd_sched_pipe_if #(
       input issue_valid,
       input issue_slot,
       input issue_op,
+      input issue_set,
       input issue_req,
       input issue_inject,
       output probe_valid,
@@ -87,6 +90,7 @@ interface mnd_sched_pipe_if #(
       input issue_valid,
       input issue_slot,
       input issue_op,
+      input issue_set,
       input issue_req,
       input issue_inject,
       input probe_valid,

@@ -59,22 +59,18 @@ module mnd_lookup_pipe
   logic       [LINE_ADDR_W-1:0] s1_line;
   logic       [      SET_W-1:0] s1_set;
 
-  // The set's last gate is copied for every macro row of the tag store, so
-  // the inputs of that gate are kept and the copies stop there.
+  // The scheduler selects the set apart from the record, so the tag-row
+  // address takes one mux after its bypass choice. The set's last gate is
+  // copied for every macro row of the tag store, so its input is kept and
+  // the copies stop there.
   (* keep *)
-  logic                         s1_set_request;
-  (* keep *)
-  logic       [      SET_W-1:0] s1_request_set;
-  (* keep *)
-  logic       [      SET_W-1:0] s1_inject_set;
+  logic       [      SET_W-1:0] s1_issue_set;
 
   assign s1_valid = sched.issue_valid;
   assign s1_request = (sched.issue_op == OP_READ) | (sched.issue_op == OP_WRITE);
   assign s1_line = s1_request ? sched.issue_req.line : sched.issue_inject.line;
-  assign s1_set_request = s1_request;
-  assign s1_request_set = line_set(sched.issue_req.line, SET_BITS);
-  assign s1_inject_set = sched.issue_inject.set;
-  assign s1_set = s1_set_request ? s1_request_set : s1_inject_set;
+  assign s1_issue_set = sched.issue_set;
+  assign s1_set = line_set(LINE_ADDR_W'(s1_issue_set), SET_BITS);
 
   // ==========================================================================
   // Tag store

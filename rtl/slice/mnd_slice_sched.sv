@@ -338,7 +338,9 @@ module mnd_slice_sched
   // ==========================================================================
   // The pool pick is chosen one cycle ahead and registered, so the set that
   // reaches the tag arrays in S1 comes from flops. An arrival into empty
-  // queues overtakes the registered pick when its level is higher.
+  // queues overtakes the registered pick when its level is higher. Only the
+  // fields that issue needs early are registered with the pick; the rest of
+  // the record is read from the slot in the issue cycle, on its way to S2.
   logic                          pick_valid_q;
   logic        [     SLOT_W-1:0] pick_slot_q;
   level_e                        pick_level_q;
@@ -346,8 +348,11 @@ module mnd_slice_sched
   logic                          pick_injected_q;
   logic        [NUM_CLASSES-1:0] pick_class_q;
   mnd_op_e                       pick_op_q;
-  mnd_req_t                      pick_req_q;
-  mnd_inject_t                   pick_inject_q;
+  logic        [     PORT_W-1:0] pick_port_q;
+  logic                          pick_write_q;
+  logic        [      SET_W-1:0] pick_set_q;
+  mnd_req_t                      pick_req;
+  mnd_inject_t                   pick_inject;
 
   logic                          pick_space;
   logic                          pick_ok;
@@ -357,8 +362,8 @@ module mnd_slice_sched
   logic        [      SLOTS-1:0] issue_onehot;
   logic        [      SLOTS-1:0] pick_onehot_q;
 
-  assign pick_space = pick_injected_q | (pick_req_q.write ? wr_space[pick_req_q.port] :
-      rd_space[pick_req_q.port]);
+  assign pick_space = pick_injected_q | (pick_write_q ? wr_space[pick_port_q] :
+      rd_space[pick_port_q]);
   assign pick_ok = pick_valid_q & pipe.init_done & pick_space &
       (~pick_queued_q | pick_injected_q | |(pick_class_q & hold_ok));
   assign bypass = arrival_ok & (~pick_ok | (arrival_level < pick_level_q));
@@ -369,16 +374,30 @@ module mnd_slice_sched
     assign issue_onehot[i] = issue_pick & pick_onehot_q[i];
   end
 
+  // Picked record, read by the registered one-hot
+  always_comb begin
+    pick_req    = '0;
+    pick_inject = '0;
+    for (int i = 0; i < REQ_SLOTS; i++) begin
+      pick_req = pick_req | ({$bits(mnd_req_t) {pick_onehot_q[i]}} & req_q[i]);
+    end
+    for (int i = 0; i < INJECT_SLOTS; i++) begin
+      pick_inject = pick_inject |
+          ({$bits(mnd_inject_t) {pick_onehot_q[REQ_SLOTS+i]}} & inject_q[i]);
+    end
+  end
+
   assign pipe.issue_valid      = issue_valid;
   assign pipe.issue_slot       = bypass ? arrival_slot : pick_slot_q;
   assign pipe.issue_op         = bypass ? (arrival_req.write ? OP_WRITE : OP_READ) : pick_op_q;
-  assign pipe.issue_req        = bypass ? arrival_req : pick_req_q;
-  assign pipe.issue_inject     = bypass ? '0 : pick_inject_q;
+  assign pipe.issue_set        = bypass ? arrival_req.line[SET_W-1:0] : pick_set_q;
+  assign pipe.issue_req        = bypass ? arrival_req : pick_req;
+  assign pipe.issue_inject     = bypass ? '0 : pick_inject;
 
   // Response space taken at issue
   assign rsp_credit.take_valid = bypass | (issue_pick & ~pick_injected_q);
-  assign rsp_credit.take_port  = bypass ? arrival_req.port : pick_req_q.port;
-  assign rsp_credit.take_read  = bypass ? ~arrival_req.write : ~pick_req_q.write;
+  assign rsp_credit.take_port  = bypass ? arrival_req.port : pick_port_q;
+  assign rsp_credit.take_read  = bypass ? ~arrival_req.write : ~pick_write_q;
 
   // ==========================================================================
   // Next pick
@@ -476,22 +495,41 @@ module mnd_slice_sched
       .index (next_slot)
   );
 
-  // Record of the picked slot
-  mnd_req_t    next_req;
-  mnd_inject_t next_inject;
-  logic        next_injected;
+  // Issue fields of the picked slot
+  logic [SLOTS-1:0]              slot_write;
+  logic [SLOTS-1:0][ PORT_W-1:0] slot_port;
+  logic [SLOTS-1:0][  SET_W-1:0] slot_set;
+  mnd_op_e                       slot_op         [SLOTS];
+  logic                          next_write;
+  logic [ PORT_W-1:0]            next_port;
+  logic [  SET_W-1:0]            next_set;
+  mnd_op_e                       next_op;
+  logic                          next_injected;
 
-  always_comb begin
-    next_req = '0;
-    for (int i = 0; i < REQ_SLOTS; i++) begin
-      next_req = next_req | ({$bits(mnd_req_t) {next_onehot[i]}} & req_q[i]);
+  for (genvar i = 0; i < SLOTS; i++) begin : g_issue_fields
+    if (i < REQ_SLOTS) begin : g_request
+      assign slot_write[i] = req_q[i].write;
+      assign slot_port[i]  = req_q[i].port;
+      assign slot_set[i]   = req_q[i].line[SET_W-1:0];
+      assign slot_op[i]    = req_q[i].write ? OP_WRITE : OP_READ;
+    end else begin : g_injected
+      assign slot_write[i] = 1'b0;
+      assign slot_port[i]  = '0;
+      assign slot_set[i]   = inject_q[i-REQ_SLOTS].set;
+      assign slot_op[i]    = inject_q[i-REQ_SLOTS].op;
     end
   end
 
   always_comb begin
-    next_inject = '0;
-    for (int i = 0; i < INJECT_SLOTS; i++) begin
-      next_inject = next_inject | ({$bits(mnd_inject_t) {next_onehot[REQ_SLOTS+i]}} & inject_q[i]);
+    next_write = 1'b0;
+    next_port  = '0;
+    next_set   = '0;
+    next_op    = mnd_op_e'('0);
+    for (int i = 0; i < SLOTS; i++) begin
+      next_write = next_write | (next_onehot[i] & slot_write[i]);
+      next_port  = next_port | ({PORT_W{next_onehot[i]}} & slot_port[i]);
+      next_set   = next_set | ({SET_W{next_onehot[i]}} & slot_set[i]);
+      next_op    = mnd_op_e'(next_op | ({$bits(mnd_op_e) {next_onehot[i]}} & slot_op[i]));
     end
   end
 
@@ -515,9 +553,10 @@ module mnd_slice_sched
     for (int c = 0; c < NUM_CLASSES; c++) begin
       pick_class_q[c] <= |(next_onehot & in_class[c]);
     end
-    pick_op_q <= next_injected ? next_inject.op : (next_req.write ? OP_WRITE : OP_READ);
-    pick_req_q <= next_req;
-    pick_inject_q <= next_inject;
+    pick_op_q <= next_op;
+    pick_port_q <= next_port;
+    pick_write_q <= next_write;
+    pick_set_q <= next_set;
   end
 
   // ==========================================================================
