@@ -208,9 +208,13 @@ module mnd_pa_rob
   assign arrive_slot    = rsp_beat.tag;
   assign arrive_segment = segment_q[arrive_slot];
 
+  // The slot in service is also kept one-hot, so the pick masks it without
+  // a compare.
+  logic [SLOTS-1:0] seg_onehot_q;
+
   for (genvar s = 0; s < SLOTS; s++) begin : g_ready
     assign ready_base[s] = busy_q[s] & head_q[s] & first_arrived[s] &
-        ~(seg_valid_q & (seg_slot_q == ROB_W'(s)));
+        ~(seg_valid_q & seg_onehot_q[s]);
   end
 
   // Empty-ROB bypass: the beat arriving now is the first one its ID owes,
@@ -246,8 +250,15 @@ module mnd_pa_rob
   // service is offered to the pick whether or not the segment finishes now,
   // which keeps the arriving beat off the pick; load uses the pick only at a
   // finish.
+  //
+  // The successor compare is registered, so the pick starts from flops. In
+  // the first cycle of a segment the register still describes the one
+  // before, so no successor is offered then, and a slot allocated at that
+  // edge has no beat yet. The successor then waits for its head flag.
   logic [SLOTS-1:0] promote_onehot;
   logic [SLOTS-1:0] successor;
+  logic [SLOTS-1:0] successor_q;
+  logic             seg_moved_q;
   logic [SLOTS-1:0] chain;
   logic [SLOTS-1:0] ready_select;
   logic [SLOTS-1:0] select_onehot;
@@ -259,7 +270,18 @@ module mnd_pa_rob
     assign free_onehot[s]    = finish & (view_slot == ROB_W'(s));
     assign successor[s]      = ~head_q[s] & (prev_q[s] == seg_slot_q);
     assign promote_onehot[s] = finish & busy_q[s] & ~head_q[s] & (prev_q[s] == view_slot);
-    assign chain[s]          = seg_valid_q & successor[s] & busy_q[s] & first_arrived[s];
+    assign chain[s]          = seg_valid_q & ~seg_moved_q & successor_q[s] & busy_q[s] &
+        first_arrived[s];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      successor_q <= '0;
+      seg_moved_q <= 1'b0;
+    end else begin
+      successor_q <= successor;
+      seg_moved_q <= load | (issue & ~seg_valid_q);
+    end
   end
 
   assign ready_select = ready_base | chain;
@@ -287,6 +309,16 @@ module mnd_pa_rob
       seg_valid_q <= 1'b0;
     end else if (bypass_start) begin
       seg_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seg_onehot_q <= '0;
+    end else if (load) begin
+      seg_onehot_q <= select_onehot;
+    end else if (issue && !seg_valid_q) begin
+      seg_onehot_q <= SLOTS'(1) << view_slot;
     end
   end
 
@@ -445,6 +477,6 @@ module mnd_pa_rob
   // Unused
   // ==========================================================================
   logic unused;
-  assign unused = ^{select_onehot, out_push_ready, out_full, rsp_beat.port, rsp_beat.last};
+  assign unused = ^{out_push_ready, out_full, rsp_beat.port, rsp_beat.last};
 
 endmodule
