@@ -14,7 +14,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/mnd_pkg.sv" -match "*'line'*"
 
 // The serialization record feeds the testbench's reference model only.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/mnd_ser_if.sv"
-
-// The stash aging sweep is not built yet, so the epoch pulses have no
-// reader.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/mnd_cfg_if.sv" -match "*'epoch_pulse'*"
