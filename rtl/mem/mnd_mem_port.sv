@@ -70,9 +70,40 @@ module mnd_mem_port
   // ==========================================================================
   // Read address
   // ==========================================================================
-  assign m_arvalid    = rst_n & mem.ar_valid;
-  assign m_arid       = {mem.ar_slice, mem.ar.id};
-  assign m_araddr     = {mem.ar.line, LINE_OFFSET_W'(0)};
+  // The crossbar's address register drives the pins straight through. One
+  // that ARREADY does not take is held in the skid register, and the ready
+  // toward the crossbar is that register's empty flag.
+  logic                      ar_skid_valid_q;
+  mnd_mem_ar_t               ar_skid_q;
+  logic        [SLICE_W-1:0] ar_skid_slice_q;
+  mnd_mem_ar_t               ar_out;
+  logic        [SLICE_W-1:0] ar_out_slice;
+
+  assign mem.ar_ready = ~ar_skid_valid_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ar_skid_valid_q <= 1'b0;
+    end else if (!ar_skid_valid_q && mem.ar_valid && !m_arready) begin
+      ar_skid_valid_q <= 1'b1;
+    end else if (m_arready) begin
+      ar_skid_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!ar_skid_valid_q && mem.ar_valid) begin
+      ar_skid_q       <= mem.ar;
+      ar_skid_slice_q <= mem.ar_slice;
+    end
+  end
+
+  assign ar_out       = ar_skid_valid_q ? ar_skid_q : mem.ar;
+  assign ar_out_slice = ar_skid_valid_q ? ar_skid_slice_q : mem.ar_slice;
+
+  assign m_arvalid    = rst_n & (ar_skid_valid_q | mem.ar_valid);
+  assign m_arid       = {ar_out_slice, ar_out.id};
+  assign m_araddr     = {ar_out.line, LINE_OFFSET_W'(0)};
   assign m_arlen      = LINE_LEN;
   assign m_arsize     = BEAT_SIZE;
   assign m_arburst    = BURST_INCR;
@@ -80,17 +111,25 @@ module mnd_mem_port
   assign m_arcache    = LINE_CACHE;
   assign m_arprot     = 3'b000;
   assign m_arqos      = '0;
-  assign mem.ar_ready = m_arready;
 
   // ==========================================================================
   // Write address and data
   // ==========================================================================
   // A line is held until both its AW and its two W beats have left. The
-  // channels run independently, and the next line loads in the cycle the
-  // last of them completes.
-  logic                      line_valid_q;
-  mnd_mem_aw_t               line_q;
-  logic        [SLICE_W-1:0] line_slice_q;
+  // channels run independently. Lines wait in a queue of two, whose full
+  // flag is the ready toward the crossbar, so the next line is at the head
+  // in the cycle after the last one completes.
+  localparam int unsigned LINE_DEPTH = 2;
+
+  typedef struct packed {
+    logic [SLICE_W-1:0] slice;
+    mnd_mem_aw_t        aw;
+  } line_entry_t;
+
+  logic                      line_valid;
+  line_entry_t               line_head;
+  mnd_mem_aw_t               line_aw;
+  logic        [SLICE_W-1:0] line_slice;
   logic                      address_done_q;
   logic                      data_done_q;
   logic                      beat_q;
@@ -99,31 +138,46 @@ module mnd_mem_port
   logic                      address_sent;
   logic                      data_sent;
   logic                      line_finish;
-  logic                      line_load;
 
   assign address_fire = m_awvalid & m_awready;
   assign data_fire    = m_wvalid & m_wready;
   assign address_sent = address_done_q | address_fire;
   assign data_sent    = data_done_q | (data_fire & beat_q);
-  assign line_finish  = line_valid_q & address_sent & data_sent;
-  assign mem.aw_ready = rst_n & (~line_valid_q | line_finish);
-  assign line_load    = mem.aw_valid & mem.aw_ready;
+  assign line_finish  = line_valid & address_sent & data_sent;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Only the handshakes of the queue are used.
+  mnd_fifo #(
+      .WIDTH($bits(line_entry_t)),
+      .DEPTH(LINE_DEPTH)
+  ) u_line_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(mem.aw_valid),
+      .push_ready(mem.aw_ready),
+      .push_data ({mem.aw_slice, mem.aw}),
+      .pop_valid (line_valid),
+      .pop_ready (line_finish),
+      .pop_data  (line_head),
+      .count     (),
+      .empty     (),
+      .full      ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign line_aw    = line_head.aw;
+  assign line_slice = line_head.slice;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      line_valid_q   <= 1'b0;
       address_done_q <= 1'b0;
       data_done_q    <= 1'b0;
       beat_q         <= 1'b0;
-    end else if (line_load) begin
-      line_valid_q   <= 1'b1;
+    end else if (line_finish) begin
       address_done_q <= 1'b0;
       data_done_q    <= 1'b0;
       beat_q         <= 1'b0;
     end else begin
-      if (line_finish) begin
-        line_valid_q <= 1'b0;
-      end
       if (address_fire) begin
         address_done_q <= 1'b1;
       end
@@ -137,16 +191,9 @@ module mnd_mem_port
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (line_load) begin
-      line_q       <= mem.aw;
-      line_slice_q <= mem.aw_slice;
-    end
-  end
-
-  assign m_awvalid = rst_n & line_valid_q & ~address_done_q;
-  assign m_awid    = {line_slice_q, line_q.id};
-  assign m_awaddr  = {line_q.line, LINE_OFFSET_W'(0)};
+  assign m_awvalid = rst_n & line_valid & ~address_done_q;
+  assign m_awid    = {line_slice, line_aw.id};
+  assign m_awaddr  = {line_aw.line, LINE_OFFSET_W'(0)};
   assign m_awlen   = LINE_LEN;
   assign m_awsize  = BEAT_SIZE;
   assign m_awburst = BURST_INCR;
@@ -156,17 +203,18 @@ module mnd_mem_port
   assign m_awqos   = '0;
 
   // A beat with no byte enabled is still sent, with WSTRB zero.
-  assign m_wvalid  = rst_n & line_valid_q & ~data_done_q;
-  assign m_wdata   = line_q.data[beat_q*DATA_W+:DATA_W];
-  assign m_wstrb   = line_q.be[beat_q*STRB_W+:STRB_W];
+  assign m_wvalid  = rst_n & line_valid & ~data_done_q;
+  assign m_wdata   = line_aw.data[beat_q*DATA_W+:DATA_W];
+  assign m_wstrb   = line_aw.be[beat_q*STRB_W+:STRB_W];
   assign m_wlast   = beat_q;
 
   // ==========================================================================
   // Read data and write responses
   // ==========================================================================
   // Both are registered on entry. READY drops only while the register holds
-  // a beat or response that the crossbar does not take in that cycle, which
-  // happens when another memory port delivers to the same slice.
+  // a beat or response that the crossbar's lane does not take in that cycle,
+  // which happens when the lane is full behind a slice that another memory
+  // port delivers to.
   logic                   r_valid_q;
   logic      [M_ID_W-1:0] r_id_q;
   logic      [DATA_W-1:0] r_data_q;

@@ -18,9 +18,40 @@ module mnd_mem_xbar
   localparam int unsigned MEM_BITS = (NUM_MEM_PORTS > 1) ? $clog2(NUM_MEM_PORTS) : 0;
   localparam int unsigned SLICE_INDEX_W = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 1;
 
+  // Lane depths. A lane of two takes a transfer in every cycle behind its
+  // registered ready. The write lane of a slice holds one line, which is
+  // half a line per cycle, as much as a memory port's W channel moves.
+  localparam int unsigned AR_LANE_DEPTH = 2;
+  localparam int unsigned AW_LANE_DEPTH = 1;
+  localparam int unsigned R_LANE_DEPTH = 2;
+  localparam int unsigned B_LANE_DEPTH = 2;
+
+  typedef struct packed {
+    logic [MEM_PORT_W-1:0] channel;
+    mnd_mem_ar_t           ar;
+  } ar_lane_t;
+
+  typedef struct packed {
+    logic [MEM_PORT_W-1:0] channel;
+    mnd_mem_aw_t           aw;
+  } aw_lane_t;
+
+  typedef struct packed {
+    logic [SLICE_W-1:0] slice;
+    mnd_mem_r_t         r;
+  } r_lane_t;
+
+  typedef struct packed {
+    logic [SLICE_W-1:0] slice;
+    mnd_mem_b_t         b;
+  } b_lane_t;
+
   // ==========================================================================
-  // Slice side, flattened
+  // Slice side lanes
   // ==========================================================================
+  // Every slice request enters a lane register with its channel decoded, and
+  // the lane's ready is its own register. No slice waits on another slice's
+  // request, and the arbiters start from the lane registers.
   logic        [NUM_SLICES-1:0]                 ar_valid;
   mnd_mem_ar_t                                  ar         [NUM_SLICES];
   logic        [NUM_SLICES-1:0][MEM_PORT_W-1:0] ar_channel;
@@ -33,22 +64,67 @@ module mnd_mem_xbar
   logic        [NUM_SLICES-1:0]                 b_ready;
 
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice_side
-    assign ar_valid[slice]           = slice_mem[slice].ar_valid;
-    assign ar[slice]                 = slice_mem[slice].ar;
-    assign ar_channel[slice]         = mem_channel(slice_mem[slice].ar.line, MEM_BITS);
-    assign aw_valid[slice]           = slice_mem[slice].aw_valid;
-    assign aw[slice]                 = slice_mem[slice].aw;
-    assign aw_channel[slice]         = mem_channel(slice_mem[slice].aw.line, MEM_BITS);
-    assign r_ready[slice]            = slice_mem[slice].r_ready;
-    assign b_ready[slice]            = slice_mem[slice].b_ready;
+    ar_lane_t ar_in;
+    ar_lane_t ar_head;
+    aw_lane_t aw_in;
+    aw_lane_t aw_head;
 
-    assign slice_mem[slice].ar_ready = ar_ready[slice];
-    assign slice_mem[slice].aw_ready = aw_ready[slice];
+    assign ar_in.channel = mem_channel(slice_mem[slice].ar.line, MEM_BITS);
+    assign ar_in.ar      = slice_mem[slice].ar;
+    assign aw_in.channel = mem_channel(slice_mem[slice].aw.line, MEM_BITS);
+    assign aw_in.aw      = slice_mem[slice].aw;
+
+    /* verilator lint_off PINCONNECTEMPTY */
+    // Only the handshakes of the lanes are used.
+    mnd_fifo #(
+        .WIDTH($bits(ar_lane_t)),
+        .DEPTH(AR_LANE_DEPTH)
+    ) u_ar_lane (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .push_valid(slice_mem[slice].ar_valid),
+        .push_ready(slice_mem[slice].ar_ready),
+        .push_data (ar_in),
+        .pop_valid (ar_valid[slice]),
+        .pop_ready (ar_ready[slice]),
+        .pop_data  (ar_head),
+        .count     (),
+        .empty     (),
+        .full      ()
+    );
+
+    mnd_fifo #(
+        .WIDTH($bits(aw_lane_t)),
+        .DEPTH(AW_LANE_DEPTH)
+    ) u_aw_lane (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .push_valid(slice_mem[slice].aw_valid),
+        .push_ready(slice_mem[slice].aw_ready),
+        .push_data (aw_in),
+        .pop_valid (aw_valid[slice]),
+        .pop_ready (aw_ready[slice]),
+        .pop_data  (aw_head),
+        .count     (),
+        .empty     (),
+        .full      ()
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+
+    assign ar[slice]         = ar_head.ar;
+    assign ar_channel[slice] = ar_head.channel;
+    assign aw[slice]         = aw_head.aw;
+    assign aw_channel[slice] = aw_head.channel;
+    assign r_ready[slice]    = slice_mem[slice].r_ready;
+    assign b_ready[slice]    = slice_mem[slice].b_ready;
   end
 
   // ==========================================================================
-  // Memory port side, flattened
+  // Memory port side lanes
   // ==========================================================================
+  // Read data and write responses enter a lane register per memory port, so
+  // the ready toward the port is a register and the slice-side arbiters
+  // start from flops.
   logic       [NUM_MEM_PORTS-1:0]              r_valid;
   mnd_mem_r_t                                  r            [NUM_MEM_PORTS];
   logic       [NUM_MEM_PORTS-1:0][SLICE_W-1:0] r_slice;
@@ -59,15 +135,49 @@ module mnd_mem_xbar
   logic       [NUM_MEM_PORTS-1:0]              port_b_ready;
 
   for (genvar port = 0; port < NUM_MEM_PORTS; port++) begin : g_port_side
-    assign r_valid[port]          = port_mem[port].r_valid;
-    assign r[port]                = port_mem[port].r;
-    assign r_slice[port]          = port_mem[port].r_slice;
-    assign b_valid[port]          = port_mem[port].b_valid;
-    assign b[port]                = port_mem[port].b;
-    assign b_slice[port]          = port_mem[port].b_slice;
+    r_lane_t r_head;
+    b_lane_t b_head;
 
-    assign port_mem[port].r_ready = port_r_ready[port];
-    assign port_mem[port].b_ready = port_b_ready[port];
+    /* verilator lint_off PINCONNECTEMPTY */
+    mnd_fifo #(
+        .WIDTH($bits(r_lane_t)),
+        .DEPTH(R_LANE_DEPTH)
+    ) u_r_lane (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .push_valid(port_mem[port].r_valid),
+        .push_ready(port_mem[port].r_ready),
+        .push_data ({port_mem[port].r_slice, port_mem[port].r}),
+        .pop_valid (r_valid[port]),
+        .pop_ready (port_r_ready[port]),
+        .pop_data  (r_head),
+        .count     (),
+        .empty     (),
+        .full      ()
+    );
+
+    mnd_fifo #(
+        .WIDTH($bits(b_lane_t)),
+        .DEPTH(B_LANE_DEPTH)
+    ) u_b_lane (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .push_valid(port_mem[port].b_valid),
+        .push_ready(port_mem[port].b_ready),
+        .push_data ({port_mem[port].b_slice, port_mem[port].b}),
+        .pop_valid (b_valid[port]),
+        .pop_ready (port_b_ready[port]),
+        .pop_data  (b_head),
+        .count     (),
+        .empty     (),
+        .full      ()
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+
+    assign r[port]       = r_head.r;
+    assign r_slice[port] = r_head.slice;
+    assign b[port]       = b_head.b;
+    assign b_slice[port] = b_head.slice;
   end
 
   // ==========================================================================

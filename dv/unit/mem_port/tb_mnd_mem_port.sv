@@ -120,12 +120,14 @@ module tb_mnd_mem_port;
   // ==========================================================================
   // Latency through the crossbar and port
   // ==========================================================================
-  // A read address leaves on the AXI side the cycle after the slice hands it
-  // over, and read data reaches the slice the cycle after its AXI handshake
-  // while nothing is queued ahead of it.
+  // A read address leaves on the AXI side two cycles after the slice hands it
+  // to its lane, or later when another slice's address to the same port is
+  // ahead of it, and read data reaches the slice the cycle after its AXI
+  // handshake while nothing is queued ahead of it.
   longint unsigned cycle;
   longint unsigned slice_ar_cycle [NUM_SLICES][1<<MSHR_W];
   int unsigned     latency_checks;
+  int unsigned     latency_exact;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -153,8 +155,11 @@ module tb_mnd_mem_port;
         if (g_port[port].u_memory.arvalid && first_q) begin
           int slice;
           slice = int'(g_port[port].u_memory.arid[M_ID_W-1-:SLICE_W]);
-          if (cycle != slice_ar_cycle[slice][g_port[port].u_memory.arid[MSHR_W-1:0]] + 1) begin
-            check_fail($sformatf("port %0d: ARVALID not one cycle after the slice request", port));
+          if (cycle < slice_ar_cycle[slice][g_port[port].u_memory.arid[MSHR_W-1:0]] + 2) begin
+            check_fail($sformatf("port %0d: ARVALID before its lane and port registers", port));
+          end
+          if (cycle == slice_ar_cycle[slice][g_port[port].u_memory.arid[MSHR_W-1:0]] + 2) begin
+            latency_exact++;
           end
           latency_checks++;
         end
@@ -186,7 +191,9 @@ module tb_mnd_mem_port;
   // ==========================================================================
   // RREADY and BREADY drop only while another memory port delivers to the
   // same slice, so while every slice takes its beats neither stays low for
-  // more than NUM_MEM_PORTS - 1 cycles in a row.
+  // more than NUM_MEM_PORTS cycles in a row: NUM_MEM_PORTS - 1 turns of the
+  // other ports, and one cycle in which the crossbar's lane shows its freed
+  // place in its registered ready.
   int unsigned                  ready_drops;
   logic        [NUM_SLICES-1:0] slice_r_ready;
   logic        [NUM_SLICES-1:0] slice_b_ready;
@@ -212,10 +219,10 @@ module tb_mnd_mem_port;
           rready_low_q <= g_port[port].u_memory.rready ? 0 : rready_low_q + 1;
           bready_low_q <= g_port[port].u_memory.bready ? 0 : bready_low_q + 1;
           if (!g_port[port].u_memory.rready) ready_drops++;
-          if (!g_port[port].u_memory.rready && rready_low_q >= NUM_MEM_PORTS - 1) begin
+          if (!g_port[port].u_memory.rready && rready_low_q >= NUM_MEM_PORTS) begin
             check_fail($sformatf("port %0d: RREADY low for %0d cycles", port, rready_low_q + 1));
           end
-          if (!g_port[port].u_memory.bready && bready_low_q >= NUM_MEM_PORTS - 1) begin
+          if (!g_port[port].u_memory.bready && bready_low_q >= NUM_MEM_PORTS) begin
             check_fail($sformatf("port %0d: BREADY low for %0d cycles", port, bready_low_q + 1));
           end
         end
@@ -261,6 +268,7 @@ module tb_mnd_mem_port;
     memory_min_latency = 4;
     memory_max_latency = 4;
     latency_checks = 0;
+    latency_exact = 0;
     ready_drops = 0;
     wait_cycles(4);
     rst_n <= 1'b1;
@@ -303,8 +311,8 @@ module tb_mnd_mem_port;
     foreach (reads_done[slice]) total_reads += reads_done[slice];
     foreach (writes_done[slice]) total_writes += writes_done[slice];
     foreach (memory_interleave[port]) total_interleaves += memory_interleave[port];
-    $display("reads %0d, writes %0d, interleaved read beats %0d, latency checks %0d", total_reads,
-             total_writes, total_interleaves, latency_checks);
+    $display("reads %0d, writes %0d, interleaved read beats %0d, latency checks %0d (%0d at two cycles)",
+             total_reads, total_writes, total_interleaves, latency_checks, latency_exact);
     $display("cycles with RREADY low while the slices take data %0d", ready_drops);
     if (total_reads < 5000 || total_writes < 5000) begin
       check_fail("too little traffic completed");
@@ -315,8 +323,8 @@ module tb_mnd_mem_port;
     if (ready_drops == 0) begin
       check_fail("two memory ports never returned to one slice in the same cycle");
     end
-    if (latency_checks == 0) begin
-      check_fail("read address latency never checked");
+    if (latency_checks == 0 || latency_exact == 0) begin
+      check_fail("read address latency never checked at its least");
     end
     if (errors != 0) begin
       $fatal(1, "memory port test failed with %0d errors", errors);
