@@ -114,28 +114,57 @@ module mnd_router_input
   assign target = pinned ? pinned_pick : hashed_target;
 
   // ==========================================================================
-  // Stage register
+  // Stage and skid registers
   // ==========================================================================
-  logic capture;
+  // The ready toward the port adapter is the empty flag of the skid
+  // register, so it never waits for the crossbar's grant. A request taken
+  // while the stage is busy and not granted waits in the skid and moves up
+  // when the stage frees. A request into a free stage goes straight in, so
+  // the skid adds no cycle.
+  logic                        skid_valid_q;
+  mnd_req_t                    skid_req_q;
+  mnd_wdata_t                  skid_wdata_q;
+  logic       [NUM_SLICES-1:0] skid_target_q;
+  logic                        accept;
+  logic                        stage_free;
 
-  assign port_req.ready = ~stage_valid | stage_take;
-  assign capture        = port_req.valid & port_req.ready;
+  assign port_req.ready = ~skid_valid_q;
+  assign accept         = port_req.valid & ~skid_valid_q;
+  assign stage_free     = ~stage_valid | stage_take;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      stage_valid <= 1'b0;
-    end else if (capture) begin
-      stage_valid <= 1'b1;
-    end else if (stage_take) begin
-      stage_valid <= 1'b0;
+      stage_valid  <= 1'b0;
+      skid_valid_q <= 1'b0;
+    end else begin
+      if (stage_free) begin
+        stage_valid <= skid_valid_q | accept;
+      end
+      if (skid_valid_q) begin
+        skid_valid_q <= ~stage_free;
+      end else begin
+        skid_valid_q <= accept & ~stage_free;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (capture) begin
+    if (stage_free && skid_valid_q) begin
+      stage_req    <= skid_req_q;
+      stage_wdata  <= skid_wdata_q;
+      stage_target <= skid_target_q;
+    end else if (stage_free && accept) begin
       stage_req    <= port_req.req;
       stage_wdata  <= port_req.wdata;
       stage_target <= target;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!skid_valid_q) begin
+      skid_req_q    <= port_req.req;
+      skid_wdata_q  <= port_req.wdata;
+      skid_target_q <= target;
     end
   end
 

@@ -282,6 +282,8 @@ module tb_slice_router #(
 
   bit          stage_valid       [NUM_INPUTS];
   request_t    stage             [NUM_INPUTS];
+  bit          skid_valid        [NUM_INPUTS];
+  request_t    skid              [NUM_INPUTS];
   int unsigned stage_slice       [NUM_INPUTS];
   longint      stage_cycle       [NUM_INPUTS];
   int unsigned stage_waited      [NUM_INPUTS];
@@ -295,6 +297,7 @@ module tb_slice_router #(
     history_base = cycle;
     for (int i = 0; i < NUM_INPUTS; i++) begin
       stage_valid[i]  = 1'b0;
+      skid_valid[i]   = 1'b0;
       stage_waited[i] = 0;
     end
     for (int s = 0; s < NUM_SLICES; s++) begin
@@ -360,24 +363,42 @@ module tb_slice_router #(
       model_grants++;
     end
 
-    // Input ready: a free stage, or one emptied in this cycle
+    // Input ready: an empty skid register, whatever the stage and the grants
+    // do in this cycle. A request moves into a free stage from the skid
+    // first, else from the input; one taken while the stage stays busy waits
+    // in the skid.
     for (int i = 0; i < NUM_INPUTS; i++) begin
-      if (now.ready[i] !== (!stage_valid[i] || granted[i])) begin
+      bit stage_free;
+      bit accept;
+      if (now.ready[i] !== !skid_valid[i]) begin
         fail($sformatf(
-             "input %0d ready %0b in cycle %0d, stage %s",
+             "input %0d ready %0b in cycle %0d, skid %s",
              i,
              now.ready[i],
              g,
-             stage_valid[i] ? (granted[i] ? "leaving" : "held") : "free"
+             skid_valid[i] ? "held" : "empty"
              ));
       end
-      if (granted[i]) stage_valid[i] = 1'b0;
-      if (now.valid[i] && now.ready[i]) begin
-        stage_valid[i]  = 1'b1;
-        stage[i]        = now.offer[i];
-        stage_slice[i]  = model_slice(now.offer[i].req.line);
-        stage_cycle[i]  = g + 1;
-        stage_waited[i] = 0;
+      stage_free = !stage_valid[i] || granted[i];
+      accept     = now.valid[i] && now.ready[i];
+      if (stage_free) begin
+        stage_valid[i] = 1'b0;
+        if (skid_valid[i]) begin
+          stage_valid[i] = 1'b1;
+          stage[i]       = skid[i];
+          skid_valid[i]  = 1'b0;
+        end else if (accept) begin
+          stage_valid[i] = 1'b1;
+          stage[i]       = now.offer[i];
+        end
+        if (stage_valid[i]) begin
+          stage_slice[i]  = model_slice(stage[i].req.line);
+          stage_cycle[i]  = g + 1;
+          stage_waited[i] = 0;
+        end
+      end else if (accept) begin
+        skid_valid[i] = 1'b1;
+        skid[i]       = now.offer[i];
       end
     end
 
@@ -607,15 +628,17 @@ module tb_slice_router #(
         wvalid_prev[p] = 1'b0;
         wtaken_prev[p] = 1'b0;
       end else begin
-        // A beat shows at the port one cycle after its slice handshake
+        // A beat shows at the port one cycle after it wins the arbiter. It
+        // may have waited in its lane's skid register since its slice
+        // handshake, but it never shows before it.
         if (p_rvalid[p] && (!rvalid_prev[p] || rtaken_prev[p])) begin
           int unsigned lane;
           lane = p_rbeat[p].data[31:0];
           if (lane < LANES) begin
             if (rbeat_taken[lane].size() == 0) begin
               fail($sformatf("port %0d beat of lane %0d never taken at the slice", p, lane));
-            end else if (rbeat_taken[lane].pop_front() != cycle - 1) begin
-              fail($sformatf("port %0d beat of lane %0d late", p, lane));
+            end else if (rbeat_taken[lane].pop_front() > cycle - 1) begin
+              fail($sformatf("port %0d beat of lane %0d before its handshake", p, lane));
             end
           end
         end
@@ -625,8 +648,8 @@ module tb_slice_router #(
           if (lane < LANES) begin
             if (wack_taken[lane].size() == 0) begin
               fail($sformatf("port %0d ack of lane %0d never taken at the slice", p, lane));
-            end else if (wack_taken[lane].pop_front() != cycle - 1) begin
-              fail($sformatf("port %0d ack of lane %0d late", p, lane));
+            end else if (wack_taken[lane].pop_front() > cycle - 1) begin
+              fail($sformatf("port %0d ack of lane %0d before its handshake", p, lane));
             end
           end
         end
