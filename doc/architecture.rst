@@ -208,6 +208,101 @@ names show the direction.
      - Line-level AR, R, AW (with line data and byte enables) and B, with the
        slice index
 
+2.1 Unit boundaries
+-------------------
+
+At full size the slices, port adapters, router, memory crossbar and memory
+ports are placed millimetres apart around the SRAM macros, so every signal
+between two top-level units leaves a register of the sender. Every ready and
+credit is itself a register of the receiver, so no ready depends on another
+unit's valid or data in the same cycle. Where a ready is registered, the
+receiver holds a skid register or a lane queue that takes the one transfer
+made while its ready falls. A skid register is bypassed when empty, so it adds
+no cycle. A lane queue is the receiver's input register and adds one.
+
+The boundary of every top-level interface is listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 26 40 14
+
+   * - Interface
+     - Between
+     - Registered boundary
+     - Added cycles
+   * - mnd_req_if
+     - port adapter to router input stage
+     - Request from the adapter's line-queue register. Ready is the empty
+       flag of the input stage's skid register; a request into a free stage
+       goes straight to the stage register
+     - 0
+   * - mnd_slice_req_if
+     - router crossbar to slice
+     - Request from the crossbar's slice register. Flow control by credits,
+       returned from the scheduler's credit register
+     - 0
+   * - mnd_rdata_if, mnd_wack_if
+     - slice response to router response crossbar
+     - Beat from the slice's response queue or its bypass of the data
+       array's output register. Ready is the empty flag of the lane's skid
+       register in the router; a beat that wins goes straight to the
+       router's output register
+     - 0
+   * - mnd_rdata_if, mnd_wack_if
+     - router response crossbar to port adapter
+     - Beat from the router's output register. The adapter's ready is a
+       constant, because every read holds a reorder-buffer slot and every
+       write its acknowledgement count
+     - 0
+   * - mnd_mem_if AR, AW
+     - slice to memory crossbar
+     - Address from the write-back unit's registers into a lane queue per
+       slice (two addresses, one write line), with the channel decoded on
+       entry. Ready is the lane's full flag
+     - 1
+   * - mnd_mem_if R, B
+     - memory port to memory crossbar
+     - Beat or response from the port's input register into a lane queue of
+       two per memory port. Ready is the lane's full flag
+     - 1 on R, 1 on B
+   * - mnd_mem_if R, B
+     - memory crossbar to slice
+     - Lane head through the per-slice arbiter into the write-back unit's
+       input register. The slice's ready is a constant, because every fill
+       has a line buffer
+     - 0
+   * - mnd_mem_if AR
+     - memory crossbar to memory port
+     - Address from the crossbar's register straight to the pins. Ready is
+       the empty flag of the port's skid register
+     - 0
+   * - mnd_mem_if AW
+     - memory crossbar to memory port
+     - Line from the crossbar's register into the port's queue of two lines.
+       Ready is the queue's full flag
+     - 0
+   * - mnd_maint_if
+     - maintenance engine to slice walker
+     - Command and valid from the engine's registers, ready from the
+       walker's state register, done from its done register
+     - 0
+   * - mnd_evt_if
+     - slice to register file
+     - Events from the S5 and error-merge registers into the register
+       file's input registers
+     - 0
+   * - mnd_cfg_if
+     - register file to every unit
+     - Settings and pulses from the register file's registers
+     - 0
+
+The unloaded read hit keeps its 12 cycles (section 3). The unloaded miss gains
+the two lane cycles, the slice's address lane and the crossbar's read-data
+lane. The router's input stage still decodes the region of a request in the
+cycle in which the request leaves the port adapter, and the slice's empty-queue
+bypass takes the crossbar's request into S1 in the cycle after its register,
+so these two boundaries carry logic on the receiving side of the register.
+
 3 Hit path
 ==========
 
@@ -246,8 +341,9 @@ hit, and the router's port-side rdata follows the slice-side handshake by one
 cycle. The port adapter drives RVALID combinationally from the router's
 register when the ID has nothing older in the reorder buffer.
 
-On a miss, the memory port raises ARVALID at most 3 cycles after S5, and a
-fill beat reaches RVALID at most 5 cycles after the memory's RVALID.
+On a miss, the memory port raises ARVALID at most 4 cycles after S5, and a
+fill beat reaches RVALID at most 6 cycles after the memory's RVALID, each with
+one cycle in a lane queue of the memory crossbar (section 2.1).
 
 4 Front end
 ===========
@@ -297,9 +393,11 @@ class, one per input-queue entry, and the slice returns one with a credit
 pulse when an entry frees. Requests of one port and class keep their order to
 each slice.
 
-The response crossbar has one read arbiter and one acknowledgement arbiter per
-port, each round robin over the slices, and each takes one beat or one
-acknowledgement per cycle. Beats are arbitrated one at a time. Holding a
+Each input stage has a skid register behind it, whose empty flag is the ready
+toward the port adapter (section 2.1). The response crossbar has one read
+arbiter and one acknowledgement arbiter per port, each round robin over the
+slices, and each takes one beat or one acknowledgement per cycle. Each slice
+lane has a skid register that keeps a beat passed over by the arbiter. Beats are arbitrated one at a time. Holding a
 grant until the second beat of a line deadlocked two ports whose slices shared
 one fill path, and the reorder buffer accepts beats in any order, so nothing
 needs them back to back.
