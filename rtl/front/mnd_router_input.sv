@@ -12,7 +12,7 @@ module mnd_router_input
           mnd_cfg_if.unit cfg,
           mnd_req_if.dst  port_req,
 
-    // Registered request and its slice, one-hot
+    // Registered request, and its slice one-hot from the registered compares
     output logic                        stage_valid,
     output mnd_req_t                    stage_req,
     output mnd_wdata_t                  stage_wdata,
@@ -24,7 +24,11 @@ module mnd_router_input
   // Region decode
   // ==========================================================================
   // The lowest enabled region holding the page decides. Only a pinned region
-  // overrides the hash.
+  // overrides the hash. The page compares and the hash are registered with
+  // the request, and the pick among the regions runs from the stage register
+  // in the crossbar's cycle, so the path from the port adapter's register
+  // holds only the compares. The table does not change while requests are in
+  // the router, because a remap closes the ports and drains them first.
   localparam int unsigned SLICE_BITS = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 0;
   localparam int unsigned PAGE_W = ADDR_W - 12;
   localparam int unsigned TARGET_W = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 1;
@@ -39,7 +43,6 @@ module mnd_router_input
   logic                                pinned;
   logic [    SLICE_W-1:0]              hashed_slice;
   logic [ NUM_SLICES-1:0]              hashed_target;
-  logic [ NUM_SLICES-1:0]              target;
 
   // Unsigned a >= b as a tree: each bit gives greater and equal, and pairs of
   // spans are joined in log2(PAGE_W) steps. Written as the operator, the
@@ -57,6 +60,9 @@ module mnd_router_input
     end
     return greater[0] | equal[0];
   endfunction
+
+  logic [NUM_REGIONS-1:0] stage_region_hit_q;
+  logic [ NUM_SLICES-1:0] stage_hashed_q;
 
   assign page = port_req.req.line[LINE_ADDR_W-1-:PAGE_W];
 
@@ -96,7 +102,7 @@ module mnd_router_input
   mnd_prio_enc #(
       .N(NUM_REGIONS)
   ) u_region_pick (
-      .bits  (region_hit),
+      .bits  (stage_region_hit_q),
       .onehot(region_first),
       .index (),
       .valid ()
@@ -110,8 +116,8 @@ module mnd_router_input
     end
   end
 
-  assign pinned = |(region_first & region_pinned);
-  assign target = pinned ? pinned_pick : hashed_target;
+  assign pinned       = |(region_first & region_pinned);
+  assign stage_target = pinned ? pinned_pick : stage_hashed_q;
 
   // ==========================================================================
   // Stage and skid registers
@@ -121,10 +127,11 @@ module mnd_router_input
   // while the stage is busy and not granted waits in the skid and moves up
   // when the stage frees. A request into a free stage goes straight in, so
   // the skid adds no cycle.
-  logic                        skid_valid_q;
-  mnd_req_t                    skid_req_q;
-  mnd_wdata_t                  skid_wdata_q;
-  logic       [NUM_SLICES-1:0] skid_target_q;
+  logic                         skid_valid_q;
+  mnd_req_t                     skid_req_q;
+  mnd_wdata_t                   skid_wdata_q;
+  logic       [NUM_REGIONS-1:0] skid_region_hit_q;
+  logic       [ NUM_SLICES-1:0] skid_hashed_q;
   logic                        accept;
   logic                        stage_free;
 
@@ -150,21 +157,24 @@ module mnd_router_input
 
   always_ff @(posedge clk) begin
     if (stage_free && skid_valid_q) begin
-      stage_req    <= skid_req_q;
-      stage_wdata  <= skid_wdata_q;
-      stage_target <= skid_target_q;
+      stage_req          <= skid_req_q;
+      stage_wdata        <= skid_wdata_q;
+      stage_region_hit_q <= skid_region_hit_q;
+      stage_hashed_q     <= skid_hashed_q;
     end else if (stage_free && accept) begin
-      stage_req    <= port_req.req;
-      stage_wdata  <= port_req.wdata;
-      stage_target <= target;
+      stage_req          <= port_req.req;
+      stage_wdata        <= port_req.wdata;
+      stage_region_hit_q <= region_hit;
+      stage_hashed_q     <= hashed_target;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!skid_valid_q) begin
-      skid_req_q    <= port_req.req;
-      skid_wdata_q  <= port_req.wdata;
-      skid_target_q <= target;
+      skid_req_q        <= port_req.req;
+      skid_wdata_q      <= port_req.wdata;
+      skid_region_hit_q <= region_hit;
+      skid_hashed_q     <= hashed_target;
     end
   end
 
