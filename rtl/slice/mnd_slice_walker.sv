@@ -57,12 +57,38 @@ module mnd_slice_walker
   logic [    COUNT_W-1:0] setup_count;
   logic [   SET_BITS-1:0] setup_first;
 
-  assign span = cmd_q.limit - cmd_q.base;
+  // limit - base with a prefix carry tree of log2 steps, whose carry out
+  // also gives limit >= base. Written as the operators, the subtract and
+  // the compare were built as chains as long as the line address.
+  function automatic logic [LINE_ADDR_W:0] difference(input logic [LINE_ADDR_W-1:0] a,
+                                                       input logic [LINE_ADDR_W-1:0] b);
+    logic [LINE_ADDR_W-1:0] passes;
+    logic [LINE_ADDR_W-1:0] makes;
+    logic [LINE_ADDR_W-1:0] group_passes;
+    logic [LINE_ADDR_W-1:0] carry;
+    passes       = a ^ ~b;
+    makes        = a & ~b;
+    // The carry into bit 0 is the one of the two's complement
+    makes[0]     = makes[0] | passes[0];
+    group_passes = passes;
+    for (int distance = 1; distance < LINE_ADDR_W; distance = distance * 2) begin
+      for (int high = LINE_ADDR_W - 1; high >= distance; high--) begin
+        makes[high]        = makes[high] | (group_passes[high] & makes[high-distance]);
+        group_passes[high] = group_passes[high] & group_passes[high-distance];
+      end
+    end
+    carry = {makes[LINE_ADDR_W-2:0], 1'b1};
+    return {makes[LINE_ADDR_W-1], passes ^ carry};
+  endfunction
+
+  logic not_empty;
+
+  assign {not_empty, span} = difference(cmd_q.limit, cmd_q.base);
 
   always_ff @(posedge clk) begin
     if (state_q == WALK_SETUP) begin
       span_q        <= span;
-      range_empty_q <= cmd_q.limit < cmd_q.base;
+      range_empty_q <= ~not_empty;
     end
   end
 
