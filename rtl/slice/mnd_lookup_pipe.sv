@@ -60,17 +60,11 @@ module mnd_lookup_pipe
   logic       [      SET_W-1:0] s1_set;
 
   // The scheduler selects the set apart from the record, so the tag-row
-  // address takes one mux after its bypass choice. The set's last gate is
-  // copied for every macro row of the tag store, so its input is kept and
-  // the copies stop there.
-  (* keep *)
-  logic       [      SET_W-1:0] s1_issue_set;
-
+  // address takes one mux after its bypass choice.
   assign s1_valid = sched.issue_valid;
   assign s1_request = (sched.issue_op == OP_READ) | (sched.issue_op == OP_WRITE);
   assign s1_line = s1_request ? sched.issue_req.line : sched.issue_inject.line;
-  assign s1_issue_set = sched.issue_set;
-  assign s1_set = line_set(LINE_ADDR_W'(s1_issue_set), SET_BITS);
+  assign s1_set = line_set(LINE_ADDR_W'(sched.issue_set), SET_BITS);
 
   // ==========================================================================
   // Tag store

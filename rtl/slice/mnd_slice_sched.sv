@@ -196,7 +196,6 @@ module mnd_slice_sched
   logic                         arrival_valid;
   mnd_req_t                     arrival_req;
   logic     [  NUM_CLASSES-1:0] arrival_class_onehot;
-  level_e                       arrival_level;
   logic     [ CLASS_SLOT_W-1:0] class_free_index     [NUM_CLASSES];
   logic     [  NUM_CLASSES-1:0] class_free_any;
   logic     [INJECT_SLOT_W-1:0] inject_free_index;
@@ -204,7 +203,6 @@ module mnd_slice_sched
   logic     [       SLOT_W-1:0] arrival_slot;
   logic                         arrival_slot_found;
   logic                         arrival_space;
-  logic                         arrival_ok;
 
   assign arrival_valid = slice_req.valid;
   assign arrival_req   = slice_req.req;
@@ -218,8 +216,6 @@ module mnd_slice_sched
     endcase
   end
 
-  assign arrival_level = arrival_class_onehot[0] ? LEVEL_CRIT :
-      arrival_class_onehot[1] ? LEVEL_RT : LEVEL_BULK;
 
   /* verilator lint_off PINCONNECTEMPTY */
   // Only the index of the free slot is needed.
@@ -257,10 +253,6 @@ module mnd_slice_sched
 
   assign arrival_space = arrival_req.write ? wr_space[arrival_req.port] :
       rd_space[arrival_req.port];
-
-  // Empty-queue bypass candidate
-  assign arrival_ok = arrival_valid & pipe.init_done & arrival_space &
-      |(arrival_class_onehot & hold_ok & ~class_queued);
 
   // ==========================================================================
   // Injected operations
@@ -366,13 +358,36 @@ module mnd_slice_sched
       rd_space[pick_port_q]);
   assign pick_ok = pick_valid_q & pipe.init_done & pick_space &
       (~pick_queued_q | pick_injected_q | |(pick_class_q & hold_ok));
-  assign bypass = arrival_ok & (~pick_ok | (arrival_level < pick_level_q));
+  // Empty-queue bypass. Whether an arrival of each class would overtake the
+  // registered pick is found from the slice's own registers, so the request
+  // from the router only selects its class and its response space.
+  localparam level_e CLASS_LEVEL[NUM_CLASSES] = '{LEVEL_CRIT, LEVEL_RT, LEVEL_BULK};
+
+  logic [NUM_CLASSES-1:0] class_bypass_ok;
+
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class_bypass
+    assign class_bypass_ok[c] = hold_ok[c] & ~class_queued[c] &
+        (~pick_ok | (CLASS_LEVEL[c] < pick_level_q));
+  end
+
+  assign bypass = arrival_valid & pipe.init_done & arrival_space &
+      |(arrival_class_onehot & class_bypass_ok);
   assign issue_pick = pick_ok & ~bypass;
   assign issue_valid = bypass | issue_pick;
 
   for (genvar i = 0; i < SLOTS; i++) begin : g_issue_onehot
     assign issue_onehot[i] = issue_pick & pick_onehot_q[i];
   end
+
+  // The set's last gate is copied for every macro row of the tag store, so
+  // the inputs of that gate are kept and the copies stop there.
+  (* keep *)
+  logic             issue_bypass;
+  (* keep *)
+  logic [SET_W-1:0] issue_arrival_set;
+
+  assign issue_bypass      = bypass;
+  assign issue_arrival_set = arrival_req.line[SET_W-1:0];
 
   // Picked record, read by the registered one-hot
   always_comb begin
@@ -390,7 +405,7 @@ module mnd_slice_sched
   assign pipe.issue_valid      = issue_valid;
   assign pipe.issue_slot       = bypass ? arrival_slot : pick_slot_q;
   assign pipe.issue_op         = bypass ? (arrival_req.write ? OP_WRITE : OP_READ) : pick_op_q;
-  assign pipe.issue_set        = bypass ? arrival_req.line[SET_W-1:0] : pick_set_q;
+  assign pipe.issue_set        = issue_bypass ? issue_arrival_set : pick_set_q;
   assign pipe.issue_req        = bypass ? arrival_req : pick_req;
   assign pipe.issue_inject     = bypass ? '0 : pick_inject;
 
@@ -520,18 +535,31 @@ module mnd_slice_sched
     end
   end
 
+  // Both cases are read out, and the late issue choice selects between them
+  logic    [PICK_CASES-1:0]             case_write;
+  logic    [PICK_CASES-1:0][PORT_W-1:0] case_port;
+  logic    [PICK_CASES-1:0][ SET_W-1:0] case_set;
+  mnd_op_e                              case_op    [PICK_CASES];
+
   always_comb begin
-    next_write = 1'b0;
-    next_port  = '0;
-    next_set   = '0;
-    next_op    = mnd_op_e'('0);
-    for (int i = 0; i < SLOTS; i++) begin
-      next_write = next_write | (next_onehot[i] & slot_write[i]);
-      next_port  = next_port | ({PORT_W{next_onehot[i]}} & slot_port[i]);
-      next_set   = next_set | ({SET_W{next_onehot[i]}} & slot_set[i]);
-      next_op    = mnd_op_e'(next_op | ({$bits(mnd_op_e) {next_onehot[i]}} & slot_op[i]));
+    for (int k = 0; k < PICK_CASES; k++) begin
+      case_write[k] = 1'b0;
+      case_port[k]  = '0;
+      case_set[k]   = '0;
+      case_op[k]    = mnd_op_e'('0);
+      for (int i = 0; i < SLOTS; i++) begin
+        case_write[k] = case_write[k] | (case_onehot[k][i] & slot_write[i]);
+        case_port[k]  = case_port[k] | ({PORT_W{case_onehot[k][i]}} & slot_port[i]);
+        case_set[k]   = case_set[k] | ({SET_W{case_onehot[k][i]}} & slot_set[i]);
+        case_op[k] = mnd_op_e'(case_op[k] | ({$bits(mnd_op_e) {case_onehot[k][i]}} & slot_op[i]));
+      end
     end
   end
+
+  assign next_write = issue_pick ? case_write[PICK_LEAVES] : case_write[PICK_STAYS];
+  assign next_port  = issue_pick ? case_port[PICK_LEAVES] : case_port[PICK_STAYS];
+  assign next_set   = issue_pick ? case_set[PICK_LEAVES] : case_set[PICK_STAYS];
+  assign next_op    = issue_pick ? case_op[PICK_LEAVES] : case_op[PICK_STAYS];
 
   assign next_injected = |next_onehot[REQ_SLOTS+:INJECT_SLOTS];
 
