@@ -208,13 +208,12 @@ module mnd_pa_rob
   assign arrive_slot    = rsp_beat.tag;
   assign arrive_segment = segment_q[arrive_slot];
 
-  // The slot in service is also kept one-hot, so the pick masks it without
-  // a compare.
+  // The slot in service is also kept one-hot, and all zero while no segment
+  // is in service, so the pick masks it without a compare.
   logic [SLOTS-1:0] seg_onehot_q;
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_ready
-    assign ready_base[s] = busy_q[s] & head_q[s] & first_arrived[s] &
-        ~(seg_valid_q & seg_onehot_q[s]);
+    assign ready_base[s] = busy_q[s] & head_q[s] & first_arrived[s] & ~seg_onehot_q[s];
   end
 
   // Empty-ROB bypass: the beat arriving now is the first one its ID owes,
@@ -317,15 +316,27 @@ module mnd_pa_rob
       seg_onehot_q <= '0;
     end else if (load) begin
       seg_onehot_q <= select_onehot;
-    end else if (issue && !seg_valid_q) begin
-      seg_onehot_q <= SLOTS'(1) << view_slot;
+    end else if (finish) begin
+      seg_onehot_q <= '0;
+    end else if (bypass_start) begin
+      seg_onehot_q <= SLOTS'(1) << arrive_slot;
+    end
+  end
+
+  // Segment of the picked slot, by its one-hot grant
+  segment_t select_segment;
+
+  always_comb begin
+    select_segment = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      select_segment = select_segment | ({$bits(segment_t) {select_onehot[s]}} & segment_q[s]);
     end
   end
 
   always_ff @(posedge clk) begin
     if (load) begin
       seg_slot_q <= select_slot;
-      seg_q      <= segment_q[select_slot];
+      seg_q      <= select_segment;
     end else if (issue) begin
       seg_slot_q   <= view_slot;
       seg_q        <= view;
