@@ -339,7 +339,7 @@ module mnd_slice_sched
   logic                          pick_queued_q;
   logic                          pick_injected_q;
   logic        [NUM_CLASSES-1:0] pick_class_q;
-  mnd_op_e                       pick_op_q;
+  mnd_op_e                       pick_op;
   logic        [     PORT_W-1:0] pick_port_q;
   logic                          pick_write_q;
   logic        [      SET_W-1:0] pick_set_q;
@@ -404,7 +404,9 @@ module mnd_slice_sched
 
   assign pipe.issue_valid      = issue_valid;
   assign pipe.issue_slot       = bypass ? arrival_slot : pick_slot_q;
-  assign pipe.issue_op         = bypass ? (arrival_req.write ? OP_WRITE : OP_READ) : pick_op_q;
+  assign pick_op = pick_injected_q ? pick_inject.op : (pick_write_q ? OP_WRITE : OP_READ);
+
+  assign pipe.issue_op         = bypass ? (arrival_req.write ? OP_WRITE : OP_READ) : pick_op;
   assign pipe.issue_set        = issue_bypass ? issue_arrival_set : pick_set_q;
   assign pipe.issue_req        = bypass ? arrival_req : pick_req;
   assign pipe.issue_inject     = bypass ? '0 : pick_inject;
@@ -514,11 +516,9 @@ module mnd_slice_sched
   logic [SLOTS-1:0]              slot_write;
   logic [SLOTS-1:0][ PORT_W-1:0] slot_port;
   logic [SLOTS-1:0][  SET_W-1:0] slot_set;
-  mnd_op_e                       slot_op         [SLOTS];
   logic                          next_write;
   logic [ PORT_W-1:0]            next_port;
   logic [  SET_W-1:0]            next_set;
-  mnd_op_e                       next_op;
   logic                          next_injected;
 
   for (genvar i = 0; i < SLOTS; i++) begin : g_issue_fields
@@ -526,12 +526,10 @@ module mnd_slice_sched
       assign slot_write[i] = req_q[i].write;
       assign slot_port[i]  = req_q[i].port;
       assign slot_set[i]   = req_q[i].line[SET_W-1:0];
-      assign slot_op[i]    = req_q[i].write ? OP_WRITE : OP_READ;
     end else begin : g_injected
       assign slot_write[i] = 1'b0;
       assign slot_port[i]  = '0;
       assign slot_set[i]   = inject_q[i-REQ_SLOTS].set;
-      assign slot_op[i]    = inject_q[i-REQ_SLOTS].op;
     end
   end
 
@@ -539,19 +537,16 @@ module mnd_slice_sched
   logic    [PICK_CASES-1:0]             case_write;
   logic    [PICK_CASES-1:0][PORT_W-1:0] case_port;
   logic    [PICK_CASES-1:0][ SET_W-1:0] case_set;
-  mnd_op_e                              case_op    [PICK_CASES];
 
   always_comb begin
     for (int k = 0; k < PICK_CASES; k++) begin
       case_write[k] = 1'b0;
       case_port[k]  = '0;
       case_set[k]   = '0;
-      case_op[k]    = mnd_op_e'('0);
       for (int i = 0; i < SLOTS; i++) begin
         case_write[k] = case_write[k] | (case_onehot[k][i] & slot_write[i]);
         case_port[k]  = case_port[k] | ({PORT_W{case_onehot[k][i]}} & slot_port[i]);
         case_set[k]   = case_set[k] | ({SET_W{case_onehot[k][i]}} & slot_set[i]);
-        case_op[k] = mnd_op_e'(case_op[k] | ({$bits(mnd_op_e) {case_onehot[k][i]}} & slot_op[i]));
       end
     end
   end
@@ -559,7 +554,6 @@ module mnd_slice_sched
   assign next_write = issue_pick ? case_write[PICK_LEAVES] : case_write[PICK_STAYS];
   assign next_port  = issue_pick ? case_port[PICK_LEAVES] : case_port[PICK_STAYS];
   assign next_set   = issue_pick ? case_set[PICK_LEAVES] : case_set[PICK_STAYS];
-  assign next_op    = issue_pick ? case_op[PICK_LEAVES] : case_op[PICK_STAYS];
 
   assign next_injected = |next_onehot[REQ_SLOTS+:INJECT_SLOTS];
 
@@ -581,7 +575,6 @@ module mnd_slice_sched
     for (int c = 0; c < NUM_CLASSES; c++) begin
       pick_class_q[c] <= |(next_onehot & in_class[c]);
     end
-    pick_op_q <= next_op;
     pick_port_q <= next_port;
     pick_write_q <= next_write;
     pick_set_q <= next_set;
