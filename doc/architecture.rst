@@ -298,10 +298,12 @@ The boundary of every top-level interface is listed below.
 
 The unloaded read hit keeps its 12 cycles (section 3). The unloaded miss gains
 the two lane cycles, the slice's address lane and the crossbar's read-data
-lane. The router's input stage still decodes the region of a request in the
-cycle in which the request leaves the port adapter, and the slice's empty-queue
-bypass takes the crossbar's request into S1 in the cycle after its register,
-so these two boundaries carry logic on the receiving side of the register.
+lane. The router's input stage still compares the page of a request with the
+region table in the cycle in which the request leaves the port adapter, the
+slice's empty-queue bypass takes the crossbar's request into S1 in the cycle
+after its register, and the reorder buffer takes the router's beat into its
+slot flags in the same way, so these boundaries carry logic on the receiving
+side of the register.
 
 3 Hit path
 ==========
@@ -315,10 +317,10 @@ Cycle  Unit                 Work
 0      Port adapter         AR handshake, QoS lookup and stamp, AR captured
 1      Port adapter         Admission, split of the first line, reorder
                             slot reserved, line request registered
-2      Router input stage   req handshake, region decode and slice hash,
+2      Router input stage   req handshake, region compares and slice hash,
                             registered
-3      Router crossbar      Arbitration with credits, registered into the
-                            slice request
+3      Router crossbar      Region pick, arbitration with credits,
+                            registered into the slice request
 4      Scheduler, S1        Empty-queue bypass, set presented to the tag and
                             state arrays
 5      S2                   Row data, SECDED check and correction
@@ -379,11 +381,13 @@ previous generation has drained.
 ----------------
 
 The router has one input stage per port and class (12 at full size). The
-input stage registers the request together with its slice: 16 range compares
-on 28-bit page numbers with a lowest-index pick, or the XOR hash. Doing this
-in the port adapter's second cycle keeps the crossbar cycle short. The pinned
-slice of each region is decoded to one-hot from the table registers, so the
-request's path holds only the compares, the pick and a one-hot select.
+input stage registers the request together with the results of 16 range
+compares on 28-bit page numbers and the XOR hash. The lowest-index pick among
+the regions and the one-hot select of the pinned slice run from these
+registers at the start of the crossbar cycle. The pinned slice of each region
+is decoded to one-hot from the table registers. The table does not change
+while requests are in the router, because a remap closes the ports and drains
+them first.
 
 The request crossbar has one arbiter per slice. It picks among the inputs that
 target the slice and hold a credit for the slice and class, critical first,
