@@ -266,11 +266,10 @@ module mnd_pa_rob
   logic             load;
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_chain
-    assign free_onehot[s]    = finish & (view_slot == ROB_W'(s));
-    assign successor[s]      = ~head_q[s] & (prev_q[s] == seg_slot_q);
+    assign free_onehot[s] = finish & (view_slot == ROB_W'(s));
+    assign successor[s] = ~head_q[s] & (prev_q[s] == seg_slot_q);
     assign promote_onehot[s] = finish & busy_q[s] & ~head_q[s] & (prev_q[s] == view_slot);
-    assign chain[s]          = seg_valid_q & ~seg_moved_q & successor_q[s] & busy_q[s] &
-        first_arrived[s];
+    assign chain[s] = seg_valid_q & ~seg_moved_q & successor_q[s] & busy_q[s] & first_arrived[s];
   end
 
   always_ff @(posedge clk) begin

@@ -132,8 +132,8 @@ module mnd_router_input
   mnd_wdata_t                   skid_wdata_q;
   logic       [NUM_REGIONS-1:0] skid_region_hit_q;
   logic       [ NUM_SLICES-1:0] skid_hashed_q;
-  logic                        accept;
-  logic                        stage_free;
+  logic                         accept;
+  logic                         stage_free;
 
   assign port_req.ready = ~skid_valid_q;
   assign accept         = port_req.valid & ~skid_valid_q;

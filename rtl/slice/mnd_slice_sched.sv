@@ -402,19 +402,19 @@ module mnd_slice_sched
     end
   end
 
-  assign pipe.issue_valid      = issue_valid;
-  assign pipe.issue_slot       = bypass ? arrival_slot : pick_slot_q;
+  assign pipe.issue_valid = issue_valid;
+  assign pipe.issue_slot = bypass ? arrival_slot : pick_slot_q;
   assign pick_op = pick_injected_q ? pick_inject.op : (pick_write_q ? OP_WRITE : OP_READ);
 
-  assign pipe.issue_op         = bypass ? (arrival_req.write ? OP_WRITE : OP_READ) : pick_op;
-  assign pipe.issue_set        = issue_bypass ? issue_arrival_set : pick_set_q;
-  assign pipe.issue_req        = bypass ? arrival_req : pick_req;
-  assign pipe.issue_inject     = bypass ? '0 : pick_inject;
+  assign pipe.issue_op = bypass ? (arrival_req.write ? OP_WRITE : OP_READ) : pick_op;
+  assign pipe.issue_set = issue_bypass ? issue_arrival_set : pick_set_q;
+  assign pipe.issue_req = bypass ? arrival_req : pick_req;
+  assign pipe.issue_inject = bypass ? '0 : pick_inject;
 
   // Response space taken at issue
   assign rsp_credit.take_valid = bypass | (issue_pick & ~pick_injected_q);
-  assign rsp_credit.take_port  = bypass ? arrival_req.port : pick_port_q;
-  assign rsp_credit.take_read  = bypass ? ~arrival_req.write : ~pick_write_q;
+  assign rsp_credit.take_port = bypass ? arrival_req.port : pick_port_q;
+  assign rsp_credit.take_read = bypass ? ~arrival_req.write : ~pick_write_q;
 
   // ==========================================================================
   // Next pick
@@ -513,12 +513,12 @@ module mnd_slice_sched
   );
 
   // Issue fields of the picked slot
-  logic [SLOTS-1:0]              slot_write;
-  logic [SLOTS-1:0][ PORT_W-1:0] slot_port;
-  logic [SLOTS-1:0][  SET_W-1:0] slot_set;
+  logic [ SLOTS-1:0]             slot_write;
+  logic [ SLOTS-1:0][PORT_W-1:0] slot_port;
+  logic [ SLOTS-1:0][ SET_W-1:0] slot_set;
   logic                          next_write;
-  logic [ PORT_W-1:0]            next_port;
-  logic [  SET_W-1:0]            next_set;
+  logic [PORT_W-1:0]             next_port;
+  logic [ SET_W-1:0]             next_set;
   logic                          next_injected;
 
   for (genvar i = 0; i < SLOTS; i++) begin : g_issue_fields
@@ -534,9 +534,9 @@ module mnd_slice_sched
   end
 
   // Both cases are read out, and the late issue choice selects between them
-  logic    [PICK_CASES-1:0]             case_write;
-  logic    [PICK_CASES-1:0][PORT_W-1:0] case_port;
-  logic    [PICK_CASES-1:0][ SET_W-1:0] case_set;
+  logic [PICK_CASES-1:0]             case_write;
+  logic [PICK_CASES-1:0][PORT_W-1:0] case_port;
+  logic [PICK_CASES-1:0][ SET_W-1:0] case_set;
 
   always_comb begin
     for (int k = 0; k < PICK_CASES; k++) begin
@@ -552,8 +552,8 @@ module mnd_slice_sched
   end
 
   assign next_write = issue_pick ? case_write[PICK_LEAVES] : case_write[PICK_STAYS];
-  assign next_port  = issue_pick ? case_port[PICK_LEAVES] : case_port[PICK_STAYS];
-  assign next_set   = issue_pick ? case_set[PICK_LEAVES] : case_set[PICK_STAYS];
+  assign next_port = issue_pick ? case_port[PICK_LEAVES] : case_port[PICK_STAYS];
+  assign next_set = issue_pick ? case_set[PICK_LEAVES] : case_set[PICK_STAYS];
 
   assign next_injected = |next_onehot[REQ_SLOTS+:INJECT_SLOTS];
 
@@ -575,9 +575,9 @@ module mnd_slice_sched
     for (int c = 0; c < NUM_CLASSES; c++) begin
       pick_class_q[c] <= |(next_onehot & in_class[c]);
     end
-    pick_port_q <= next_port;
+    pick_port_q  <= next_port;
     pick_write_q <= next_write;
-    pick_set_q <= next_set;
+    pick_set_q   <= next_set;
   end
 
   // ==========================================================================

@@ -50,18 +50,18 @@ module mnd_slice_walker
   // the set of its base and wrapping at the top. The subtract and the order
   // compare run in the setup cycle from the command register, and the count
   // is formed from their registers in the start cycle.
-  logic [LINE_ADDR_W-1:0] span;
-  logic [LINE_ADDR_W-1:0] span_q;
-  logic                   range_empty_q;
-  logic                   range_whole;
-  logic [    COUNT_W-1:0] setup_count;
-  logic [   SET_BITS-1:0] setup_first;
+  logic           [LINE_ADDR_W-1:0] span;
+  logic           [LINE_ADDR_W-1:0] span_q;
+  logic                             range_empty_q;
+  logic                             range_whole;
+  logic           [    COUNT_W-1:0] setup_count;
+  logic           [   SET_BITS-1:0] setup_first;
 
   // limit - base with a prefix carry tree of log2 steps, whose carry out
   // also gives limit >= base. Written as the operators, the subtract and
   // the compare were built as chains as long as the line address.
   function automatic logic [LINE_ADDR_W:0] difference(input logic [LINE_ADDR_W-1:0] a,
-                                                       input logic [LINE_ADDR_W-1:0] b);
+                                                      input logic [LINE_ADDR_W-1:0] b);
     logic [LINE_ADDR_W-1:0] passes;
     logic [LINE_ADDR_W-1:0] makes;
     logic [LINE_ADDR_W-1:0] group_passes;
