@@ -196,7 +196,6 @@ module mnd_slice_sched
   logic                         arrival_valid;
   mnd_req_t                     arrival_req;
   logic     [  NUM_CLASSES-1:0] arrival_class_onehot;
-  level_e                       arrival_level;
   logic     [ CLASS_SLOT_W-1:0] class_free_index     [NUM_CLASSES];
   logic     [  NUM_CLASSES-1:0] class_free_any;
   logic     [INJECT_SLOT_W-1:0] inject_free_index;
@@ -204,7 +203,6 @@ module mnd_slice_sched
   logic     [       SLOT_W-1:0] arrival_slot;
   logic                         arrival_slot_found;
   logic                         arrival_space;
-  logic                         arrival_ok;
 
   assign arrival_valid = slice_req.valid;
   assign arrival_req   = slice_req.req;
@@ -218,8 +216,6 @@ module mnd_slice_sched
     endcase
   end
 
-  assign arrival_level = arrival_class_onehot[0] ? LEVEL_CRIT :
-      arrival_class_onehot[1] ? LEVEL_RT : LEVEL_BULK;
 
   /* verilator lint_off PINCONNECTEMPTY */
   // Only the index of the free slot is needed.
@@ -257,10 +253,6 @@ module mnd_slice_sched
 
   assign arrival_space = arrival_req.write ? wr_space[arrival_req.port] :
       rd_space[arrival_req.port];
-
-  // Empty-queue bypass candidate
-  assign arrival_ok = arrival_valid & pipe.init_done & arrival_space &
-      |(arrival_class_onehot & hold_ok & ~class_queued);
 
   // ==========================================================================
   // Injected operations
@@ -338,16 +330,21 @@ module mnd_slice_sched
   // ==========================================================================
   // The pool pick is chosen one cycle ahead and registered, so the set that
   // reaches the tag arrays in S1 comes from flops. An arrival into empty
-  // queues overtakes the registered pick when its level is higher.
+  // queues overtakes the registered pick when its level is higher. Only the
+  // fields that issue needs early are registered with the pick; the rest of
+  // the record is read from the slot in the issue cycle, on its way to S2.
   logic                          pick_valid_q;
   logic        [     SLOT_W-1:0] pick_slot_q;
   level_e                        pick_level_q;
   logic                          pick_queued_q;
   logic                          pick_injected_q;
   logic        [NUM_CLASSES-1:0] pick_class_q;
-  mnd_op_e                       pick_op_q;
-  mnd_req_t                      pick_req_q;
-  mnd_inject_t                   pick_inject_q;
+  mnd_op_e                       pick_op;
+  logic        [     PORT_W-1:0] pick_port_q;
+  logic                          pick_write_q;
+  logic        [      SET_W-1:0] pick_set_q;
+  mnd_req_t                      pick_req;
+  mnd_inject_t                   pick_inject;
 
   logic                          pick_space;
   logic                          pick_ok;
@@ -357,11 +354,24 @@ module mnd_slice_sched
   logic        [      SLOTS-1:0] issue_onehot;
   logic        [      SLOTS-1:0] pick_onehot_q;
 
-  assign pick_space = pick_injected_q | (pick_req_q.write ? wr_space[pick_req_q.port] :
-      rd_space[pick_req_q.port]);
+  assign pick_space = pick_injected_q | (pick_write_q ? wr_space[pick_port_q] :
+      rd_space[pick_port_q]);
   assign pick_ok = pick_valid_q & pipe.init_done & pick_space &
       (~pick_queued_q | pick_injected_q | |(pick_class_q & hold_ok));
-  assign bypass = arrival_ok & (~pick_ok | (arrival_level < pick_level_q));
+  // Empty-queue bypass. Whether an arrival of each class would overtake the
+  // registered pick is found from the slice's own registers, so the request
+  // from the router only selects its class and its response space.
+  localparam level_e CLASS_LEVEL[NUM_CLASSES] = '{LEVEL_CRIT, LEVEL_RT, LEVEL_BULK};
+
+  logic [NUM_CLASSES-1:0] class_bypass_ok;
+
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class_bypass
+    assign class_bypass_ok[c] = hold_ok[c] & ~class_queued[c] &
+        (~pick_ok | (CLASS_LEVEL[c] < pick_level_q));
+  end
+
+  assign bypass = arrival_valid & pipe.init_done & arrival_space &
+      |(arrival_class_onehot & class_bypass_ok);
   assign issue_pick = pick_ok & ~bypass;
   assign issue_valid = bypass | issue_pick;
 
@@ -369,16 +379,42 @@ module mnd_slice_sched
     assign issue_onehot[i] = issue_pick & pick_onehot_q[i];
   end
 
-  assign pipe.issue_valid      = issue_valid;
-  assign pipe.issue_slot       = bypass ? arrival_slot : pick_slot_q;
-  assign pipe.issue_op         = bypass ? (arrival_req.write ? OP_WRITE : OP_READ) : pick_op_q;
-  assign pipe.issue_req        = bypass ? arrival_req : pick_req_q;
-  assign pipe.issue_inject     = bypass ? '0 : pick_inject_q;
+  // The set's last gate is copied for every macro row of the tag store, so
+  // the inputs of that gate are kept and the copies stop there.
+  (* keep *)
+  logic             issue_bypass;
+  (* keep *)
+  logic [SET_W-1:0] issue_arrival_set;
+
+  assign issue_bypass      = bypass;
+  assign issue_arrival_set = arrival_req.line[SET_W-1:0];
+
+  // Picked record, read by the registered one-hot
+  always_comb begin
+    pick_req    = '0;
+    pick_inject = '0;
+    for (int i = 0; i < REQ_SLOTS; i++) begin
+      pick_req = pick_req | ({$bits(mnd_req_t) {pick_onehot_q[i]}} & req_q[i]);
+    end
+    for (int i = 0; i < INJECT_SLOTS; i++) begin
+      pick_inject = pick_inject |
+          ({$bits(mnd_inject_t) {pick_onehot_q[REQ_SLOTS+i]}} & inject_q[i]);
+    end
+  end
+
+  assign pipe.issue_valid = issue_valid;
+  assign pipe.issue_slot = bypass ? arrival_slot : pick_slot_q;
+  assign pick_op = pick_injected_q ? pick_inject.op : (pick_write_q ? OP_WRITE : OP_READ);
+
+  assign pipe.issue_op = bypass ? (arrival_req.write ? OP_WRITE : OP_READ) : pick_op;
+  assign pipe.issue_set = issue_bypass ? issue_arrival_set : pick_set_q;
+  assign pipe.issue_req = bypass ? arrival_req : pick_req;
+  assign pipe.issue_inject = bypass ? '0 : pick_inject;
 
   // Response space taken at issue
   assign rsp_credit.take_valid = bypass | (issue_pick & ~pick_injected_q);
-  assign rsp_credit.take_port  = bypass ? arrival_req.port : pick_req_q.port;
-  assign rsp_credit.take_read  = bypass ? ~arrival_req.write : ~pick_req_q.write;
+  assign rsp_credit.take_port = bypass ? arrival_req.port : pick_port_q;
+  assign rsp_credit.take_read = bypass ? ~arrival_req.write : ~pick_write_q;
 
   // ==========================================================================
   // Next pick
@@ -476,24 +512,48 @@ module mnd_slice_sched
       .index (next_slot)
   );
 
-  // Record of the picked slot
-  mnd_req_t    next_req;
-  mnd_inject_t next_inject;
-  logic        next_injected;
+  // Issue fields of the picked slot
+  logic [ SLOTS-1:0]             slot_write;
+  logic [ SLOTS-1:0][PORT_W-1:0] slot_port;
+  logic [ SLOTS-1:0][ SET_W-1:0] slot_set;
+  logic                          next_write;
+  logic [PORT_W-1:0]             next_port;
+  logic [ SET_W-1:0]             next_set;
+  logic                          next_injected;
 
-  always_comb begin
-    next_req = '0;
-    for (int i = 0; i < REQ_SLOTS; i++) begin
-      next_req = next_req | ({$bits(mnd_req_t) {next_onehot[i]}} & req_q[i]);
+  for (genvar i = 0; i < SLOTS; i++) begin : g_issue_fields
+    if (i < REQ_SLOTS) begin : g_request
+      assign slot_write[i] = req_q[i].write;
+      assign slot_port[i]  = req_q[i].port;
+      assign slot_set[i]   = req_q[i].line[SET_W-1:0];
+    end else begin : g_injected
+      assign slot_write[i] = 1'b0;
+      assign slot_port[i]  = '0;
+      assign slot_set[i]   = inject_q[i-REQ_SLOTS].set;
     end
   end
 
+  // Both cases are read out, and the late issue choice selects between them
+  logic [PICK_CASES-1:0]             case_write;
+  logic [PICK_CASES-1:0][PORT_W-1:0] case_port;
+  logic [PICK_CASES-1:0][ SET_W-1:0] case_set;
+
   always_comb begin
-    next_inject = '0;
-    for (int i = 0; i < INJECT_SLOTS; i++) begin
-      next_inject = next_inject | ({$bits(mnd_inject_t) {next_onehot[REQ_SLOTS+i]}} & inject_q[i]);
+    for (int k = 0; k < PICK_CASES; k++) begin
+      case_write[k] = 1'b0;
+      case_port[k]  = '0;
+      case_set[k]   = '0;
+      for (int i = 0; i < SLOTS; i++) begin
+        case_write[k] = case_write[k] | (case_onehot[k][i] & slot_write[i]);
+        case_port[k]  = case_port[k] | ({PORT_W{case_onehot[k][i]}} & slot_port[i]);
+        case_set[k]   = case_set[k] | ({SET_W{case_onehot[k][i]}} & slot_set[i]);
+      end
     end
   end
+
+  assign next_write = issue_pick ? case_write[PICK_LEAVES] : case_write[PICK_STAYS];
+  assign next_port = issue_pick ? case_port[PICK_LEAVES] : case_port[PICK_STAYS];
+  assign next_set = issue_pick ? case_set[PICK_LEAVES] : case_set[PICK_STAYS];
 
   assign next_injected = |next_onehot[REQ_SLOTS+:INJECT_SLOTS];
 
@@ -515,9 +575,9 @@ module mnd_slice_sched
     for (int c = 0; c < NUM_CLASSES; c++) begin
       pick_class_q[c] <= |(next_onehot & in_class[c]);
     end
-    pick_op_q <= next_injected ? next_inject.op : (next_req.write ? OP_WRITE : OP_READ);
-    pick_req_q <= next_req;
-    pick_inject_q <= next_inject;
+    pick_port_q  <= next_port;
+    pick_write_q <= next_write;
+    pick_set_q   <= next_set;
   end
 
   // ==========================================================================
