@@ -78,7 +78,9 @@ BODY
 # ============================================================================
 
 # C's unsigned literals become 32-bit unsigned ones, which keeps C's unsigned
-# arithmetic in every expression that the macros build.
+# arithmetic in every expression that the macros build.  The name lookup is kept
+# out of line in Verilator, which would otherwise copy its whole case into
+# every call of a task that waits.
 generate() {
   cat << 'BANNER'
 // ============================================================================
@@ -90,7 +92,8 @@ generate() {
 BANNER
   template | "$cpp" -P -undef -I "$(dirname "$header")" - |
     sed -E "s/\b0[xX]([0-9A-Fa-f]+)[uU]\b/32'h\1/g; s/\b([0-9]+)[uU]\b/32'd\1/g" |
-    grep -v '^[[:space:]]*$' | sed 's/^package .*/&\n/; s/^  endfunction$/&\n/'
+    grep -v '^[[:space:]]*$' | sed 's/^package .*/&\n/; s/^  endfunction$/&\n/' |
+    sed 's|^  function automatic int unsigned mnd_reg_value(.*|&\n    /*verilator no_inline_task*/|'
 }
 
 fresh=$(generate)

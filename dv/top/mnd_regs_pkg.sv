@@ -7,6 +7,7 @@
 package mnd_regs_pkg;
 
   function automatic int unsigned mnd_reg_value(input string name, output int known);
+    /*verilator no_inline_task*/
     known = 1;
     case (name)
       "MND_ID_VALUE": return 32'h4D4E4443;

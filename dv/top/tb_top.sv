@@ -742,6 +742,7 @@ module tb_top
   import mnd_regs_pkg::*;
 
   function automatic int unsigned regs(string name);
+    /*verilator no_inline_task*/
     int known;
     int unsigned value = mnd_reg_value(name, known);
     if (known == 0) $fatal(1, "register header has no %s", name);

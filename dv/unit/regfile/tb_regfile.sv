@@ -114,15 +114,14 @@ module tb_regfile
 
   import mnd_regs_pkg::*;
 
-  int unsigned header_cache[string];
-
+  // The lookup and the decode below use no module variable, so Verilator can
+  // keep them out of line instead of copying them into every waiting task.
   function automatic int unsigned h(string name);
+    /*verilator no_inline_task*/
     int known;
-    if (!header_cache.exists(name)) begin
-      header_cache[name] = mnd_reg_value(name, known);
-      if (known == 0) tb_error($sformatf("register header has no %s", name));
-    end
-    return header_cache[name];
+    int unsigned value = mnd_reg_value(name, known);
+    if (known == 0) $fatal(1, "register header has no %s", name);
+    return value;
   endfunction
 
   function automatic int unsigned counter_offset(int unsigned counter);
@@ -579,6 +578,7 @@ module tb_regfile
   // ==========================================================================
 
   function automatic register_t decode(logic [APB_ADDR_W-1:0] address);
+    /*verilator no_inline_task*/
     register_t   target;
     int unsigned offset;
     target.kind  = REG_NONE;
