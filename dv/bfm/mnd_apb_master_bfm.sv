@@ -24,8 +24,42 @@ module mnd_apb_master_bfm
   localparam logic [2:0] PROT_NON_SECURE = 3'b010;
   localparam int unsigned READY_LIMIT = 64;
 
-  longint transfers = 0;
+  typedef struct {
+    logic                  write;
+    logic [APB_ADDR_W-1:0] address;
+    logic [APB_DATA_W-1:0] data;
+    logic [3:0]            strobes;
+    logic [2:0]            protection;
+  } request_t;
 
+  typedef struct {
+    logic [APB_DATA_W-1:0] read_data;
+    logic                  error;
+  } answer_t;
+
+  request_t requests [$];
+  answer_t  answers  [longint];
+  longint   posted = 0;
+  longint   transfers = 0;
+
+  // Transfers are run by the one process below, and a caller only posts its
+  // request and waits for the answer. Verilator copies a task that waits into
+  // every caller, so the access sequence is kept out of the callers. A request
+  // posted at a clock edge starts at the next edge, as a direct call would.
+  task automatic transfer(input logic write, input logic [APB_ADDR_W-1:0] address,
+                          input logic [APB_DATA_W-1:0] data, input logic [3:0] strobes,
+                          input logic [2:0] protection, output logic [APB_DATA_W-1:0] read_data,
+                          output logic error);
+    longint ticket = posted;
+    requests.push_back('{write, address, data, strobes, protection});
+    posted++;
+    wait (transfers > ticket);
+    read_data = answers[ticket].read_data;
+    error     = answers[ticket].error;
+    answers.delete(ticket);
+  endtask
+
+  // One transfer: setup phase, then access phase until PREADY
   initial begin
     psel    = 1'b0;
     penable = 1'b0;
@@ -34,42 +68,41 @@ module mnd_apb_master_bfm
     pwdata  = '0;
     pstrb   = '0;
     pprot   = PROT_SECURE;
-  end
-
-  // One transfer: setup phase, then access phase until PREADY
-  task automatic transfer(input logic write, input logic [APB_ADDR_W-1:0] address,
-                          input logic [APB_DATA_W-1:0] data, input logic [3:0] strobes,
-                          input logic [2:0] protection, output logic [APB_DATA_W-1:0] read_data,
-                          output logic error);
-    int unsigned waited = 0;
-    @(posedge clk);
-    psel    <= 1'b1;
-    penable <= 1'b0;
-    pwrite  <= write;
-    paddr   <= address;
-    pwdata  <= write ? data : '0;
-    pstrb   <= write ? strobes : 4'b0000;
-    pprot   <= protection;
-    @(posedge clk);
-    penable <= 1'b1;
-    do begin
+    forever begin
+      request_t    request;
+      int unsigned waited;
+      wait (posted > transfers);
+      request = requests.pop_front();
+      waited  = 0;
       @(posedge clk);
-      waited++;
-      if (waited > READY_LIMIT) begin
-        tb_error($sformatf("APB: no PREADY within %0d cycles at %04h", READY_LIMIT, address));
-        break;
+      psel    <= 1'b1;
+      penable <= 1'b0;
+      pwrite  <= request.write;
+      paddr   <= request.address;
+      pwdata  <= request.write ? request.data : '0;
+      pstrb   <= request.write ? request.strobes : 4'b0000;
+      pprot   <= request.protection;
+      @(posedge clk);
+      penable <= 1'b1;
+      do begin
+        @(posedge clk);
+        waited++;
+        if (waited > READY_LIMIT) begin
+          tb_error($sformatf("APB: no PREADY within %0d cycles at %04h", READY_LIMIT,
+                             request.address));
+          break;
+        end
+      end while (!pready);
+      // Every transfer completes with zero wait states
+      if (waited > 1) begin
+        tb_error($sformatf("APB: %0d wait states at %04h", waited - 1, request.address));
       end
-    end while (!pready);
-    // Every transfer completes with zero wait states
-    if (waited > 1) begin
-      tb_error($sformatf("APB: %0d wait states at %04h", waited - 1, address));
+      answers[transfers] = '{prdata, pslverr};
+      psel    <= 1'b0;
+      penable <= 1'b0;
+      transfers++;
     end
-    read_data = prdata;
-    error     = pslverr;
-    psel    <= 1'b0;
-    penable <= 1'b0;
-    transfers++;
-  endtask
+  end
 
   task automatic write(input logic [APB_ADDR_W-1:0] address, input logic [APB_DATA_W-1:0] data,
                        input bit secure, output logic error);
