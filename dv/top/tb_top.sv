@@ -753,6 +753,27 @@ module tb_top
   // Tests
   // ==========================================================================
 
+  // A build can hold one group of tests (define MND_TESTS_BASE, _MAINT,
+  // _STASH, _ECC or _ECC_RACE), and a build without such a define holds them
+  // all. Each task that waits is copied into every caller by Verilator, so a
+  // build of all tests becomes a function too large to compile. Tasks that no
+  // test of the build calls are left out of it.
+`ifndef MND_TESTS_BASE
+`ifndef MND_TESTS_MAINT
+`ifndef MND_TESTS_STASH
+`ifndef MND_TESTS_ECC
+`ifndef MND_TESTS_ECC_RACE
+`define MND_TESTS_BASE
+`define MND_TESTS_MAINT
+`define MND_TESTS_STASH
+`define MND_TESTS_ECC
+`define MND_TESTS_ECC_RACE
+`endif
+`endif
+`endif
+`endif
+`endif
+
   `include "tests/mnd_test_common.svh"
   `include "tests/mnd_test_random.svh"
   `include "tests/mnd_test_directed.svh"
@@ -781,48 +802,74 @@ module tb_top
     $display("test %s: %0d ports, %0d slices, %0d memory ports, %0d sets, seed-driven stimulus",
              test_name, NUM_PORTS, NUM_SLICES, NUM_MEM_PORTS, NUM_SETS);
     case (test_name)
-      "random":        test_random();
-      "byte_merge":    test_byte_merge();
-      "partial_store": test_partial_store();
-      "same_set":      test_same_set();
-      "mshr_full":     test_mshr_full();
-      "wb_order":      test_wb_order();
-      "fill_error":    test_fill_error();
-      "reset_traffic": test_reset_traffic();
-      "reset_first":   test_reset_first();
-      "apb_regs":      test_apb_regs();
-      "apb_secure":    test_apb_secure();
-      "lat_unloaded":  test_lat_unloaded();
-      "lat_loaded":    test_lat_loaded();
-      "class_queues":  test_class_queues();
-      "sched_wait":    test_sched_wait();
-      "remap_hold":    test_remap_hold();
-      "maint_clean_range": test_maint_clean_range();
-      "maint_drop":        test_maint_drop();
-      "maint_busy_irq":    test_maint_busy_irq();
-      "reset_maint":       test_reset_maint();
-      "reclaim_mask":      test_reclaim_mask();
-      "reclaim_part_en":   test_reclaim_part_en();
-      "remap_dirty":       test_remap_dirty();
-      "lat_maint":         test_lat_maint();
-      "lat_loaded_miss":   test_lat_loaded_miss();
-      "walk_clean":    test_walk_clean();
-      "stash_inflight": test_stash_inflight();
-      "stash_full_set": test_stash_full_set();
-      "stash_cap":      test_stash_cap();
-      "stash_aging":    test_stash_aging();
-      "stash_epoch":    test_stash_epoch();
-      "stash_target":   test_stash_target();
-      "stash_rate":     test_stash_rate();
-      "isolation":      test_isolation();
-      "port_order":     test_port_order();
-      "stress":         test_stress();
+`ifdef MND_TESTS_BASE
+      "random":               test_random();
+      "byte_merge":           test_byte_merge();
+      "partial_store":        test_partial_store();
+      "same_set":             test_same_set();
+      "mshr_full":            test_mshr_full();
+      "wb_order":             test_wb_order();
+      "fill_error":           test_fill_error();
+      "reset_traffic":        test_reset_traffic();
+      "reset_first":          test_reset_first();
+      "apb_regs":             test_apb_regs();
+      "apb_secure":           test_apb_secure();
+      "lat_unloaded":         test_lat_unloaded();
+      "lat_loaded":           test_lat_loaded();
+      "class_queues":         test_class_queues();
+      "sched_wait":           test_sched_wait();
+      "port_order":           test_port_order();
+`endif
+`ifdef MND_TESTS_MAINT
+      "remap_hold":           test_remap_hold();
+      "maint_clean_range":    test_maint_clean_range();
+      "maint_drop":           test_maint_drop();
+      "maint_busy_irq":       test_maint_busy_irq();
+      "reset_maint":          test_reset_maint();
+      "reclaim_mask":         test_reclaim_mask();
+      "reclaim_part_en":      test_reclaim_part_en();
+      "remap_dirty":          test_remap_dirty();
+      "lat_maint":            test_lat_maint();
+      "lat_loaded_miss":      test_lat_loaded_miss();
+      "walk_clean":           test_walk_clean();
+`endif
+`ifdef MND_TESTS_STASH
+      "stash_inflight":       test_stash_inflight();
+      "stash_full_set":       test_stash_full_set();
+      "stash_cap":            test_stash_cap();
+      "stash_aging":          test_stash_aging();
+      "stash_epoch":          test_stash_epoch();
+      "stash_target":         test_stash_target();
+      "stash_rate":           test_stash_rate();
+      "isolation":            test_isolation();
+      "stress":               test_stress();
       "stress_part_en_stamp": test_stress_part_en_stamp();
-      default: begin
-        bit known;
-        run_ecc_test(test_name, known);
-        if (!known) $fatal(1, "unknown test %s", test_name);
-      end
+`endif
+`ifdef MND_TESTS_ECC
+      "ecc_inject_paths":     test_ecc_inject_paths();
+      "ecc_dirty_victim":     test_ecc_dirty_victim();
+      "ecc_clean_read":       test_ecc_clean_read();
+      "ecc_clean_store":      test_ecc_clean_store();
+      "ecc_dirty_read":       test_ecc_dirty_read();
+      "ecc_single_stream":    test_ecc_single_stream();
+      "ecc_scrub_race":       test_ecc_scrub_race();
+      "ecc_multi_slice":      test_ecc_multi_slice();
+      "ecc_tag":              test_ecc_tag();
+      "ecc_poison_full":      test_ecc_poison_full();
+      "ecc_wb_error":         test_ecc_wb_error();
+      "ecc_victim_buffer":    test_ecc_victim_buffer();
+`endif
+`ifdef MND_TESTS_ECC_RACE
+      "ecc_refetch_race":     test_ecc_refetch_race();
+      "ecc_clean_store_race": test_ecc_clean_store_race();
+      "ecc_refetch_evict", "ecc_refetch_owner":
+      test_ecc_refetch_owner(test_name == "ecc_refetch_owner");
+      "ecc_scrub_count":      test_ecc_scrub_count();
+      "ecc_all_sources":      test_ecc_all_sources();
+      "ecc_mshr_fill":        test_ecc_mshr_fill();
+      "ecc_mshr_merge":       test_ecc_mshr_merge();
+`endif
+      default:                $fatal(1, "unknown test %s in this build", test_name);
     endcase
     finish_test(test_name);
   end

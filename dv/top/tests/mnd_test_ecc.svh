@@ -843,25 +843,3 @@ task automatic test_ecc_wb_error();
     clear_err_state();
   end
 endtask
-
-// ============================================================================
-// Dispatch
-// ============================================================================
-
-task automatic run_ecc_case(string name, output bit known);
-  known = 1'b1;
-  case (name)
-    "ecc_dirty_victim":  test_ecc_dirty_victim();
-    "ecc_clean_read":    test_ecc_clean_read();
-    "ecc_clean_store":   test_ecc_clean_store();
-    "ecc_dirty_read":    test_ecc_dirty_read();
-    "ecc_single_stream": test_ecc_single_stream();
-    "ecc_scrub_race":    test_ecc_scrub_race();
-    "ecc_multi_slice":   test_ecc_multi_slice();
-    "ecc_tag":           test_ecc_tag();
-    "ecc_poison_full":   test_ecc_poison_full();
-    "ecc_wb_error":      test_ecc_wb_error();
-    "ecc_victim_buffer": test_ecc_victim_buffer();
-    default:             run_ecc_race_case(name, known);
-  endcase
-endtask

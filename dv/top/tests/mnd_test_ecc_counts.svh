@@ -385,16 +385,3 @@ task automatic test_ecc_all_sources();
           "all_sources: at most %0d events in one cycle, %0d per slice expected", best_both,
           EVENTS_AT_TARGET));
 endtask
-
-// ============================================================================
-// Dispatch
-// ============================================================================
-
-task automatic run_ecc_count_case(string name, output bit known);
-  known = 1'b1;
-  case (name)
-    "ecc_scrub_count": test_ecc_scrub_count();
-    "ecc_all_sources": test_ecc_all_sources();
-    default:           run_ecc_mshr_case(name, known);
-  endcase
-endtask

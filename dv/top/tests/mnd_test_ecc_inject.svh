@@ -279,12 +279,3 @@ task automatic test_ecc_inject_paths();
   send(1, make_line_read(addr_of(line), 2, 0));
   wait_all_idle();
 endtask
-
-// Dispatch of the error-handling tests
-task automatic run_ecc_test(string name, output bit known);
-  known = 1'b1;
-  case (name)
-    "ecc_inject_paths": test_ecc_inject_paths();
-    default: run_ecc_case(name, known);
-  endcase
-endtask

@@ -236,16 +236,3 @@ task automatic test_ecc_mshr_merge();
     clear_err_state();
   end
 endtask
-
-// ============================================================================
-// Dispatch
-// ============================================================================
-
-task automatic run_ecc_mshr_case(string name, output bit known);
-  known = 1'b1;
-  case (name)
-    "ecc_mshr_fill":  test_ecc_mshr_fill();
-    "ecc_mshr_merge": test_ecc_mshr_merge();
-    default:          known = 1'b0;
-  endcase
-endtask

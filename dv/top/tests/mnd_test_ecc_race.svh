@@ -483,18 +483,3 @@ task automatic test_ecc_refetch_owner(bit other_allocator);
   end
   set_part_en(1'b0);
 endtask
-
-// ============================================================================
-// Dispatch
-// ============================================================================
-
-task automatic run_ecc_race_case(string name, output bit known);
-  known = 1'b1;
-  case (name)
-    "ecc_refetch_race":     test_ecc_refetch_race();
-    "ecc_clean_store_race": test_ecc_clean_store_race();
-    "ecc_refetch_evict":    test_ecc_refetch_owner(1'b0);
-    "ecc_refetch_owner":    test_ecc_refetch_owner(1'b1);
-    default:                run_ecc_count_case(name, known);
-  endcase
-endtask
