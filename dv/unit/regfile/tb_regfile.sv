@@ -114,25 +114,40 @@ module tb_regfile
 
   import mnd_regs_pkg::*;
 
-  // The lookup and the decode below use no module variable, so Verilator can
-  // keep them out of line instead of copying them into every waiting task.
-  function automatic int unsigned h(string name);
+  int unsigned header_cache[string];
+
+  // The lookup, the counter offsets and the decode take the cache as an
+  // argument and read no other module variable, so Verilator keeps them out
+  // of line instead of copying them into every task that waits.
+  function automatic int unsigned header_value(ref int unsigned cache[string], input string name);
     /*verilator no_inline_task*/
     int known;
-    int unsigned value = mnd_reg_value(name, known);
-    if (known == 0) $fatal(1, "register header has no %s", name);
-    return value;
+    if (!cache.exists(name)) begin
+      cache[name] = mnd_reg_value(name, known);
+      if (known == 0) $fatal(1, "register header has no %s", name);
+    end
+    return cache[name];
+  endfunction
+
+  function automatic int unsigned h(string name);
+    return header_value(header_cache, name);
+  endfunction
+
+  function automatic int unsigned counter_offset_in(ref int unsigned cache[string],
+                                                    input int unsigned counter);
+    /*verilator no_inline_task*/
+    case (counter)
+      COUNT_HIT: return header_value(cache, "MND_CNT_HIT");
+      COUNT_MISS: return header_value(cache, "MND_CNT_MISS");
+      COUNT_BYPASS: return header_value(cache, "MND_CNT_BYPASS");
+      COUNT_PROT_OVERFLOW: return header_value(cache, "MND_CNT_PROT_OVERFLOW");
+      COUNT_ERR_CORR: return header_value(cache, "MND_CNT_ERR_CORR");
+      default: return header_value(cache, "MND_CNT_ERR_UNCORR");
+    endcase
   endfunction
 
   function automatic int unsigned counter_offset(int unsigned counter);
-    case (counter)
-      COUNT_HIT: return h("MND_CNT_HIT");
-      COUNT_MISS: return h("MND_CNT_MISS");
-      COUNT_BYPASS: return h("MND_CNT_BYPASS");
-      COUNT_PROT_OVERFLOW: return h("MND_CNT_PROT_OVERFLOW");
-      COUNT_ERR_CORR: return h("MND_CNT_ERR_CORR");
-      default: return h("MND_CNT_ERR_UNCORR");
-    endcase
+    return counter_offset_in(header_cache, counter);
   endfunction
 
   // ==========================================================================
@@ -577,7 +592,8 @@ module tb_regfile
   // Specification model: decode and access rules
   // ==========================================================================
 
-  function automatic register_t decode(logic [APB_ADDR_W-1:0] address);
+  function automatic register_t decode_in(ref int unsigned cache[string],
+                                          input logic [APB_ADDR_W-1:0] address);
     /*verilator no_inline_task*/
     register_t   target;
     int unsigned offset;
@@ -586,115 +602,126 @@ module tb_regfile
     target.item  = 0;
     if (address[1:0] != 2'b00) return target;
 
-    if (address == h("MND_ID")) target.kind = REG_ID;
-    else if (address == h("MND_VERSION")) target.kind = REG_VERSION;
-    else if (address == h("MND_BUILD")) target.kind = REG_BUILD;
-    else if (address == h("MND_GEOMETRY")) target.kind = REG_GEOMETRY;
-    else if (address == h("MND_STATUS")) target.kind = REG_STATUS;
-    else if (address == h("MND_CTRL")) target.kind = REG_CTRL;
-    else if (address == h("MND_EPOCH_ADVANCE")) target.kind = REG_EPOCH_ADVANCE;
-    else if (address == h("MND_COMMIT")) target.kind = REG_COMMIT;
-    else if (address == h("MND_IRQ_STATUS")) target.kind = REG_IRQ_STATUS;
-    else if (address == h("MND_IRQ_ENABLE")) target.kind = REG_IRQ_ENABLE;
-    else if (address == h("MND_MAINT_CTRL")) target.kind = REG_MAINT_CTRL;
-    else if (address == h("MND_MAINT_BASE_LO")) target.kind = REG_MAINT_BASE_LO;
-    else if (address == h("MND_MAINT_BASE_HI")) target.kind = REG_MAINT_BASE_HI;
-    else if (address == h("MND_MAINT_LIMIT_LO")) target.kind = REG_MAINT_LIMIT_LO;
-    else if (address == h("MND_MAINT_LIMIT_HI")) target.kind = REG_MAINT_LIMIT_HI;
-    else if (address == h("MND_MAINT_SEL")) target.kind = REG_MAINT_SEL;
-    else if (address == h("MND_REMAP_CTRL")) target.kind = REG_REMAP_CTRL;
-    else if (address == h("MND_ERRLOG_STATUS")) target.kind = REG_ERRLOG_STATUS;
-    else if (address == h("MND_ERRLOG_ADDR_LO")) target.kind = REG_ERRLOG_ADDR_LO;
-    else if (address == h("MND_ERRLOG_ADDR_HI")) target.kind = REG_ERRLOG_ADDR_HI;
+    if (address == header_value(cache, "MND_ID")) target.kind = REG_ID;
+    else if (address == header_value(cache, "MND_VERSION")) target.kind = REG_VERSION;
+    else if (address == header_value(cache, "MND_BUILD")) target.kind = REG_BUILD;
+    else if (address == header_value(cache, "MND_GEOMETRY")) target.kind = REG_GEOMETRY;
+    else if (address == header_value(cache, "MND_STATUS")) target.kind = REG_STATUS;
+    else if (address == header_value(cache, "MND_CTRL")) target.kind = REG_CTRL;
+    else if (address == header_value(cache, "MND_EPOCH_ADVANCE")) target.kind = REG_EPOCH_ADVANCE;
+    else if (address == header_value(cache, "MND_COMMIT")) target.kind = REG_COMMIT;
+    else if (address == header_value(cache, "MND_IRQ_STATUS")) target.kind = REG_IRQ_STATUS;
+    else if (address == header_value(cache, "MND_IRQ_ENABLE")) target.kind = REG_IRQ_ENABLE;
+    else if (address == header_value(cache, "MND_MAINT_CTRL")) target.kind = REG_MAINT_CTRL;
+    else if (address == header_value(cache, "MND_MAINT_BASE_LO")) target.kind = REG_MAINT_BASE_LO;
+    else if (address == header_value(cache, "MND_MAINT_BASE_HI")) target.kind = REG_MAINT_BASE_HI;
+    else if (address == header_value(cache, "MND_MAINT_LIMIT_LO")) target.kind = REG_MAINT_LIMIT_LO;
+    else if (address == header_value(cache, "MND_MAINT_LIMIT_HI")) target.kind = REG_MAINT_LIMIT_HI;
+    else if (address == header_value(cache, "MND_MAINT_SEL")) target.kind = REG_MAINT_SEL;
+    else if (address == header_value(cache, "MND_REMAP_CTRL")) target.kind = REG_REMAP_CTRL;
+    else if (address == header_value(cache, "MND_ERRLOG_STATUS")) target.kind = REG_ERRLOG_STATUS;
+    else if (address == header_value(cache, "MND_ERRLOG_ADDR_LO")) target.kind = REG_ERRLOG_ADDR_LO;
+    else if (address == header_value(cache, "MND_ERRLOG_ADDR_HI")) target.kind = REG_ERRLOG_ADDR_HI;
 
-    else if (address >= h(
-            "MND_PART_BASE"
-        ) && address < h(
-            "MND_PART_BASE"
-        ) + h(
-            "MND_PARTITIONS"
-        ) * h(
-            "MND_PART_STRIDE"
+    else if (address >= header_value(
+            cache, "MND_PART_BASE"
+        ) && address < header_value(
+            cache, "MND_PART_BASE"
+        ) + header_value(
+            cache, "MND_PARTITIONS"
+        ) * header_value(
+            cache, "MND_PART_STRIDE"
         )) begin
-      offset       = address - h("MND_PART_BASE");
-      target.index = offset / h("MND_PART_STRIDE");
-      offset       = offset % h("MND_PART_STRIDE");
-      if (offset == h("MND_PART_WAY_MASK")) target.kind = REG_WAY_MASK;
-      else if (offset == h("MND_PART_POLICY")) target.kind = REG_POLICY;
-      else if (offset == h("MND_PART_EPOCH_TIMER")) target.kind = REG_EPOCH_TIMER;
-      else if (offset == h("MND_PART_ACTIVE_WAY_MASK")) target.kind = REG_ACTIVE_WAY_MASK;
-      else if (offset == h("MND_PART_ACTIVE_POLICY")) target.kind = REG_ACTIVE_POLICY;
-      else if (offset == h("MND_PART_EPOCH")) target.kind = REG_EPOCH;
+      offset       = address - header_value(cache, "MND_PART_BASE");
+      target.index = offset / header_value(cache, "MND_PART_STRIDE");
+      offset       = offset % header_value(cache, "MND_PART_STRIDE");
+      if (offset == header_value(cache, "MND_PART_WAY_MASK")) target.kind = REG_WAY_MASK;
+      else if (offset == header_value(cache, "MND_PART_POLICY")) target.kind = REG_POLICY;
+      else if (offset == header_value(cache, "MND_PART_EPOCH_TIMER")) target.kind = REG_EPOCH_TIMER;
+      else if (offset == header_value(cache, "MND_PART_ACTIVE_WAY_MASK"))
+        target.kind = REG_ACTIVE_WAY_MASK;
+      else if (offset == header_value(cache, "MND_PART_ACTIVE_POLICY"))
+        target.kind = REG_ACTIVE_POLICY;
+      else if (offset == header_value(cache, "MND_PART_EPOCH")) target.kind = REG_EPOCH;
 
-    end else if (address >= h(
-            "MND_QOS_MAP_BASE"
-        ) && address < h(
-            "MND_QOS_MAP_BASE"
-        ) + NUM_PORTS * h(
-            "MND_QOS_MAP_PORT_STRIDE"
+    end else if (address >= header_value(
+            cache, "MND_QOS_MAP_BASE"
+        ) && address < header_value(
+            cache, "MND_QOS_MAP_BASE"
+        ) + NUM_PORTS * header_value(
+            cache, "MND_QOS_MAP_PORT_STRIDE"
         )) begin
-      offset       = address - h("MND_QOS_MAP_BASE");
-      target.index = offset / h("MND_QOS_MAP_PORT_STRIDE");
-      offset       = offset % h("MND_QOS_MAP_PORT_STRIDE");
+      offset       = address - header_value(cache, "MND_QOS_MAP_BASE");
+      target.index = offset / header_value(cache, "MND_QOS_MAP_PORT_STRIDE");
+      offset       = offset % header_value(cache, "MND_QOS_MAP_PORT_STRIDE");
       target.item  = offset / 4;
-      if (target.item < h("MND_QOS_MAP_ENTRIES") / h("MND_QOS_MAP_ENTRIES_PER_REG")) begin
+      if (target.item < header_value(
+              cache, "MND_QOS_MAP_ENTRIES"
+          ) / header_value(
+              cache, "MND_QOS_MAP_ENTRIES_PER_REG"
+          )) begin
         target.kind = REG_QOS_MAP;
       end
 
-    end else if (address >= h(
-            "MND_REGION_BASE"
-        ) && address < h(
-            "MND_REGION_BASE"
-        ) + h(
-            "MND_REGIONS"
-        ) * h(
-            "MND_REGION_STRIDE"
+    end else if (address >= header_value(
+            cache, "MND_REGION_BASE"
+        ) && address < header_value(
+            cache, "MND_REGION_BASE"
+        ) + header_value(
+            cache, "MND_REGIONS"
+        ) * header_value(
+            cache, "MND_REGION_STRIDE"
         )) begin
-      offset       = address - h("MND_REGION_BASE");
-      target.index = offset / h("MND_REGION_STRIDE");
-      offset       = offset % h("MND_REGION_STRIDE");
-      if (offset == h("MND_REGION_START")) target.kind = REG_REGION_START;
-      else if (offset == h("MND_REGION_LIMIT")) target.kind = REG_REGION_LIMIT;
-      else if (offset == h("MND_REGION_CTRL")) target.kind = REG_REGION_CTRL;
-      else if (offset == h("MND_REGION_ACTIVE_CTRL")) target.kind = REG_REGION_ACTIVE_CTRL;
+      offset       = address - header_value(cache, "MND_REGION_BASE");
+      target.index = offset / header_value(cache, "MND_REGION_STRIDE");
+      offset       = offset % header_value(cache, "MND_REGION_STRIDE");
+      if (offset == header_value(cache, "MND_REGION_START")) target.kind = REG_REGION_START;
+      else if (offset == header_value(cache, "MND_REGION_LIMIT")) target.kind = REG_REGION_LIMIT;
+      else if (offset == header_value(cache, "MND_REGION_CTRL")) target.kind = REG_REGION_CTRL;
+      else if (offset == header_value(cache, "MND_REGION_ACTIVE_CTRL"))
+        target.kind = REG_REGION_ACTIVE_CTRL;
 
-    end else if (address >= h(
-            "MND_CNT_BASE"
-        ) && address < h(
-            "MND_CNT_BASE"
-        ) + h(
-            "MND_PARTITIONS"
-        ) * h(
-            "MND_CNT_STRIDE"
+    end else if (address >= header_value(
+            cache, "MND_CNT_BASE"
+        ) && address < header_value(
+            cache, "MND_CNT_BASE"
+        ) + header_value(
+            cache, "MND_PARTITIONS"
+        ) * header_value(
+            cache, "MND_CNT_STRIDE"
         )) begin
-      offset       = address - h("MND_CNT_BASE");
-      target.index = offset / h("MND_CNT_STRIDE");
-      offset       = offset % h("MND_CNT_STRIDE");
+      offset       = address - header_value(cache, "MND_CNT_BASE");
+      target.index = offset / header_value(cache, "MND_CNT_STRIDE");
+      offset       = offset % header_value(cache, "MND_CNT_STRIDE");
       for (int unsigned counter = 0; counter < COUNTERS; counter++) begin
-        if (offset == counter_offset(counter)) begin
+        if (offset == counter_offset_in(cache, counter)) begin
           target.kind = REG_COUNTER;
           target.item = counter;
         end
       end
 
-    end else if (address >= h(
-            "MND_POISON_BASE"
-        ) && address < h(
-            "MND_POISON_BASE"
-        ) + NUM_SLICES * h(
-            "MND_POISON_SLICE_STRIDE"
+    end else if (address >= header_value(
+            cache, "MND_POISON_BASE"
+        ) && address < header_value(
+            cache, "MND_POISON_BASE"
+        ) + NUM_SLICES * header_value(
+            cache, "MND_POISON_SLICE_STRIDE"
         )) begin
-      offset       = address - h("MND_POISON_BASE");
-      target.index = offset / h("MND_POISON_SLICE_STRIDE");
-      offset       = offset % h("MND_POISON_SLICE_STRIDE");
-      target.item  = offset / h("MND_POISON_ENTRY_STRIDE");
-      offset       = offset % h("MND_POISON_ENTRY_STRIDE");
-      if (target.item < h("MND_POISON_ENTRIES")) begin
-        if (offset == h("MND_POISON_LO")) target.kind = REG_POISON_LO;
-        else if (offset == h("MND_POISON_HI")) target.kind = REG_POISON_HI;
+      offset       = address - header_value(cache, "MND_POISON_BASE");
+      target.index = offset / header_value(cache, "MND_POISON_SLICE_STRIDE");
+      offset       = offset % header_value(cache, "MND_POISON_SLICE_STRIDE");
+      target.item  = offset / header_value(cache, "MND_POISON_ENTRY_STRIDE");
+      offset       = offset % header_value(cache, "MND_POISON_ENTRY_STRIDE");
+      if (target.item < header_value(cache, "MND_POISON_ENTRIES")) begin
+        if (offset == header_value(cache, "MND_POISON_LO")) target.kind = REG_POISON_LO;
+        else if (offset == header_value(cache, "MND_POISON_HI")) target.kind = REG_POISON_HI;
       end
     end
     return target;
+  endfunction
+
+  function automatic register_t decode(logic [APB_ADDR_W-1:0] address);
+    return decode_in(header_cache, address);
   endfunction
 
   function automatic bit is_read_only(register_kind_e kind);
@@ -2727,7 +2754,7 @@ module tb_regfile
   // Counting from zero to all ones takes 2^32 events, so the counted counters
   // of the partition are preloaded by force and release, and the model with
   // them. The events that follow run through the same adders as any other.
-  logic [31:0]                        preload_value;
+  logic [         31:0]               preload_value;
   logic [NUM_PARTS-1:0][COUNTERS-1:0] preload_select;
   event                               preload_now;
 
