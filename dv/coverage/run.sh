@@ -23,9 +23,10 @@ rm -rf "$out/runs" && mkdir -p "$out"
 # Runs and builds
 # ============================================================================
 
-# A row is name, file list, top, seed, then parameters (-G NAME=VALUE) and C
-# sources, which select the build, and plusargs, which go to the run.  Every
-# run starts from random register values, so random-init= is taken as read.
+# A row is name, file list, top, seed, then parameters (-G NAME=VALUE),
+# defines (-D NAME) and C sources, which select the build, and plusargs, which
+# go to the run.  Every run starts from random register values, so
+# random-init= is taken as read.
 #
 # Under Verilator the injection taps reach the macro models through exported
 # functions that a C dispatcher calls in each tap's scope. The dispatcher is
@@ -34,7 +35,7 @@ rm -rf "$out/runs" && mkdir -p "$out"
 # left out, and a run that injects then fails.
 bind=dv/inject/mnd_macro_bind.sv
 dispatcher=dv/inject/mnd_inject_dpi.c
-names=() builds=() seeds=() plusargs=()
+names=() builds=() seeds=() plusargs=() build_order=()
 declare -A build_args=()
 mkdir -p "$out/lists"
 while read -r row; do
@@ -54,6 +55,7 @@ while read -r row; do
   for ((i = 4; i < ${#fields[@]}; i++)); do
     case ${fields[i]} in
       -G) args+=("-G${fields[i + 1]}"); i=$((i + 1)) ;;
+      -D) args+=("+define+${fields[i + 1]}"); i=$((i + 1)) ;;
       *.c) args+=("${fields[i]}") ;;
       +*) run_args+=("${fields[i]}") ;;
       random-init=*) ;;
@@ -61,6 +63,7 @@ while read -r row; do
     esac
   done
   key=$(echo "${args[*]}" | md5sum | cut -c1-12)
+  [[ -n ${build_args[$key]:-} ]] || build_order+=("$key")
   build_args[$key]="${args[*]}"
   [[ " ${names[*]} " == *" $name "* ]] && { echo "$run_list: $name is listed twice"; exit 1; }
   names+=("$name") builds+=("$key") seeds+=("${fields[3]}") plusargs+=("${run_args[*]}")
@@ -68,7 +71,9 @@ done < "$run_list"
 ((${#names[@]})) || { echo "coverage: $run_list lists no run"; exit 1; }
 
 # Code is compiled without optimization, because these runs are short and the
-# compile of the generated code is the larger cost.
+# compile of the generated code is the larger cost.  Builds run side by side,
+# one compile job each, in the order of their first row, so the list puts the
+# longest build first.
 build_one() {
   local key=$1 dir=$out/build/$1 code
   local TIMEFORMAT='%U %S'
@@ -76,17 +81,19 @@ build_one() {
   # shellcheck disable=SC2086
   { time (verilator --binary --timing --assert --coverage-line --coverage-user \
       --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-      -y dv/models ${build_args[$key]} --Mdir "$dir" -o sim -j "$jobs" \
+      -y dv/models "$here/coverage.vlt" ${build_args[$key]} --Mdir "$dir" -o sim -j 1 \
       -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" > "$dir/build.log" 2>&1); } 2> "$dir/cpu.raw"
   code=$?
   awk '{ printf "%.1f\n", $1 + $2 }' "$dir/cpu.raw" > "$dir/cpu" && rm -f "$dir/cpu.raw"
-  return $code
+  ((code == 0)) || echo "coverage: build $key failed, see ${out#"$root"/}/build/$key/build.log"
 }
 
-for key in "${!build_args[@]}"; do
+for key in "${build_order[@]}"; do
+  while (($(jobs -rp | wc -l) >= jobs)); do wait -n; done
   echo "build $key: ${build_args[$key]}"
-  build_one "$key" || echo "coverage: build $key failed, see ${out#"$root"/}/build/$key/build.log"
+  build_one "$key" &
 done
+wait
 
 # ============================================================================
 # One run in its own folder
@@ -144,8 +151,19 @@ for name in "${names[@]}"; do
     echo "FAIL   $name ($result, see ${out#"$root"/}/runs/$name/sim.log)"
   fi
 done
-cat "$out"/build/*/cpu "$out"/runs/*/cpu 2> /dev/null |
-  awk '{ total += $1 } END { printf "CPU time of the builds and runs: %.0f s\n", total }'
+# CPU seconds of every build and run, longest first
+{
+  for key in "${build_order[@]}"; do
+    printf '%8s  build %s %s\n' "$(cat "$out/build/$key/cpu" 2> /dev/null || echo -)" "$key" \
+      "${build_args[$key]}"
+  done
+  for name in "${names[@]}"; do
+    printf '%8s  run %s\n' "$(cat "$out/runs/$name/cpu" 2> /dev/null || echo -)" "$name"
+  done
+} | sort -rn > "$out/cpu.txt"
+awk '$2 == "build" { builds += $1 } $2 == "run" { runs += $1 }
+  END { printf "CPU time: %.0f s, %.0f s in builds and %.0f s in runs, listed in %s\n",
+        builds + runs, builds, runs, FILENAME }' "$out/cpu.txt" | sed "s|$root/||"
 
 echo "coverage runs: ${#passed[@]} passed, $failed failed"
 python3 "$here/report.py" "$root" "$here/exclusions.list" "$here/known.list" "$out" "${passed[@]}"

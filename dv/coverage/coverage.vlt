@@ -1,0 +1,11 @@
+// ============================================================================
+// coverage.vlt : code left out of Verilator's coverage counters
+// ============================================================================
+
+`verilator_config
+
+// The testbenches, models and injection taps are not measured, and counters
+// in every inlined copy of a test task would only lengthen the build. The
+// cover points of tb_cover are user coverage and stay on.
+coverage_off -file "dv/*"
+coverage_off -file "*/dv/*"
