@@ -24,6 +24,7 @@ module mnd_apb_master_bfm
   localparam logic [2:0] PROT_NON_SECURE = 3'b010;
   localparam int unsigned READY_LIMIT = 64;
 
+`ifdef VERILATOR
   typedef struct {
     logic                  write;
     logic [APB_ADDR_W-1:0] address;
@@ -42,10 +43,12 @@ module mnd_apb_master_bfm
   longint   posted = 0;
   longint   transfers = 0;
 
-  // Transfers are run by the one process below, and a caller only posts its
-  // request and waits for the answer. Verilator copies a task that waits into
-  // every caller, so the access sequence is kept out of the callers. A request
-  // posted at a clock edge starts at the next edge, as a direct call would.
+  // Under Verilator transfers are run by the one process below, and a caller
+  // only posts its request and waits for the answer, because Verilator copies
+  // a task that waits into every caller. A request posted at a clock edge
+  // starts at the next edge, as a direct call would, but the caller resumes
+  // later within the edge. The simulator keeps the direct call, so every run of
+  // make test keeps its order of events within a cycle.
   task automatic transfer(input logic write, input logic [APB_ADDR_W-1:0] address,
                           input logic [APB_DATA_W-1:0] data, input logic [3:0] strobes,
                           input logic [2:0] protection, output logic [APB_DATA_W-1:0] read_data,
@@ -103,6 +106,56 @@ module mnd_apb_master_bfm
       transfers++;
     end
   end
+
+`else
+  longint transfers = 0;
+
+  initial begin
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = '0;
+    pwdata  = '0;
+    pstrb   = '0;
+    pprot   = PROT_SECURE;
+  end
+
+  // One transfer: setup phase, then access phase until PREADY
+  task automatic transfer(input logic write, input logic [APB_ADDR_W-1:0] address,
+                          input logic [APB_DATA_W-1:0] data, input logic [3:0] strobes,
+                          input logic [2:0] protection, output logic [APB_DATA_W-1:0] read_data,
+                          output logic error);
+    int unsigned waited = 0;
+    @(posedge clk);
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= write;
+    paddr   <= address;
+    pwdata  <= write ? data : '0;
+    pstrb   <= write ? strobes : 4'b0000;
+    pprot   <= protection;
+    @(posedge clk);
+    penable <= 1'b1;
+    do begin
+      @(posedge clk);
+      waited++;
+      if (waited > READY_LIMIT) begin
+        tb_error($sformatf("APB: no PREADY within %0d cycles at %04h", READY_LIMIT, address));
+        break;
+      end
+    end while (!pready);
+    // Every transfer completes with zero wait states
+    if (waited > 1) begin
+      tb_error($sformatf("APB: %0d wait states at %04h", waited - 1, address));
+    end
+    read_data = prdata;
+    error     = pslverr;
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    transfers++;
+  endtask
+
+`endif
 
   task automatic write(input logic [APB_ADDR_W-1:0] address, input logic [APB_DATA_W-1:0] data,
                        input bit secure, output logic error);
