@@ -71,13 +71,19 @@ done < "$run_list"
 ((${#names[@]})) || { echo "coverage: $run_list lists no run"; exit 1; }
 
 # Code is compiled without optimization, because these runs are short and the
-# compile of the generated code is the larger cost.  Builds run side by side,
-# one compile job each, in the order of their first row, so the list puts the
-# longest build first.
+# compile of the generated code is the larger cost.  A build is kept while no
+# source is newer than its binary.
 build_one() {
   local key=$1 dir=$out/build/$1 code
   local TIMEFORMAT='%U %S'
   mkdir -p "$dir"
+  rm -f "$dir/done"
+  if [[ -x $dir/sim && -z $(find rtl dv/bfm dv/inject dv/model dv/models dv/top dv/unit \
+      "$here/coverage.vlt" -newer "$dir/sim" -type f -print -quit) ]]; then
+    echo 0 > "$dir/cpu"
+    touch "$dir/done"
+    return
+  fi
   # shellcheck disable=SC2086
   { time (verilator --binary --timing --assert --coverage-line --coverage-user \
       --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
@@ -86,14 +92,8 @@ build_one() {
   code=$?
   awk '{ printf "%.1f\n", $1 + $2 }' "$dir/cpu.raw" > "$dir/cpu" && rm -f "$dir/cpu.raw"
   ((code == 0)) || echo "coverage: build $key failed, see ${out#"$root"/}/build/$key/build.log"
+  touch "$dir/done"
 }
-
-for key in "${build_order[@]}"; do
-  while (($(jobs -rp | wc -l) >= jobs)); do wait -n; done
-  echo "build $key: ${build_args[$key]}"
-  build_one "$key" &
-done
-wait
 
 # ============================================================================
 # One run in its own folder
@@ -128,10 +128,35 @@ run_one() {
   echo "$result" > "$dir/result"
 }
 
-for i in "${!names[@]}"; do
+# ============================================================================
+# Launch
+# ============================================================================
+
+# Builds start first, in the order of their first row, so the list puts the
+# longest build first. Each run starts once its build is done, while other
+# builds go on, and every job keeps to one core.
+for key in "${build_order[@]}"; do rm -f "$out/build/$key/done"; done
+waiting_builds=("${build_order[@]}")
+waiting_runs=("${!names[@]}")
+while ((${#waiting_builds[@]} + ${#waiting_runs[@]})); do
   while (($(jobs -rp | wc -l) >= jobs)); do wait -n; done
-  # shellcheck disable=SC2086
-  run_one "${names[i]}" "${builds[i]}" "${seeds[i]}" ${plusargs[i]} &
+  if ((${#waiting_builds[@]})); then
+    echo "build ${waiting_builds[0]}: ${build_args[${waiting_builds[0]}]}"
+    build_one "${waiting_builds[0]}" &
+    waiting_builds=("${waiting_builds[@]:1}")
+    continue
+  fi
+  started=0
+  for slot in "${!waiting_runs[@]}"; do
+    i=${waiting_runs[slot]}
+    [[ -f $out/build/${builds[i]}/done ]] || continue
+    # shellcheck disable=SC2086
+    run_one "${names[i]}" "${builds[i]}" "${seeds[i]}" ${plusargs[i]} &
+    unset 'waiting_runs[slot]'
+    started=1
+    break
+  done
+  ((started)) || wait -n || sleep 5
 done
 wait
 
