@@ -25,8 +25,10 @@ rm -rf "$out/runs" && mkdir -p "$out"
 
 # A row is name, file list, top, seed, then parameters (-G NAME=VALUE),
 # defines (-D NAME) and C sources, which select the build, and plusargs, which
-# go to the run.  Every run starts from random register values, so
-# random-init= is taken as read.
+# go to the run.  Every run starts from zero register values, and
+# random-init= is passed over.  Verilator has two states, so a random start
+# looks to the checkers' reset window like a reset already over, where the
+# simulator starts it unknown; the random start is left to make test.
 #
 # Under Verilator the injection taps reach the macro models through exported
 # functions that a C dispatcher calls in each tap's scope. The dispatcher is
@@ -72,7 +74,10 @@ done < "$run_list"
 
 # Code is compiled without optimization, because these runs are short and the
 # compile of the generated code is the larger cost.  A build is kept while no
-# source is newer than its binary.
+# source is newer than its binary.  The dispatcher's references to the taps'
+# exports are weak, and the linker takes no archive member for a weak
+# reference, so the exports are named as undefined to pull them in.
+link_flags=-Wl,-u,mnd_macro_access_1rw,-u,mnd_macro_access_1r1w
 build_one() {
   local key=$1 dir=$out/build/$1 code
   local TIMEFORMAT='%U %S'
@@ -88,7 +93,8 @@ build_one() {
   { time (verilator --binary --timing --assert --coverage-line --coverage-user \
       --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
       -y dv/models "$here/coverage.vlt" ${build_args[$key]} --Mdir "$dir" -o sim -j 1 \
-      -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" > "$dir/build.log" 2>&1); } 2> "$dir/cpu.raw"
+      -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 USER_LDFLAGS=$link_flags" \
+      > "$dir/build.log" 2>&1); } 2> "$dir/cpu.raw"
   code=$?
   awk '{ printf "%.1f\n", $1 + $2 }' "$dir/cpu.raw" > "$dir/cpu" && rm -f "$dir/cpu.raw"
   ((code == 0)) || echo "coverage: build $key failed, see ${out#"$root"/}/build/$key/build.log"
@@ -110,7 +116,7 @@ run_one() {
   local TIMEFORMAT='%U %S'
   # shellcheck disable=SC2068
   { time (cd "$root" && timeout -k 10 "$limit" "$out/build/$key/sim" +verilator+seed+"$seed" \
-      +verilator+rand+reset+2 +verilator+coverage+file+"$dir/coverage.dat" $@ \
+      +verilator+coverage+file+"$dir/coverage.dat" $@ \
       > "$dir/sim.log" 2>&1 < /dev/null); } 2> "$dir/cpu.raw"
   code=$?
   awk '{ printf "%.1f\n", $1 + $2 }' "$dir/cpu.raw" > "$dir/cpu" && rm -f "$dir/cpu.raw"
