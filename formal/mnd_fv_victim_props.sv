@@ -130,7 +130,8 @@ module mnd_fv_victim_props
     assign may_end[w] = (foreign_read[w] & (states[w].readers == READERS_W'(1))) | restash[w] |
         (fixup_here & (inject_fixup == FIXUP_FILL_DONE) &
          (MERGE_COUNT_W'(states[w].readers) <= merged_reads)) |
-        (fixup_here & ((inject_fixup == FIXUP_FILL_ERROR) | (inject_fixup == FIXUP_INVALIDATE))) |
+        (fixup_here & ((inject_fixup == FIXUP_FILL_ERROR) | (inject_fixup == FIXUP_INVALIDATE) |
+                       (inject_fixup == FIXUP_REFETCH))) |
         swept | (go & (op == OP_MAINT));
     assign may_rise[w] = restash[w] | (stash_go & (outcome == SER_MISS_ALLOC) &
                                        (way == WAY_W'(w)));

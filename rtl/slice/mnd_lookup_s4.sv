@@ -489,9 +489,13 @@ module mnd_lookup_s4
               // The way keeps its line with the fill pending, so requests of
               // the line merge into the refetch's MSHR. A refetched store's
               // bytes ride in that MSHR, and its fill-done fix-up sets dirty.
+              // The refetch drops any stash hint, so protection that a stash
+              // hit set before the error was found is cleared here.
               FIXUP_REFETCH: begin
                 inject_tags[w].dirty     = 1'b0;
                 inject_states[w].pending = 1'b1;
+                inject_states[w].prot    = 1'b0;
+                inject_states[w].readers = '0;
               end
               FIXUP_FILL_ERROR, FIXUP_INVALIDATE: begin
                 inject_tags[w].valid     = 1'b0;
