@@ -22,14 +22,14 @@ module tb_mnd_slice_sched;
   // Level of a waiting request, lower wins
   localparam int LEVEL_AGED = 0;
   localparam int LEVEL_REPLAY = 1;
-  localparam int LEVEL_WOKEN = 2;
-  localparam int LEVEL_CLASS = 3;
-  localparam int LEVEL_FIXUP = 4;
+  localparam int LEVEL_FIXUP = 2;
+  localparam int LEVEL_WOKEN = 3;
+  localparam int LEVEL_CLASS = 4;
   localparam int LEVEL_INJECT = 7;
 
-  // Critical, then fix-ups, then real-time and bulk
+  // Critical, then real-time and bulk
   function automatic int class_level(input int class_index);
-    return (class_index == 0) ? LEVEL_CLASS : LEVEL_FIXUP + class_index;
+    return LEVEL_CLASS + class_index;
   endfunction
   localparam int LEVEL_NONE = 99;
 
@@ -764,11 +764,11 @@ module tb_mnd_slice_sched;
     @(negedge clk);
     sched_pipe.init_done = 1'b1;
     wait_drained(500);
-    // Critical, the fix-up, real-time, bulk, then the scrub, each class in
+    // The fix-up, critical, real-time, bulk, then the scrub, each class in
     // arrival order
     for (int i = 0; i < 4; i++) begin
-      if (!(first_issue[ids[8+i]] < first_issue[INJECT_ID_BASE] &&
-            first_issue[INJECT_ID_BASE] < first_issue[ids[4]] && first_issue[ids[4+i]] <
+      if (!(first_issue[INJECT_ID_BASE] < first_issue[ids[8+i]] &&
+            first_issue[ids[8+i]] < first_issue[ids[4]] && first_issue[ids[4+i]] <
             first_issue[ids[0]] && first_issue[ids[i]] < first_issue[INJECT_ID_BASE+1])) begin
         $error("class order broken after the sweep");
         errors++;
