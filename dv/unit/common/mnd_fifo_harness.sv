@@ -5,7 +5,8 @@
 module mnd_fifo_harness #(
     parameter int unsigned DEPTH  = 4,
     parameter int unsigned WIDTH  = 16,
-    parameter int unsigned CYCLES = 20000
+    parameter int unsigned CYCLES = 20000,
+    parameter bit          RAM    = 1'b0
 ) (
     input  logic        clk,
     output logic        done,
@@ -25,22 +26,41 @@ module mnd_fifo_harness #(
   logic               empty;
   logic               full;
 
-  mnd_fifo #(
-      .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
-  ) dut (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(push_valid),
-      .push_ready(push_ready),
-      .push_data (push_data),
-      .pop_valid (pop_valid),
-      .pop_ready (pop_ready),
-      .pop_data  (pop_data),
-      .count     (count),
-      .empty     (empty),
-      .full      (full)
-  );
+  if (RAM) begin : g_ram
+    mnd_ram_fifo #(
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTH)
+    ) dut (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .push_valid(push_valid),
+        .push_ready(push_ready),
+        .push_data (push_data),
+        .pop_valid (pop_valid),
+        .pop_ready (pop_ready),
+        .pop_data  (pop_data),
+        .count     (count),
+        .empty     (empty),
+        .full      (full)
+    );
+  end else begin : g_flop
+    mnd_fifo #(
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTH)
+    ) dut (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .push_valid(push_valid),
+        .push_ready(push_ready),
+        .push_data (push_data),
+        .pop_valid (pop_valid),
+        .pop_ready (pop_ready),
+        .pop_data  (pop_data),
+        .count     (count),
+        .empty     (empty),
+        .full      (full)
+    );
+  end
 
   // ==========================================================================
   // Reference queue and checks
@@ -117,7 +137,9 @@ module mnd_fifo_harness #(
       rst_n      = ($urandom_range(0, 999) != 0);
       push_valid = ($urandom_range(0, 99) < push_rate);
       pop_ready  = ($urandom_range(0, 99) < pop_rate);
-      push_data  = WIDTH'({$urandom, $urandom});
+      for (int bit_index = 0; bit_index < WIDTH; bit_index += 32) begin
+        push_data = (push_data << 32) | WIDTH'($urandom);
+      end
 
       // Model update at the edge
       @(posedge clk);
