@@ -251,7 +251,9 @@ module mnd_fv_darray
       mnd_darray_hit_t                        stored;
 
       assign offset = (row >= queue_read) ? (row - queue_read) : (row + QUEUE_ROWS - queue_read);
-      assign stored = u_darray.u_hit_queue.g_body.body_q[row];
+      assign stored = mnd_darray_hit_t'({
+        u_darray.u_hit_queue.g_body.body_q[row], {$bits(mnd_wdata_t) {1'b0}}
+      });
       assign place_valid[row] = (queue_count > 1) && (32'(offset) < 32'(queue_count) - 1);
       assign place_entry[row] = stored.inflight;
     end

@@ -1,8 +1,10 @@
 rtl/chk/mnd_chk_reset_window.sv
 rtl/chk/mnd_chk_valid_ready.sv
 rtl/chk/mnd_chk_fifo.sv
+rtl/chk/mnd_chk_ram_fifo.sv
 rtl/chk/mnd_chk_onehot.sv
 rtl/chk/mnd_common_bind.sv
+rtl/chk/mnd_ram_fifo_bind.sv
 rtl/chk/mnd_chk_sched.sv
 rtl/chk/mnd_chk_lookup.sv
 rtl/chk/mnd_chk_data_array.sv

@@ -21,6 +21,7 @@ rtl/common/mnd_onehot_to_bin.sv
 rtl/common/mnd_prio_enc.sv
 rtl/common/mnd_popcount.sv
 rtl/common/mnd_fifo.sv
+rtl/common/mnd_ram_fifo.sv
 rtl/common/mnd_rr_arb.sv
 rtl/common/mnd_reset_stage.sv
 rtl/common/mnd_age_matrix.sv

@@ -86,35 +86,63 @@ module mnd_data_array
   // ==========================================================================
   // Hits arrive from S5 at most one per cycle and are never refused. Each
   // holds an in-flight entry until its array operation is done, so the queue
-  // never holds more than the in-flight table.
-  mnd_darray_hit_t hit_head;
-  logic            hit_head_valid;
-  logic            hit_queue_push;
-  logic            hit_queue_pop;
-  logic            hit_queue_empty;
-  mnd_darray_hit_t hit_candidate;
-  logic            hit_candidate_valid;
-  logic            hit_go;
+  // never holds more than the in-flight table. The store data, the last
+  // field of an entry, waits beside the control fields in a FIFO with a RAM
+  // body, because eight lines of it are too many bits for flops. Both FIFOs
+  // take every push and pop together.
+  localparam int unsigned HIT_DATA_W = $bits(mnd_wdata_t);
+  localparam int unsigned HIT_CONTROL_W = $bits(mnd_darray_hit_t) - HIT_DATA_W;
+
+  mnd_darray_hit_t                     hit_head;
+  logic                                hit_head_valid;
+  logic                                hit_queue_push;
+  logic                                hit_queue_pop;
+  logic                                hit_queue_empty;
+  logic            [HIT_CONTROL_W-1:0] hit_head_control;
+  logic            [   HIT_DATA_W-1:0] hit_head_data;
+  mnd_darray_hit_t                     hit_candidate;
+  logic                                hit_candidate_valid;
+  logic                                hit_go;
 
   /* verilator lint_off PINCONNECTEMPTY */
   // The in-flight table bounds the queue, so the push side needs no ready.
   mnd_fifo #(
-      .WIDTH($bits(mnd_darray_hit_t)),
+      .WIDTH(HIT_CONTROL_W),
       .DEPTH(HIT_QUEUE_DEPTH)
   ) u_hit_queue (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(hit_queue_push),
       .push_ready(),
-      .push_data (darray.hit),
+      .push_data (darray.hit[HIT_DATA_W+:HIT_CONTROL_W]),
       .pop_valid (hit_head_valid),
       .pop_ready (hit_queue_pop),
-      .pop_data  (hit_head),
+      .pop_data  (hit_head_control),
       .count     (),
       .empty     (hit_queue_empty),
       .full      ()
   );
+
+  mnd_ram_fifo #(
+      .WIDTH(HIT_DATA_W),
+      .DEPTH(HIT_QUEUE_DEPTH)
+  ) u_hit_data (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(hit_queue_push),
+      .push_ready(),
+      .push_data (darray.hit[HIT_DATA_W-1:0]),
+      .pop_valid (),
+      .pop_ready (hit_queue_pop),
+      .pop_data  (hit_head_data),
+      .count     (),
+      .empty     (),
+      .full      ()
+  );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  // Queue head
+  assign hit_head            = {hit_head_control, hit_head_data};
 
   // Empty-queue bypass
   assign hit_candidate_valid = hit_head_valid | darray.hit_valid;

@@ -15,6 +15,7 @@ rtl/common/mnd_onehot_to_bin.sv
 rtl/common/mnd_prio_enc.sv
 rtl/common/mnd_popcount.sv
 rtl/common/mnd_fifo.sv
+rtl/common/mnd_ram_fifo.sv
 rtl/common/mnd_rr_arb.sv
 rtl/common/mnd_age_matrix.sv
 rtl/common/mnd_secded_enc.sv
@@ -49,8 +50,10 @@ rtl/slice/mnd_data_array.sv
 rtl/chk/mnd_chk_reset_window.sv
 rtl/chk/mnd_chk_valid_ready.sv
 rtl/chk/mnd_chk_fifo.sv
+rtl/chk/mnd_chk_ram_fifo.sv
 rtl/chk/mnd_chk_onehot.sv
 rtl/chk/mnd_common_bind.sv
+rtl/chk/mnd_ram_fifo_bind.sv
 rtl/chk/mnd_chk_sched.sv
 rtl/chk/mnd_chk_lookup.sv
 rtl/chk/mnd_chk_data_array.sv

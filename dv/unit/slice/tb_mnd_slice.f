@@ -18,6 +18,7 @@ rtl/common/mnd_onehot_to_bin.sv
 rtl/common/mnd_prio_enc.sv
 rtl/common/mnd_popcount.sv
 rtl/common/mnd_fifo.sv
+rtl/common/mnd_ram_fifo.sv
 rtl/common/mnd_rr_arb.sv
 rtl/common/mnd_reset_stage.sv
 rtl/common/mnd_age_matrix.sv
@@ -53,6 +54,7 @@ rtl/mem/mnd_mem_port.sv
 rtl/chk/mnd_chk_reset_window.sv
 rtl/chk/mnd_chk_valid_ready.sv
 rtl/chk/mnd_chk_fifo.sv
+rtl/chk/mnd_chk_ram_fifo.sv
 rtl/chk/mnd_chk_onehot.sv
 rtl/chk/mnd_chk_sched.sv
 rtl/chk/mnd_chk_lookup.sv
@@ -61,6 +63,7 @@ rtl/chk/mnd_chk_mshr.sv
 rtl/chk/mnd_chk_mem_port.sv
 rtl/chk/mnd_chk_mem_xbar.sv
 rtl/chk/mnd_common_bind.sv
+rtl/chk/mnd_ram_fifo_bind.sv
 rtl/chk/mnd_slice_core_bind.sv
 rtl/chk/mnd_chk_poison.sv
 rtl/chk/mnd_chk_stash_sweep.sv
