@@ -67,8 +67,8 @@ module mnd_slice_sched
 
   // Lower value wins. Fix-ups go ahead of woken and queued requests because
   // each one completes a fill and frees the MSHR and line that those
-  // requests wait for. Behind critical requests they waited for the aging
-  // threshold under a miss stream, which halved the miss rate.
+  // requests wait for. Behind critical requests a fix-up would wait for the
+  // aging threshold under a stream of critical misses, with its MSHR busy.
   typedef enum logic [2:0] {
     LEVEL_AGED   = 3'd0,
     LEVEL_REPLAY = 3'd1,
