@@ -421,12 +421,15 @@ order:
 
 1. Aged operations that can proceed, oldest first.
 2. The replay queue. Replayed operations keep their age.
-3. The critical input queue.
-4. Fix-ups, oldest first. Each completes a fill or an error and frees the
-   MSHR and the line that requests wait for, so a stream of real-time or
-   bulk requests must not hold them back until they age.
-5. The real-time, then the bulk input queue.
-6. Other injected operations (maintenance, aging sweep, scrub).
+3. Fix-ups, oldest first. Each completes a fill or an error and frees the
+   MSHR and the line that requests wait for. Behind critical requests they
+   waited for the aging threshold under a stream of critical misses, which
+   held every MSHR about 30 cycles longer and cut the miss rate of a slice
+   by a third.
+4. Parked operations woken by the MSHR file, oldest first.
+5. The critical input queue.
+6. The real-time, then the bulk input queue.
+7. Other injected operations (maintenance, aging sweep, scrub).
 
 An operation is aged when its wait reaches the aging threshold. The threshold
 sits below 64 cycles by a margin that covers all other operations that can
