@@ -69,7 +69,13 @@ module mnd_chk_mshr
     input logic      [NUM_MSHRS-1:0] fill_spoiled,
     input logic                      xfer_uncorrectable,
     input logic      [NUM_MSHRS-1:0] written_uncorrectable,
-    input logic                      buffer_err_valid
+    input logic                      buffer_err_valid,
+
+    // Walk snapshot, and entries whose failed fill or bypass write still owes a write
+    input logic                 walk_snapshot,
+    input logic                 walk_pending,
+    input logic [NUM_MSHRS-1:0] write_owed,
+    input logic [NUM_MSHRS-1:0] entry_leave
 );
 
   // Reset and the two edges after it
@@ -116,6 +122,8 @@ module mnd_chk_mshr
   logic            [LINE_ADDR_W-1:0] flight_line_q  [WRITE_SLOTS];
   longint unsigned                   flight_serial_q[WRITE_SLOTS];
   logic            [    COUNT_W-1:0] busy_cycles_q  [  NUM_MSHRS];
+  logic            [  NUM_MSHRS-1:0] walk_entry_q;
+  logic            [WRITE_SLOTS-1:0] walk_flight_q;
 
   logic                              ar_fire;
   logic                              aw_fire;
@@ -136,6 +144,8 @@ module mnd_chk_mshr
       read_owed_q   <= '0;
       write_open_q  <= '0;
       flight_q      <= '0;
+      walk_entry_q  <= '0;
+      walk_flight_q <= '0;
       for (int unsigned entry = 0; entry < NUM_MSHRS; entry++) begin
         busy_cycles_q[entry] <= '0;
       end
@@ -165,6 +175,27 @@ module mnd_chk_mshr
       end
       if (b_fire) begin
         flight_q[SLOT_W'(b_id)] <= 1'b0;
+      end
+
+      // Every MSHR in use at a walk's drain point, and every write it sends
+      // from then on, until that write's response
+      if (walk_snapshot) begin
+        walk_entry_q <= ~entry_free;
+      end else begin
+        walk_entry_q <= walk_entry_q & ~entry_free;
+      end
+      if (b_fire) begin
+        walk_flight_q[SLOT_W'(b_id)] <= 1'b0;
+      end
+      if (walk_snapshot) begin
+        for (int unsigned slot = 0; slot < WRITE_SLOTS; slot++) begin
+          if (flight_q[slot] && !(b_fire && SLOT_W'(b_id) == SLOT_W'(slot))) begin
+            walk_flight_q[slot] <= 1'b1;
+          end
+        end
+      end
+      if (aw_fire && (walk_entry_q[aw_entry] || (walk_snapshot && !entry_free[aw_entry]))) begin
+        walk_flight_q[SLOT_W'(aw_id)] <= 1'b1;
       end
 
       if (alloc) begin
@@ -319,6 +350,18 @@ module mnd_chk_mshr
       xfer_entry
   )])
   else $error("uncorrectable row of MSHR %0d left without its error", $past(xfer_entry));
+
+  // A write that a walk waits for keeps the walk open until its response
+  a_walk_waits_for_write :
+  assert property (@(posedge clk) disable iff (reset)
+      (|walk_flight_q) || (|(walk_entry_q & write_open_q)) |-> walk_pending)
+  else $error("walk stopped waiting while a write of its snapshot awaits its response");
+
+  // A failed fill's merged bytes, or a bypass write, are sent before the
+  // entry retires, so a request of the line parks behind the entry until then
+  a_owed_write_holds_entry :
+  assert property (@(posedge clk) disable iff (reset) !(|(write_owed & entry_leave)))
+  else $error("MSHR retired or freed before the write it owes was sent");
 
   a_entry_freed :
   assert property (@(posedge clk) disable iff (reset) !stuck_entry)

@@ -53,7 +53,11 @@ bind mnd_slice mnd_chk_mshr #(
     .fill_spoiled         (u_mshr.fill_spoiled_q),
     .xfer_uncorrectable   (miss_wb.xfer_uncorrectable),
     .written_uncorrectable(u_writeback.write_uncorrectable_q),
-    .buffer_err_valid     (mshr_buffer_err.valid)
+    .buffer_err_valid     (mshr_buffer_err.valid),
+    .walk_snapshot        (walk.write_snapshot),
+    .walk_pending         (walk.write_pending),
+    .write_owed           (u_mshr.send_needed),
+    .entry_leave          (u_mshr.retire_event | u_mshr.free_event)
 );
 
 // ============================================================================

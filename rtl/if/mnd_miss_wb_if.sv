@@ -37,6 +37,9 @@ interface mnd_miss_wb_if #(
   // Victim-buffer slot in use, until its write has left the slice
   logic       [  NUM_MSHRS-1:0] write_busy;
 
+  // MSHRs in use, which can still hand over a write
+  logic       [  NUM_MSHRS-1:0] entry_busy;
+
   // Memory read beat, and whether its SLVERR comes from a poisoned line
   logic                         mem_r_valid;
   mnd_mem_r_t                   mem_r;
@@ -64,6 +67,7 @@ interface mnd_miss_wb_if #(
       output xfer_uncorrectable,
       output xfer_data,
       input write_busy,
+      output entry_busy,
       input mem_r_valid,
       input mem_r,
       input mem_r_poisoned
@@ -90,6 +94,7 @@ interface mnd_miss_wb_if #(
       input xfer_uncorrectable,
       input xfer_data,
       output write_busy,
+      input entry_busy,
       output mem_r_valid,
       output mem_r,
       output mem_r_poisoned
@@ -116,6 +121,7 @@ interface mnd_miss_wb_if #(
       input xfer_uncorrectable,
       input xfer_data,
       input write_busy,
+      input entry_busy,
       input mem_r_valid,
       input mem_r,
       input mem_r_poisoned

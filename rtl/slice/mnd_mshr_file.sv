@@ -597,6 +597,7 @@ module mnd_mshr_file
   assign wb.victim_req_set = command.set;
   assign wb.victim_req_way = command.way;
   assign wb.victim_req_part = command.victim_owner;
+  assign wb.entry_busy = ~free;
 
   // ==========================================================================
   // Wake and fill error events

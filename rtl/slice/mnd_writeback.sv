@@ -546,13 +546,17 @@ module mnd_writeback
   // Writes a walk waits for
   // ==========================================================================
   // A write held at the snapshot is followed from its victim-buffer entry
-  // into its write slot, and leaves the set at its response.
+  // into its write slot, and leaves the set at its response. The snapshot
+  // also marks every MSHR in use, because a failed fill can still hand over
+  // its merged bytes, and a bypass write its row, after the drain point. The
+  // mark stays until the MSHR frees, and each write loaded from a marked
+  // entry marks its slot.
   logic [  NUM_MSHRS-1:0] walk_entry_now;
   logic [WRITE_SLOTS-1:0] walk_slot_now;
   logic [  NUM_MSHRS-1:0] walk_entry_q;
   logic [WRITE_SLOTS-1:0] walk_slot_q;
 
-  assign walk_entry_now = walk_snapshot ? write_waiting : walk_entry_q;
+  assign walk_entry_now = walk_snapshot ? (write_waiting | wb.entry_busy) : walk_entry_q;
   assign walk_slot_now  = walk_snapshot ? slot_busy : walk_slot_q;
 
   always_ff @(posedge clk) begin
@@ -560,7 +564,7 @@ module mnd_writeback
       walk_entry_q <= '0;
       walk_slot_q  <= '0;
     end else begin
-      walk_entry_q <= walk_entry_now & ~write_issue;
+      walk_entry_q <= walk_entry_now & (write_waiting | wb.entry_busy);
       walk_slot_q  <= (walk_slot_now & ~slot_release) |
           ((|(walk_entry_now & write_issue)) ? slot_take : '0);
     end

@@ -152,7 +152,11 @@ module tb_mnd_mshr;
       .fill_spoiled         (dut_mshr.fill_spoiled_q),
       .xfer_uncorrectable   (miss_wb.xfer_uncorrectable),
       .written_uncorrectable(dut_writeback.write_uncorrectable_q),
-      .buffer_err_valid     (mshr_buffer_err.valid)
+      .buffer_err_valid     (mshr_buffer_err.valid),
+      .walk_snapshot        (walk_snapshot),
+      .walk_pending         (walk_pending),
+      .write_owed           (dut_mshr.send_needed),
+      .entry_leave          (dut_mshr.retire_event | dut_mshr.free_event)
   );
 
   // ==========================================================================
@@ -208,33 +212,33 @@ module tb_mnd_mshr;
     HOLDER_BYPASS
   } holder_e;
 
-  line_t                 pool                [POOL_LINES];
-  way_t                  tags                [  NUM_SETS] [NUM_WAYS];
-  line_data_t            array_data          [  NUM_SETS] [NUM_WAYS];
-  line_data_t            reference           [    line_t];
-  holder_e               holder              [    line_t];
+  line_t                 pool                    [POOL_LINES];
+  way_t                  tags                    [  NUM_SETS] [NUM_WAYS];
+  line_data_t            array_data              [  NUM_SETS] [NUM_WAYS];
+  line_data_t            reference               [    line_t];
+  holder_e               holder                  [    line_t];
 
   // Victim owed per way: line and data the array will hand out
-  bit                    victim_owed         [  NUM_SETS] [NUM_WAYS];
-  line_t                 victim_line         [  NUM_SETS] [NUM_WAYS];
+  bit                    victim_owed             [  NUM_SETS] [NUM_WAYS];
+  line_t                 victim_line             [  NUM_SETS] [NUM_WAYS];
 
   // Reads waiting for data, by port and tag
-  bit                    read_open           [ NUM_PORTS] [1<<ROB_W];
-  line_data_t            read_value          [ NUM_PORTS] [1<<ROB_W];
-  logic            [1:0] read_beats          [ NUM_PORTS] [1<<ROB_W];
-  logic            [1:0] read_seen           [ NUM_PORTS] [1<<ROB_W];
-  bit                    read_error          [ NUM_PORTS] [1<<ROB_W];
-  int                    port_open_tag       [ NUM_PORTS];
+  bit                    read_open               [ NUM_PORTS] [1<<ROB_W];
+  line_data_t            read_value              [ NUM_PORTS] [1<<ROB_W];
+  logic            [1:0] read_beats              [ NUM_PORTS] [1<<ROB_W];
+  logic            [1:0] read_seen               [ NUM_PORTS] [1<<ROB_W];
+  bit                    read_error              [ NUM_PORTS] [1<<ROB_W];
+  int                    port_open_tag           [ NUM_PORTS];
   int unsigned           reads_open;
 
-  op_t                   parked              [         $];
-  op_t                   replay              [         $];
-  op_t                   fixups              [         $];
-  op_t                   directed            [         $];
-  int unsigned           answer_id           [    line_t];
-  bit                    line_has_write      [    line_t];
-  longint unsigned       alloc_cycle         [    line_t];
-  line_t                 fresh_lines         [         $];
+  op_t                   parked                  [         $];
+  op_t                   replay                  [         $];
+  op_t                   fixups                  [         $];
+  op_t                   directed                [         $];
+  int unsigned           answer_id               [    line_t];
+  bit                    line_has_write          [    line_t];
+  longint unsigned       alloc_cycle             [    line_t];
+  line_t                 fresh_lines             [         $];
   bit                    s4_busy;
   op_t                   s4_op;
 
@@ -256,13 +260,14 @@ module tb_mnd_mshr;
   int unsigned           count_answer_checks;
   int unsigned           count_retire_probes;
   int unsigned           count_error_writes;
+  int unsigned           count_walk_error_writes;
   int unsigned           count_slot_waits;
   int unsigned           count_poison_waits;
 
   // Lines whose victims the array reads out uncorrectable, and lines whose
   // next read must fail because it waits for a poisoned write-back
-  bit                    victim_spoiled      [    line_t];
-  bit                    read_must_fail      [    line_t];
+  bit                    victim_spoiled          [    line_t];
+  bit                    read_must_fail          [    line_t];
   function automatic line_data_t reference_value(line_t line);
     if (reference.exists(line)) begin
       return reference[line];
@@ -1255,6 +1260,61 @@ module tb_mnd_mshr;
     end
   endtask
 
+  // A walk's snapshot is taken while a fill with merged write bytes is
+  // outstanding. The fill fails after the snapshot and hands its bytes to
+  // the write-back unit, and the walk waits for that write's response even
+  // though its MSHR frees at the last W beat. The way is cleaned first, so
+  // no victim write-back keeps the walk waiting instead.
+  task automatic fill_error_walk_case();
+    line_t clean;
+    line_t line;
+    op_t   op;
+    clean = fresh_line(3, 4'h3);
+    line  = fresh_line(3, 4'hA);
+    clear_log();
+
+    op = directed_op(clean, 1'b0);
+    op.force_alloc = 1;
+    op.force_way = 1;
+    directed.push_back(op);
+    wait_quiet();
+
+    u_memory.hold_writes = 1'b1;
+    read_errors_on = 1'b1;
+    op = directed_op(line, 1'b0);
+    op.force_alloc = 1;
+    op.force_way = 1;
+    directed.push_back(op);
+    op = directed_op(line, 1'b1);
+    op.be = partial_be();
+    directed.push_back(op);
+    wait (ar_cycle.exists(line));
+    @(negedge clk);
+    if (aw_cycle.exists(line) || slot_writes_open() != 0) begin
+      check_fail("fill error walk: a write was outstanding at the snapshot");
+    end
+    walk_snapshot = 1'b1;
+    @(negedge clk);
+    walk_snapshot = 1'b0;
+
+    wait (aw_cycle.exists(line) && fixup_cycle.exists(line));
+    wait_cycles(40);
+    if (miss_wb.entry_busy != '0 || slot_writes_open() != 1) begin
+      check_fail("fill error walk: MSHRs or other writes still busy");
+    end else if (!walk_pending) begin
+      check_fail("walk stopped waiting before the fill-error write's response");
+    end else begin
+      count_walk_error_writes++;
+    end
+
+    u_memory.hold_writes = 1'b0;
+    wait_quiet();
+    read_errors_on = 1'b0;
+    if (walk_pending) begin
+      check_fail("walk still waiting after the fill-error write's response");
+    end
+  endtask
+
   // A full-line write into a chosen way, which leaves the line dirty there
   task automatic write_line(line_t line, int way);
     op_t op;
@@ -1449,6 +1509,7 @@ module tb_mnd_mshr;
     count_answer_checks = 0;
     count_retire_probes = 0;
     count_error_writes = 0;
+    count_walk_error_writes = 0;
     count_slot_waits = 0;
     count_poison_waits = 0;
     reads_open = 0;
@@ -1521,6 +1582,7 @@ module tb_mnd_mshr;
     fill_error_victim_case(1'b1);
     fill_error_victim_case(1'b0);
     writeback_pending_case();
+    fill_error_walk_case();
     write_slots_case();
     poisoned_writeback_case();
     final_check();
@@ -1536,6 +1598,7 @@ module tb_mnd_mshr;
         count_merge_read == 0 || count_merge_write == 0 || count_park_merge == 0 ||
         count_park_alloc == 0 || count_wake == 0 || count_dirty_victim == 0 ||        count_fill_error == 0 || count_lost_write == 0 || count_answer_checks == 0 ||
         count_retire_probes == 0 || count_error_writes == 0 || count_slot_waits == 0 ||
+        count_walk_error_writes == 0 ||
         count_poison_waits == 0) begin
       check_fail("a case was never reached");
     end
