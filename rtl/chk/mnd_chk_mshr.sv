@@ -75,7 +75,12 @@ module mnd_chk_mshr
     input logic                 walk_snapshot,
     input logic                 walk_pending,
     input logic [NUM_MSHRS-1:0] write_owed,
-    input logic [NUM_MSHRS-1:0] entry_leave
+    input logic [NUM_MSHRS-1:0] entry_leave,
+
+    // Writes recorded in the write-back unit, ready for a slot, and loaded
+    input logic [NUM_MSHRS-1:0] write_recorded,
+    input logic [NUM_MSHRS-1:0] write_candidate,
+    input logic [NUM_MSHRS-1:0] write_issue
 );
 
   // Reset and the two edges after it
@@ -123,6 +128,7 @@ module mnd_chk_mshr
   longint unsigned                   flight_serial_q[WRITE_SLOTS];
   logic            [    COUNT_W-1:0] busy_cycles_q  [  NUM_MSHRS];
   logic            [  NUM_MSHRS-1:0] walk_entry_q;
+  longint unsigned                   record_serial_q[  NUM_MSHRS];
   logic            [WRITE_SLOTS-1:0] walk_flight_q;
 
   logic                              ar_fire;
@@ -177,6 +183,12 @@ module mnd_chk_mshr
         flight_q[SLOT_W'(b_id)] <= 1'b0;
       end
 
+      for (int unsigned entry = 0; entry < NUM_MSHRS; entry++) begin
+        if (write_recorded[entry]) begin
+          record_serial_q[entry] <= now_q;
+        end
+      end
+
       // Every MSHR in use at a walk's drain point, and every write it sends
       // from then on, until that write's response
       if (walk_snapshot) begin
@@ -229,6 +241,19 @@ module mnd_chk_mshr
   logic read_before_write;
   logic write_before_write;
   logic stuck_entry;
+  logic older_write_passed;
+
+  always_comb begin
+    older_write_passed = 1'b0;
+    for (int unsigned picked = 0; picked < NUM_MSHRS; picked++) begin
+      for (int unsigned other = 0; other < NUM_MSHRS; other++) begin
+        if (write_issue[picked] && write_candidate[other] &&
+            record_serial_q[other] < record_serial_q[picked]) begin
+          older_write_passed = 1'b1;
+        end
+      end
+    end
+  end
 
   always_comb begin
     same_line_active = 1'b0;
@@ -350,6 +375,11 @@ module mnd_chk_mshr
       xfer_entry
   )])
   else $error("uncorrectable row of MSHR %0d left without its error", $past(xfer_entry));
+
+  // Waiting writes take write slots oldest first
+  a_write_oldest_first :
+  assert property (@(posedge clk) disable iff (reset) $onehot0(write_issue) && !older_write_passed)
+  else $error("a write took a write slot ahead of an older waiting write");
 
   // A write that a walk waits for keeps the walk open until its response
   a_walk_waits_for_write :

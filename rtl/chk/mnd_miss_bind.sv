@@ -57,7 +57,10 @@ bind mnd_slice mnd_chk_mshr #(
     .walk_snapshot        (walk.write_snapshot),
     .walk_pending         (walk.write_pending),
     .write_owed           (u_mshr.send_needed),
-    .entry_leave          (u_mshr.retire_event | u_mshr.free_event)
+    .entry_leave          (u_mshr.retire_event | u_mshr.free_event),
+    .write_recorded       (u_writeback.write_recorded),
+    .write_candidate      (u_writeback.write_candidate),
+    .write_issue          (u_writeback.write_issue)
 );
 
 // ============================================================================

@@ -462,9 +462,13 @@ module mnd_writeback
   // The victim buffer row is read one cycle before it enters the AW register,
   // so one write leaves every two cycles, as fast as its two W beats. With
   // every write slot taken, a write keeps its victim-buffer entry and waits.
+  // Waiting writes take free slots oldest first, by the cycle in which each
+  // was recorded, so a write that a walk waits for cannot be passed forever
+  // by newer write-backs of a stash stream.
   logic        [NUM_MSHRS-1:0] write_candidate;
   logic        [NUM_MSHRS-1:0] write_pick;
   logic                        write_any;
+  logic        [NUM_MSHRS-1:0] write_recorded;
   logic                        aw_valid_q;
   logic        [  INDEX_W-1:0] aw_entry_q;
   mnd_mem_aw_t                 aw_q;
@@ -476,18 +480,26 @@ module mnd_writeback
         (write_slot_dep_q[slot] == '0);
   end
 
-  assign write_load = write_any & slot_free_any & ~stage_valid_q & (~aw_valid_q | mem.aw_ready);
+  assign write_load     = write_any & slot_free_any & ~stage_valid_q & (~aw_valid_q | mem.aw_ready);
 
-  mnd_rr_arb #(
+  assign write_recorded = victim_event | xfer_event;
+  assign write_any      = |write_candidate;
+
+  mnd_age_matrix #(
       .N(NUM_MSHRS)
-  ) u_write_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (write_candidate),
-      .advance    (write_load),
-      .grant      (write_pick),
-      .grant_index(write_pick_index),
-      .any        (write_any)
+  ) u_write_age (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .alloc   (write_recorded),
+      .eligible(write_candidate),
+      .oldest  (write_pick)
+  );
+
+  mnd_onehot_to_bin #(
+      .N(NUM_MSHRS)
+  ) u_write_index (
+      .onehot(write_pick),
+      .index (write_pick_index)
   );
 
   assign write_issue  = write_load ? write_pick : '0;

@@ -156,7 +156,10 @@ module tb_mnd_mshr;
       .walk_snapshot        (walk_snapshot),
       .walk_pending         (walk_pending),
       .write_owed           (dut_mshr.send_needed),
-      .entry_leave          (dut_mshr.retire_event | dut_mshr.free_event)
+      .entry_leave          (dut_mshr.retire_event | dut_mshr.free_event),
+      .write_recorded       (dut_writeback.write_recorded),
+      .write_candidate      (dut_writeback.write_candidate),
+      .write_issue          (dut_writeback.write_issue)
   );
 
   // ==========================================================================
