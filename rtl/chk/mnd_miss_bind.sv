@@ -107,6 +107,35 @@ bind mnd_mshr_file mnd_chk_valid_ready #(
 );
 
 // ============================================================================
+// Victims into the victim buffer
+// ============================================================================
+// The victim buffer has one write port. The array returns at most one victim
+// read-out per cycle over both pairs, and a row handed over by the MSHR file
+// waits for a cycle without one.
+bind mnd_data_array mnd_chk_onehot #(
+    .N         (2),
+    .ALLOW_ZERO(1'b1)
+) u_chk_victim_return (
+    .clk(clk),
+    .rst_n(rst_n),
+    .valid(1'b1),
+    .bits({
+      (ret_kind_q[1] == BANK_VICTIM) | (ret_kind_q[1] == BANK_REPLACE),
+      (ret_kind_q[0] == BANK_VICTIM) | (ret_kind_q[0] == BANK_REPLACE)
+    })
+);
+
+bind mnd_writeback mnd_chk_onehot #(
+    .N         (2),
+    .ALLOW_ZERO(1'b1)
+) u_chk_buffer_write (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(1'b1),
+    .bits ({darray.victim_valid, xfer_fire})
+);
+
+// ============================================================================
 // Slice memory channels
 // ============================================================================
 bind mnd_writeback mnd_chk_valid_ready #(
