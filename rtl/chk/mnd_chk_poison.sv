@@ -19,6 +19,8 @@ module mnd_chk_poison
     input logic                                       full,
     input logic [POISON_ENTRIES-1:0]                  entry_valid,
     input logic [POISON_ENTRIES-1:0][LINE_ADDR_W-1:0] entry_line,
+    input logic [   LINE_ADDR_W-1:0]                  s4_line,
+    input logic                                       s4_poisoned,
 
     // Fill reads and their beats
     input logic                        ar_valid,
@@ -83,9 +85,11 @@ module mnd_chk_poison
   else $error("poison offer dropped while the table had room");
 
   logic [POISON_ENTRIES-1:0] clear_match;
+  logic [POISON_ENTRIES-1:0] lookup_match;
 
   for (genvar entry = 0; entry < POISON_ENTRIES; entry++) begin : g_clear
-    assign clear_match[entry] = entry_valid[entry] & (entry_line[entry] == clear_line);
+    assign clear_match[entry]  = entry_valid[entry] & (entry_line[entry] == clear_line);
+    assign lookup_match[entry] = entry_valid[entry] & (entry_line[entry] == s4_line);
   end
 
   a_clear_removes :
@@ -94,6 +98,19 @@ module mnd_chk_poison
       clear_match
   ))))
   else $error("cleared poison entry still valid");
+
+  // A whole-line write in S5 clears its line for the operation behind it in
+  // S4, which is serialized after the write
+  a_clear_forwarded :
+  assert property (@(posedge clk) disable iff (reset)
+      clear_valid && clear_line == s4_line |-> !s4_poisoned)
+  else $error("S4 found line %h poisoned while S5 cleared it", s4_line);
+
+  a_lookup_matches_table :
+  assert property (@(posedge clk) disable iff (reset)
+      !(clear_valid && clear_line == s4_line) |->
+      s4_poisoned == |lookup_match)
+  else $error("S4 poison answer for line %h differs from the table", s4_line);
 
   // ==========================================================================
   // Poisoned fills

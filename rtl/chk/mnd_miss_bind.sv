@@ -243,6 +243,8 @@ bind mnd_slice mnd_chk_poison #(
     .full       (poison_full),
     .entry_valid(poison_valid),
     .entry_line (poison_line),
+    .s4_line    (mshr.s4_line),
+    .s4_poisoned(line_poisoned),
     .ar_valid   (mem.ar_valid),
     .ar_ready   (mem.ar_ready),
     .ar_line    (mem.ar.line),
