@@ -230,7 +230,7 @@ module tb_mnd_mshr;
   line_data_t            read_value              [ NUM_PORTS] [1<<ROB_W];
   logic            [1:0] read_beats              [ NUM_PORTS] [1<<ROB_W];
   logic            [1:0] read_seen               [ NUM_PORTS] [1<<ROB_W];
-  bit                    read_error              [ NUM_PORTS] [1<<ROB_W];
+  logic            [1:0] read_error              [ NUM_PORTS] [1<<ROB_W];
   int                    port_open_tag           [ NUM_PORTS];
   int unsigned           reads_open;
 
@@ -271,6 +271,10 @@ module tb_mnd_mshr;
   // next read must fail because it waits for a poisoned write-back
   bit                    victim_spoiled          [    line_t];
   bit                    read_must_fail          [    line_t];
+
+  // Byte enables written into each line's MSHR so far: a read merged after
+  // them uses no fill data on a beat they cover whole
+  line_be_t              line_write_be           [    line_t];
   function automatic line_data_t reference_value(line_t line);
     if (reference.exists(line)) begin
       return reference[line];
@@ -373,7 +377,7 @@ module tb_mnd_mshr;
     return req;
   endfunction
 
-  function automatic void open_read(op_t op, bit error);
+  function automatic void open_read(op_t op, logic [1:0] error);
     read_open[op.port][op.tag]  = 1'b1;
     read_value[op.port][op.tag] = reference_value(op.line);
     read_beats[op.port][op.tag] = op.beats;
@@ -521,12 +525,15 @@ module tb_mnd_mshr;
       next_cmd_valid = 1'b1;
       next_cmd.cmd   = MSHR_MERGE;
       if (op.write) line_has_write[op.line] = 1'b1;
+      if (op.write) line_write_be[op.line] = line_write_be[op.line] | op.be;
       next_cmd.id = MSHR_W'(match_id);
       if (op.write) begin
         count_merge_write++;
       end else begin
         count_merge_read++;
-        open_read(op, (holder[op.line] != HOLDER_NOFILL) && read_fails(op.line));
+        open_read(op, {2{(holder[op.line] != HOLDER_NOFILL) && read_fails(op.line
+                  )}} & ~{&line_write_be[op.line][LINE_BE_W-1:LINE_BE_W/2],
+                          &line_write_be[op.line][LINE_BE_W/2-1:0]});
       end
     end else begin
       bit allocate;
@@ -574,17 +581,19 @@ module tb_mnd_mshr;
         holder[op.line]   = (op.write && op.full) ? HOLDER_NOFILL : HOLDER_FILL;
         count_alloc++;
         line_has_write[op.line] = op.write;
+        line_write_be[op.line] = op.write ? op.be : '0;
         alloc_cycle[op.line] = now;
         if (op.write && op.full) count_nofill++;
-        if (!op.write) open_read(op, read_fails(op.line));
+        if (!op.write) open_read(op, {2{read_fails(op.line)}});
       end else begin
         next_cmd.cmd = op.write ? MSHR_BYPASS_WRITE : MSHR_BYPASS_READ;
         holder[op.line] = HOLDER_BYPASS;
+        line_write_be[op.line] = '0;
         if (op.write) begin
           count_bypass_write++;
         end else begin
           count_bypass_read++;
-          open_read(op, read_fails(op.line));
+          open_read(op, {2{read_fails(op.line)}});
         end
       end
     end
@@ -844,7 +853,7 @@ module tb_mnd_mshr;
           if (rdata.beat.last != last_expected) begin
             check_fail($sformatf("port %0d tag %0d: last %b", port, tag, rdata.beat.last));
           end
-          if (read_error[port][tag]) begin
+          if (read_error[port][tag][beat]) begin
             if (rdata.beat.resp != RESP_SLVERR) begin
               check_fail(
                   $sformatf(
