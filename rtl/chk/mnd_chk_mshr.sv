@@ -80,7 +80,10 @@ module mnd_chk_mshr
     // Writes recorded in the write-back unit, ready for a slot, and loaded
     input logic [NUM_MSHRS-1:0] write_recorded,
     input logic [NUM_MSHRS-1:0] write_candidate,
-    input logic [NUM_MSHRS-1:0] write_issue
+    input logic [NUM_MSHRS-1:0] write_issue,
+
+    // Whether the pipeline keeps one entry free for refetch fix-ups
+    input logic spare_kept
 );
 
   // Reset and the two edges after it
@@ -375,6 +378,13 @@ module mnd_chk_mshr
       xfer_entry
   )])
   else $error("uncorrectable row of MSHR %0d left without its error", $past(xfer_entry));
+
+  // Only a refetch fix-up takes the last free entry
+  a_spare_for_refetch :
+  assert property (@(posedge clk) disable iff (reset)
+      spare_kept && alloc && cmd_kind != MSHR_REFETCH |->
+      |(entry_free & ~(NUM_MSHRS'(1) << alloc_entry)))
+  else $error("%s took the MSHR kept for refetch fix-ups", cmd_kind.name());
 
   // Waiting writes take write slots oldest first
   a_write_oldest_first :

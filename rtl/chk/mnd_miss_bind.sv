@@ -60,7 +60,8 @@ bind mnd_slice mnd_chk_mshr #(
     .entry_leave          (u_mshr.retire_event | u_mshr.free_event),
     .write_recorded       (u_writeback.write_recorded),
     .write_candidate      (u_writeback.write_candidate),
-    .write_issue          (u_writeback.write_issue)
+    .write_issue          (u_writeback.write_issue),
+    .spare_kept           (1'b1)
 );
 
 // ============================================================================

@@ -15,6 +15,8 @@ interface mnd_mshr_if;
   logic                   s4_match_bypass;
   logic                   s4_merge_ok;
   logic                   s4_alloc_ok;
+  // A free entry beyond the one kept for refetch fix-ups
+  logic                   s4_alloc_spare;
   logic                   s4_poisoned;
 
   // S5 command, never refused
@@ -31,21 +33,21 @@ interface mnd_mshr_if;
   modport pipe(
       output s4_valid, output s4_line, output s4_write, output s4_full,
       input s4_match, input s4_match_id, input s4_match_bypass, input s4_merge_ok,
-      input s4_alloc_ok, input s4_poisoned,
+      input s4_alloc_ok, input s4_alloc_spare, input s4_poisoned,
       output cmd_valid, output cmd,
       input alloc_id, input busy, input wake
   );
   modport mshr(
       input s4_valid, input s4_line, input s4_write, input s4_full,
       output s4_match, output s4_match_id, output s4_match_bypass, output s4_merge_ok,
-      output s4_alloc_ok, output s4_poisoned,
+      output s4_alloc_ok, output s4_alloc_spare, output s4_poisoned,
       input cmd_valid, input cmd,
       output alloc_id, output busy, output wake
   );
   modport mon(
       input s4_valid, input s4_line, input s4_write, input s4_full,
       input s4_match, input s4_match_id, input s4_match_bypass, input s4_merge_ok,
-      input s4_alloc_ok, input s4_poisoned,
+      input s4_alloc_ok, input s4_alloc_spare, input s4_poisoned,
       input cmd_valid, input cmd,
       input alloc_id, input busy, input wake
   );

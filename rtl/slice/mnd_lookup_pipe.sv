@@ -501,6 +501,7 @@ module mnd_lookup_pipe
       .mshr_match_bypass  (mshr.s4_match_bypass),
       .mshr_merge_ok      (mshr.s4_merge_ok),
       .mshr_alloc_ok      (mshr.s4_alloc_ok),
+      .mshr_alloc_spare   (mshr.s4_alloc_spare),
       .poisoned           (mshr.s4_poisoned),
       .cap_room           (s4_cap_room),
       .cap_room_held      (s4_cap_room_held),

@@ -34,6 +34,7 @@ module mnd_lookup_s4
     input  logic                               mshr_match_bypass,
     input  logic                               mshr_merge_ok,
     input  logic                               mshr_alloc_ok,
+    input  logic                               mshr_alloc_spare,
     // Poison table answer
     input  logic                               poisoned,
     // Protected lines of the requester's partition in the set are below
@@ -206,7 +207,7 @@ module mnd_lookup_s4
       .selected          (maint_selected),
       .inflight_busy_ways(inflight_busy_ways),
       .hold_full         (maint_hold_full),
-      .mshr_alloc_ok     (mshr_alloc_ok & ~mshr_waiter),
+      .mshr_alloc_ok     (mshr_alloc_spare & ~mshr_waiter),
       .replay            (maint_replay),
       .park              (maint_park),
       .park_mshr         (maint_park_mshr),
@@ -287,11 +288,13 @@ module mnd_lookup_s4
 
   assign park_request = ~replay_request & (park_marker | (mshr_match & ~mshr_merge_ok) |
                                            (new_miss & needs_mshr &
-                                            (~mshr_alloc_ok | mshr_waiter)));
+                                            (~mshr_alloc_spare | mshr_waiter)));
 
   // A refetch fix-up needs an MSHR for the line and waits in the replay
-  // queue until one is free. The in-flight entry of its read keeps every
-  // other request of the line behind it meanwhile.
+  // queue until one is free. It may take the entry that requests and visits
+  // leave free, and it ignores the MSHR waiters, so it gets an MSHR within
+  // one MSHR lifetime. The in-flight entry of its read keeps every other
+  // request of the line behind it meanwhile.
   assign refetch_fixup = (op == OP_FIXUP) & (inject.fixup == FIXUP_REFETCH);
   assign refetch_wait = refetch_fixup & ~mshr_alloc_ok;
 

@@ -151,6 +151,20 @@ module mnd_mshr_file
 
   assign free_two = |(free & ~alloc_onehot);
 
+  // One entry is kept for refetch fix-ups. A refetch holds the in-flight
+  // entry, and for a store also a store row, of an operation already
+  // serialized, so it must not wait behind the MSHR waiters.
+  localparam int unsigned FREE_COUNT_W = $clog2(NUM_MSHRS + 1);
+
+  logic [FREE_COUNT_W-1:0] free_count;
+
+  mnd_popcount #(
+      .N(NUM_MSHRS)
+  ) u_free_count (
+      .bits (free),
+      .count(free_count)
+  );
+
   // One-hot events of this cycle
   logic [NUM_MSHRS-1:0] alloc_event;
   logic [NUM_MSHRS-1:0] merge_event;
@@ -193,8 +207,10 @@ module mnd_mshr_file
   );
 
   assign mshr.s4_alloc_ok = command_take ? free_two : free_any;
-  assign mshr.alloc_id    = MSHR_W'(alloc_entry);
-  assign mshr.busy        = MAX_MSHRS'(~free);
+  assign mshr.s4_alloc_spare = command_take ? (free_count > FREE_COUNT_W'(2)) :
+      (free_count > FREE_COUNT_W'(1));
+  assign mshr.alloc_id = MSHR_W'(alloc_entry);
+  assign mshr.busy = MAX_MSHRS'(~free);
   // A whole-line write replaces the poisoned data, so it is never poisoned
   assign mshr.s4_poisoned = line_poisoned & ~(mshr.s4_write & mshr.s4_full);
 

@@ -147,6 +147,7 @@ module tb_lookup_reset;
     mshr.s4_match_bypass = 1'b0;
     mshr.s4_merge_ok     = 1'b0;
     mshr.s4_alloc_ok     = 1'b1;
+    mshr.s4_alloc_spare  = 1'b1;
     mshr.s4_poisoned     = 1'b0;
     mshr.wake            = 1'b0;
     rsp_credit.rd_space  = '1;

@@ -614,6 +614,8 @@ module tb_mnd_lookup_pipe;
     mshr.s4_merge_ok <= merge_ok;
     mshr.s4_alloc_ok <= (free_count > ((allocating || (mshr.cmd_valid &&
                                                        cmd.cmd == MSHR_WRITEBACK)) ? 1 : 0));
+    mshr.s4_alloc_spare <= (free_count > ((allocating || (mshr.cmd_valid &&
+                                                          cmd.cmd == MSHR_WRITEBACK)) ? 2 : 1));
     mshr.s4_poisoned <= 1'b0;
   end
 
@@ -1600,9 +1602,10 @@ module tb_mnd_lookup_pipe;
       void'(new_request(2, i % 4, i % 3 == 0, make_line(i % NUM_SETS, 1000 + i), random_be(), 1'b0,
                         0));
     end
+    // Requests leave the last free MSHR to refetch fix-ups
     repeat (60) @(posedge clk);
-    if (busy_mshrs() != MSHRS) begin
-      $error("only %0d of %0d MSHRs busy under held memory", busy_mshrs(), MSHRS);
+    if (busy_mshrs() != MSHRS - 1) begin
+      $error("%0d of %0d MSHRs busy under held memory, expected all but one", busy_mshrs(), MSHRS);
       errors++;
     end
     worst_crit_hit = 0;

@@ -10,6 +10,7 @@ rtl/common/mnd_prio_enc.sv
 rtl/common/mnd_fifo.sv
 rtl/common/mnd_rr_arb.sv
 rtl/common/mnd_age_matrix.sv
+rtl/common/mnd_popcount.sv
 rtl/ram/mnd_ram_1r1w.sv
 dv/models/mnd_model_sram_1r1w.sv
 dv/models/fakeregfile_128x64.sv

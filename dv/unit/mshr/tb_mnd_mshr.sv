@@ -159,7 +159,8 @@ module tb_mnd_mshr;
       .entry_leave          (dut_mshr.retire_event | dut_mshr.free_event),
       .write_recorded       (dut_writeback.write_recorded),
       .write_candidate      (dut_writeback.write_candidate),
-      .write_issue          (dut_writeback.write_issue)
+      .write_issue          (dut_writeback.write_issue),
+      .spare_kept           (1'b0)
   );
 
   // ==========================================================================
