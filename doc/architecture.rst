@@ -319,12 +319,13 @@ order:
 
 1. Aged operations that can proceed, oldest first.
 2. The replay queue. Replayed operations keep their age.
-3. The critical input queue.
-4. Fix-ups, oldest first. Each completes a fill or an error and frees the
+3. Parked operations that have been woken, oldest first.
+4. The critical input queue.
+5. Fix-ups, oldest first. Each completes a fill or an error and frees the
    MSHR and the line that requests wait for, so a stream of real-time or
    bulk requests must not hold them back until they age.
-5. The real-time, then the bulk input queue.
-6. Other injected operations (maintenance, aging sweep, scrub).
+6. The real-time, then the bulk input queue.
+7. Other injected operations (maintenance, aging sweep, scrub).
 
 An operation is aged when its wait reaches the aging threshold. The threshold
 sits below 64 cycles by a margin that covers all other operations that can
@@ -341,7 +342,12 @@ or turned into a miss. Parked requests wait for the MSHR file's wake pulse and
 are then re-issued oldest first. While any request or maintenance visit is
 parked for an MSHR, newer operations that need one park too, so a freed MSHR
 always goes to the oldest waiter. A visit that needs an MSHR for its
-write-back is one of these waiters and keeps its age like a request. The
+write-back is one of these waiters and keeps its age like a request. An
+operation that is replayed, or parked for another reason, is no longer a
+waiter. A refetch fix-up is never a waiter. It replays until an MSHR is
+free and may take the one entry that requests and visits leave free
+(section 5.7), so it gets an MSHR within one MSHR lifetime however many
+operations wait. The
 replay and park queues are sized, and issue is held when
 they could not take all operations in S1 to S4, so that at most 32
 operations wait in a slice at once. A request that arrives while all queues
@@ -541,12 +547,21 @@ holds its pair for two cycles, and otherwise it is a line write of one cycle.
 The victim's flags go to the write-back unit as for any victim read, and
 done_valid releases the in-flight entry after the write.
 
+The victim buffer has one write port, so the array returns at most one
+victim per cycle over both pairs. A replace with a dirty victim and a victim
+read from the MSHR file are never issued in the same cycle, even on
+different pairs, and the victim read waits. Both take the same fixed number
+of cycles from issue to return, so their read-outs never meet. A bound
+checker asserts at most one victim return and one victim-buffer write per
+cycle.
+
 A clean-line hit read whose requested beats hold an uncorrectable word sends
 no beat and keeps its in-flight entry. A store to a clean line whose read
 beats hold one drops its merge write and keeps its entry in the same way. The
 array queues a FIXUP_REFETCH that names the entry, in a queue as deep as the
 in-flight table, with its dirty flag set for a store. In S4 the fix-up replays
-until an MSHR is free. In S5 it sets the way's fill pending, sends
+until an MSHR is free, including the entry kept for refetches (section 5.7).
+In S5 it sets the way's fill pending, sends
 MSHR_REFETCH and releases the entry. For a read the command carries the read's
 target and the read's response space goes back. For a store it carries the
 store's bytes as a merged write, so the MSHR's line buffer holds them under
@@ -595,11 +610,23 @@ victim read of its own. A bypass-read entry frees after its last beat is
 delivered. On a fill error, waiting reads get the memory's response, except on
 a beat that the writes merged ahead of the read cover whole, which is
 delivered from the line buffer with OKAY. A fill answered SLVERR for poison is
-handled the same way. FIXUP_FILL_ERROR invalidates the way, and merged bytes
-are written to memory with their byte enables once the entry's victim-buffer
-slot is free. An entry whose memory write has been issued frees when the
-write's last W beat has left the slice, and not at its B (section 5.8). The
-wake pulse fires whenever an entry retires or frees.
+handled the same way. The merged bytes of a failed fill are handed to the
+write-back unit once the entry's victim-buffer slot is free and are written
+to memory with their byte enables. The entry stays ACTIVE and closed, so
+requests of the line park on it, until that write's last W beat has left the
+slice. Only then is FIXUP_FILL_ERROR injected, which invalidates the way and
+retires the entry, and from then on the write is held in its table slot,
+where a later fill of the line waits for it. An entry whose memory write has
+been issued frees when the write's last W beat has left the slice, and not
+at its B (section 5.8). The wake pulse fires whenever an entry retires or
+frees.
+
+One entry is kept for refetch fix-ups. S4 lets a request or a maintenance
+visit allocate only while another entry stays free (s4_alloc_spare), and a
+refetch fix-up may take the last one (s4_alloc_ok). A refetch holds the
+in-flight entry of an operation that is already serialized, and for a store
+also a store row, so it must not wait behind the MSHR waiters. The other
+operations therefore see 31 entries.
 
 Fill beats are encoded as they arrive. A merged write reads its row in S5,
 merges its bytes into the corrected row one cycle later and writes the
@@ -639,8 +666,14 @@ line address, a poison flag and a valid bit, in flops. When the write's last
 W beat has left the slice, its victim-buffer entry frees, and so does its
 MSHR once the MSHR has no fill outstanding. The slot frees at the write's B.
 A write that finds no free slot stays in its victim-buffer entry until a slot
-frees, which cannot deadlock because every outstanding write gets its B. Fills
-use MSHR IDs and need no slot, so a full table never blocks a fill.
+frees, which cannot deadlock because every outstanding write gets its B.
+Waiting writes take free slots oldest first, by the cycle in which each was
+recorded, using an age matrix over the victim-buffer entries. A write
+therefore has at most 31 older writes ahead of it and gets a slot within one
+B latency of the slots ahead, so a stream of newer write-backs cannot hold
+back a write that a walk waits for. Fills use MSHR IDs and need no slot, so a
+full table does not stop a fill read. The writes that wait for a slot keep
+their MSHRs, though, so a full table can make misses park for an MSHR.
 
 Memory operations of one line keep the order of their creation. A fill read,
 and a write, of a line waits until every earlier write of that line, in a
@@ -659,7 +692,9 @@ victim's line is serialized before the victim is read out. A fill whose flag
 is set, or whose line is in the poison table when its R beats return, has
 its beats answered SLVERR, so the MSHR file handles it as a failed fill and
 does not allocate. A whole-line write seen in S5 clears the line's entry, and
-also marks a waiting write of that line so that it makes no entry. That write
+also marks a waiting write of that line so that it makes no entry. The clear
+is forwarded to the table lookup of the operation in S4 in the same cycle,
+because that operation is serialized after the write. That write
 keeps its own flag for the fills that already wait for it, since they were
 serialized before the whole-line write.
 
@@ -736,9 +771,13 @@ token and goes to a revisit queue, which is served ahead of new sets and
 never overflows because each token covers at most one entry.
 
 When every token has come back, the walker takes a snapshot of the
-occupied victim-buffer entries and table slots and waits until each of those
-writes has had its B. A write that moves from its victim-buffer entry into a
-slot after the snapshot is followed into its slot. Every memory write of the
+occupied victim-buffer entries, the table slots and the MSHRs in use, and
+waits until each of those writes has had its B. A write that moves from its
+victim-buffer entry into a slot after the snapshot is followed into its slot.
+An MSHR in use at the snapshot can still hand over a write afterwards, the
+merged bytes of a failed fill or the row of a no-allocate write, so its
+victim-buffer entry stays marked until the MSHR frees, and each write loaded
+from a marked entry marks its slot. Every memory write of the
 slice passes through a victim-buffer entry and a slot, so this covers the
 walk's own write-backs and every write of a selected line queued before the
 walk, including lines no longer in the array (rule R12 of the protocol
@@ -861,7 +900,8 @@ if every request missed. A dirty victim adds only its read-out and the send
 of its two W beats to the life of its MSHR, because the MSHR frees at the
 last W beat and the wait for B is held by a table slot instead. Counting about
 12 cycles from S5 to the last W beat, a full read and write miss load with
-dirty victims needs about 22 MSHRs, and the 60% load point about 13. The 32
+dirty victims needs about 22 MSHRs, and the 60% load point about 13, of the
+31 that requests can take (one is kept for refetch fix-ups). The 32
 table slots cover 64 cycles of
 B latency at one write-back every other cycle. Should the MSHRs run out
 under an unusual load, misses park while hits keep their slots. The 64-line

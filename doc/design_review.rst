@@ -14,7 +14,8 @@ found six more. All fixes below are part of the design. Later work that
 changes the architecture is reviewed in the same way and adds its rows here.
 Rows 28 to 31 come from the review of the allocation path, in which a
 full-line allocation completes in its own lookup and a write-back frees its
-MSHR at its last W beat.
+MSHR at its last W beat. Rows 32 to 40 come from a second review of that
+path, made against the requirements and the plan alone.
 
 2 Findings
 ==========
@@ -315,3 +316,109 @@ and the test or run that covers it.
      - None. The budget is stated (Microarchitecture section 9.4), and the
        rate is measured with the stream alone and with the NPU reading.
      - top_stash_rate (both phases)
+   * - 32
+     - Every write slot waits for its B, so the dirty victim of a partial
+       write's allocation stays in its MSHR's victim-buffer entry. A clean by
+       range over the written line takes its snapshot while the fill is
+       outstanding. The fill fails, the merged bytes enter the victim-buffer
+       entry after the snapshot and leave for memory, and the MSHR frees at
+       the last W beat, so the walk ends, and a remap goes live, before the
+       bytes are in memory.
+     - Data corruption
+     - The snapshot also marks every MSHR in use, and each write that such
+       an MSHR hands over later is followed into its slot until its B. The
+       MSHR of a failed fill stays active and closed, so requests of the
+       line park on it, until its merged bytes have left the slice, and a
+       later fill of the line then waits for the write in its slot. Bound
+       checkers assert both rules.
+     - top_alloc_fill_error_walk, mshr (fill-error write handed over after
+       the snapshot)
+   * - 33
+     - A replace with a dirty victim on one bank pair and a victim read from
+       the MSHR file on the other would return two victims in one cycle,
+       and the victim buffer has one write port.
+     - Lost write
+     - None in the RTL, which never issues the two in one cycle. The rule is
+       stated (Microarchitecture section 5.6), and bound checkers assert at
+       most one victim return and one victim-buffer write per cycle.
+     - top_alloc_victim_pairs, slice
+   * - 34
+     - The order in which waiting writes take free write slots was not
+       stated, and the slots were granted round robin over the
+       victim-buffer entries. Under a stash stream at slot capacity, a
+       write that a walk waits for can lose free slots to newer
+       write-backs, and the walk's wait has no bound.
+     - Walk hang
+     - Waiting writes take slots oldest first through an age matrix, so at
+       most 31 writes are ahead of a write and its slot wait fits the
+       completion bound. A checker asserts the order.
+     - top_alloc_slot_order, mshr
+   * - 35
+     - A write slot is held from AW issue to B, at least 64 cycles at the
+       DRAM model's latency, so 0.5 write-back per cycle needs all 32 slots
+       with no margin. Any extra cycle lowers the stash rate and holds back
+       the ISP's W channel, and writes waiting for a slot keep their MSHRs,
+       so misses can park.
+     - Throughput
+     - Not fixed. Slots per memory port need a slot table, IDs and a walk
+       snapshot per memory port, which is larger than this change. The text
+       that a full table never blocks a fill is corrected, and the rate is
+       a known issue.
+     - top_stash_rate (write latency 58 and 64, with B collisions)
+   * - 36
+     - A refetch fix-up replays until an MSHR is free, while requests and
+       visits wait as parked MSHR waiters, and the order between them was
+       not defined. Under a bulk miss stream the refetch can lose each freed
+       MSHR, its store keeps its in-flight entry and store row, and critical
+       hits wait behind the held rows.
+     - Hang or critical latency missed
+     - One MSHR is kept for refetch fix-ups. Requests and visits allocate
+       only while another entry stays free, and a refetch ignores the
+       waiters, so it gets an MSHR within one MSHR lifetime. An operation
+       that is replayed or parked for another reason is no longer a waiter,
+       and woken operations are listed in the issue order
+       (Microarchitecture section 5.1). A checker asserts that only a
+       refetch takes the last entry.
+     - top_refetch_mshr_starve, core_lookup (all MSHRs but one busy)
+   * - 37
+     - With one in-order hit queue and a replace that holds its pair for two
+       cycles, an NPU read that uses the pair of the stash just ahead of it
+       waits, so a stash stream with the NPU lagging by an even number of
+       lines reaches about 0.33 line per cycle.
+     - Throughput
+     - Not fixed. A hit queue per bank pair changes the data array's hit
+       queue and its in-order release, which are being reworked for the RAM
+       wrapper. The rate is a known issue.
+     - top_stash_rate_pairs
+   * - 38
+     - A clean leaves a dirty line with an uncorrectable word valid and
+       clean, and its poisoned write-back waits for a slot. A read hit then
+       finds the double error in a clean line, and its refetch takes the
+       write-back's poison flag, so the read answers SLVERR where the
+       interface specification gave OKAY with the memory's data.
+     - Specification gap
+     - The interface specification states the case (section 9): SLVERR,
+       DATA_UNCORR_CLEAN from the read, and the line is not allocated. The
+       RTL already behaved so.
+     - top_ecc_clean_poison_read
+   * - 39
+     - The interface specification clears a poison entry in the
+       serialization cycle of a whole-line write and the plan in S5. A read
+       one cycle behind the write would find the entry and answer SLVERR,
+       although it is serialized after the write.
+     - Specification gap
+     - The S5 clear is forwarded to the S4 table lookup of the same cycle,
+       as the RTL already did. Both documents state it, and a checker
+       asserts it.
+     - top_alloc_poison_clear
+   * - 40
+     - Every partial store to a clean line takes a store row for its check
+       read, and with both rows taken the hit queue stops. With a row held
+       by a refetch, hits behind a burst of such stores can wait far longer
+       than H = 24 cycles of the completion bound.
+     - Latency bound
+     - Not fixed. A refetch now holds its row for at most one MSHR lifetime
+       (row 36). Taking rows only after the check read finds an error, or
+       holding back only stores, changes the data array's hit queue, which
+       is being reworked, and H is not yet derived with this wait.
+     - top_store_rows_burst

@@ -425,7 +425,9 @@ memory may therefore commit writes of different IDs in any order.
 A slice has at most 32 fill reads and 32 writes outstanding. A write frees
 its MSHR and victim-buffer entry inside the slice when its last W beat has
 been sent, and the slice keeps its line in the write slot until the B, so the
-operations that follow it on that line still wait for the B.
+operations that follow it on that line still wait for the B. Writes that
+wait for a free write slot take one in the order in which the slice created
+them, oldest first.
 
 4.4 Memory responses
 --------------------
@@ -957,7 +959,9 @@ per visited set, and about two cycles per set without traffic.
 
 A walk ends when every visit has left S5 and every memory write that the
 slice held at that point, waiting to be sent or waiting for its B, has
-received its B. This covers the walk's own write-backs and every memory
+received its B. A write that a miss in progress at that point sends later,
+the merged bytes of a failed fill or a no-allocate write, is waited for in
+the same way. This covers the walk's own write-backs and every memory
 write of a selected line queued before the walk, including writes of lines
 that are no longer in the array. Writes created after that point are not
 waited for, so a walk ends under any traffic, a stash stream into the slice
@@ -1061,7 +1065,7 @@ SLVERR for poison is not a memory error and reports no FILL_RESP.
 
 A write that covers the whole line clears the entry in its serialization
 cycle, whether it hits, allocates, merges or bypasses, and reads serialized
-after it return its data. If such a write is serialized while the poisoned
+after it return its data, including a read serialized in the next cycle. If such a write is serialized while the poisoned
 write-back of its line is still waiting, no entry is made for that write-back,
 and reads serialized before the whole-line write still answer SLVERR.
 Partial writes are performed and leave the entry. A partial write of a line
@@ -1132,7 +1136,14 @@ errors are counted (section 8.1).
        reported. The line filled by the refetch keeps the owner partition
        it had, so a repair never moves a line between partitions, and it is
        neither stashed nor protected. An error only in a beat that the read does not
-       request is reported and the read is answered OKAY.
+       request is reported and the read is answered OKAY. A line cleaned
+       with the error is written to memory as read and poisoned, but its
+       poison entry is made only when that write-back is issued. A read that
+       finds the error before then is refetched as above, and the refetch
+       waits for the write-back and takes its poison flag, so the read
+       answers SLVERR and the line is not allocated (section 8.3). The read
+       reports DATA_UNCORR_CLEAN, and the write-back DATA_UNCORR_DIRTY and
+       POISON_ENTER.
      - None
    * - Double-bit error in a data word of a clean line, partial store hit
      - The line is invalidated and the store becomes an allocating miss that
@@ -1627,8 +1638,9 @@ R       Transfer of a response to its port (2 x 64 lines + 8)     136
 
 A memory operation waits at its memory port behind at most every other MSHR of
 the block, each holding a channel for at most two handshakes of B + 1 cycles,
-and then takes at most L cycles (T_mem). A write also waits for a write slot,
-which frees within T_mem. The per-line rule of section 4.3 adds the earlier
+and then takes at most L cycles (T_mem). A write also waits for a write slot.
+Waiting writes take slots oldest first, and at most 31 are older, so that
+wait ends within T_mem. The per-line rule of section 4.3 adds the earlier
 writes of the same line, at most M of them, one per victim-buffer entry, each
 taking a slot wait and T_mem (T_line). Such a chain needs the line to be
 written back, allocated again by a full-line write and written back again
@@ -1638,7 +1650,8 @@ fill-error write, each including that wait, plus two injected fix-up
 operations. A request waits in its slice for the requests to
 its line ahead of it (at most P), for the MSHR of its line to retire, for a
 free MSHR (at most 31 older waiters, so one MSHR lifetime), and for at most
-one refetch after an uncorrectable error. It then needs its own fill and the
+one refetch after an uncorrectable error, which takes the MSHR kept for
+refetches within one MSHR lifetime. It then needs its own fill and the
 response transfer::
 
     T_mem  = 2 * S * M * (B + 1) + L
