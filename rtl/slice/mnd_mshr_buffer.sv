@@ -350,7 +350,7 @@ module mnd_mshr_buffer
     mnd_secded_row_dec #(
         .WORDS (WORDS_PER_BEAT),
         .DATA_W(WORD_W)
-    ) u_row_dec (
+    ) u_fill_dec (
         .code_row    (bank_code_rdata),
         .raw         (),
         .check       (),
