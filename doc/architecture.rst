@@ -656,7 +656,9 @@ The victim buffer has one entry per MSHR (mnd_ram_1r1w of 32 x 648). It holds
 a dirty victim, or the data and byte enables of a no-allocate write or a
 fill-error write, as nine 64-bit words with (72,64) SECDED, so a write-back
 never waits for a buffer and never blocks a fill. The row is corrected as it
-is read out for the AW. The write-back unit records the line of each write in
+is read out for the AW. The buffer has one write port, which takes at most
+one victim from the data array per cycle (section 5.6), and a row handed over
+by the MSHR file waits for a cycle without a victim. The write-back unit records the line of each write in
 S5, when its MSHR is allocated, so later memory operations of the line see it
 before its data is in the buffer.
 
