@@ -781,6 +781,7 @@ module tb_top
   `include "tests/mnd_test_ecc_mshr.svh"
   `include "tests/mnd_test_port_order.svh"
   `include "tests/mnd_test_alloc.svh"
+  `include "tests/mnd_test_alloc_corner.svh"
 
   initial begin
     string test_name;
@@ -837,6 +838,15 @@ module tb_top
       "alloc_reset":         test_alloc_reset();
       "alloc_random":        test_alloc_random();
       "alloc_miss_rate":     test_alloc_miss_rate();
+      "alloc_fill_error_walk": test_alloc_fill_error_walk();
+      "alloc_victim_pairs":    test_alloc_victim_pairs();
+      "alloc_slot_order":      test_alloc_slot_order();
+      "refetch_mshr_starve":   test_refetch_mshr_starve();
+      "ecc_clean_poison_read": test_ecc_clean_poison_read();
+      "alloc_poison_clear":    test_alloc_poison_clear();
+      "store_rows_burst":      test_store_rows_burst();
+      "alloc_slot_budget":     test_alloc_slot_budget();
+      "stash_rate_pairs":      test_stash_rate_pairs();
       default: begin
         bit known;
         run_ecc_test(test_name, known);
