@@ -425,6 +425,18 @@ class mnd_maint_model;
   endfunction
 
   // The way is invalid, so the next allocation into it evicts nothing
+  // A fix-up that left its line out of the array, a failed fill or an
+  // invalidation, so no visit finds it there
+  function void fixup(int slice, mnd_ser_t rec);
+    int unsigned key;
+    if (!where.exists(rec.line) || model.lines.find(slice, rec.line) != null) return;
+    key = where[rec.line];
+    where.delete(rec.line);
+    committed.delete(rec.line);
+    written.delete(rec.line);
+    if (resident.exists(key) && resident[key].line == rec.line) resident.delete(key);
+  endfunction
+
   function void forget(int unsigned key);
     model.lines.forget_way(key / (MAX_SETS * MAX_WAYS), (key / MAX_WAYS) % MAX_SETS, key % MAX_WAYS);
     if (!resident.exists(key)) return;

@@ -503,7 +503,28 @@ endfunction
 // Injected operations: a scrub with outcome SER_HIT writes the corrected row
 // back, one with SER_OTHER found the line gone, busy or rewritten and did
 // nothing, so a later read finds the error again
+// A clean visit writes a dirty line back as it reads it, so an
+// uncorrectable word poisons the line as an eviction does
+function void maint_write_back(int slice, mnd_ser_t rec, longint cycle);
+  longint key = find_cached(slice, rec.line);
+  int     set = set_of(rec.line);
+  int     owner;
+  if (key < 0 || !cached[int'(key)].dirty || !data_faults.exists(rec.line)) return;
+  if (!data_faults[rec.line].uncorrectable || is_poisoned(slice, rec.line)) return;
+  owner = cached[int'(key)].owner;
+  log_event(ERR_DATA_UNCORR_DIRTY, slice, owner, rec.line, set, int'(rec.way), cycle);
+  if (poison_tables[slice].size() < POISON_ENTRIES) begin
+    poison_tables[slice].push_back(rec.line);
+    log_event(ERR_POISON_ENTER, slice, owner, rec.line, set, int'(rec.way), cycle);
+    if (poison_tables[slice].size() == POISON_ENTRIES) expect_irq_poison_full = 1'b1;
+  end else begin
+    log_event(ERR_POISON_FULL, slice, owner, rec.line, set, int'(rec.way), cycle);
+  end
+  data_unknown[rec.line] = 1'b1;
+endfunction
+
 function void ecc_other_record(int slice, mnd_ser_t rec, longint cycle);
+  if (rec.op == OP_MAINT && rec.write) maint_write_back(slice, rec, cycle);
   if (rec.op == OP_SCRUB || rec.op == OP_FIXUP) begin
     find_tag_faults(slice, set_of(rec.line), int'(rec.part), cycle);
   end

@@ -464,6 +464,7 @@ package mnd_ref_model_pkg;
       if (rec.op != OP_READ && rec.op != OP_WRITE) begin
         other_records++;
         lines.injected(slice, rec, cycle);
+        if (rec.op == OP_FIXUP) maint.fixup(slice, rec);
         ecc_other_record(slice, rec, cycle);
         return;
       end
