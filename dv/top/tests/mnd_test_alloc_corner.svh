@@ -506,8 +506,10 @@ task automatic test_refetch_mshr_starve();
     string      where = $sformatf("refetch_mshr_starve%s", round ? " with CLEAN_INV" : "");
     line_addr_t damaged[$];
     mnd_axi_txn stores[3];
+    mnd_axi_txn reads [3];
     longint     start;
     longint     fall = 0;
+    int unsigned outstanding;
     for (int i = 0; i < 3; i++) begin
       damaged.push_back(starve_line(32 * round + i));
       place_in_way0(damaged[i], 1'b0, where);
@@ -525,26 +527,33 @@ task automatic test_refetch_mshr_starve();
     repeat (1500) @(posedge clk);
 
     start = cycle;
+    outstanding = get_memory(model.memory_port_of(damaged[0])).outstanding_reads;
     for (int i = 0; i < 3; i++) begin
       stores[i] = make_store(addr_of(damaged[i]) + addr_t'(8 * i + 32 * (i % 2)), 3, 20 + i,
                              ANY_WAY_PART);
       send_watched(1, stores[i]);
     end
     if (round == 1) maint_launch(MAINT_CLEAN_INV, MAINT_BY_RANGE, damaged[0], damaged[2]);
-    while (!(stores[0].done && stores[1].done && stores[2].done) &&
+    // A read of each line behind its store completes once the refetch is in
+    repeat (4) @(posedge clk);
+    for (int i = 0; i < 3; i++) begin
+      reads[i] = make_line_read(addr_of(damaged[i]), 30 + i, ANY_WAY_PART);
+      send_watched(1, reads[i]);
+    end
+    while (!(reads[0].done && reads[1].done && reads[2].done) &&
            cycle - start < STARVE_LIMIT) begin
       @(posedge clk);
     end
     if (round == 1) maint_wait_within(where, STARVE_LIMIT - (cycle - start), fall);
-    $display("%s: stores done at +%0d, +%0d, +%0d cycles%s, %0d critical hits, longest %0d cycles",
-             where, stores[0].done ? stores[0].done_cycle - start : -1,
-             stores[1].done ? stores[1].done_cycle - start : -1,
-             stores[2].done ? stores[2].done_cycle - start : -1,
+    $display("%s: %0d memory reads open as the stores were sent, reads behind them done at +%0d, +%0d, +%0d cycles%s, %0d critical hits, longest %0d cycles",
+             where, outstanding, reads[0].done ? reads[0].done_cycle - start : -1,
+             reads[1].done ? reads[1].done_cycle - start : -1,
+             reads[2].done ? reads[2].done_cycle - start : -1,
              round ? $sformatf(", walk ended at +%0d", fall < 0 ? -1 : fall - start) : "",
              critical_hit_count, critical_hit_max);
     for (int i = 0; i < 3; i++) begin
-      require(stores[i].done, $sformatf(
-              "%s: store to damaged line %09h not done within %0d cycles under the miss stream",
+      require(reads[i].done, $sformatf(
+              "%s: refetch of damaged line %09h not done within %0d cycles under the miss stream",
               where, damaged[i], STARVE_LIMIT));
     end
     require(fall >= 0, $sformatf(
@@ -558,6 +567,7 @@ task automatic test_refetch_mshr_starve();
     else if (round == 1) model.maint.finish(NUM_SLICES, NUM_SETS, cycle);
     foreach (stores[i]) expect_responses(where, stores[i], RESP_OKAY);
     foreach (stores[i]) expect_outcome(1, stores[i], SER_HIT, where);
+    foreach (reads[i]) expect_responses(where, reads[i], RESP_OKAY);
     require(critical_hit_count > 50, $sformatf(
             "%s: only %0d critical reads hit while the stores waited", where, critical_hit_count));
     report_target($sformatf("refetch_starve_critical_hit_latency_max_round%0d", round),
@@ -791,6 +801,18 @@ endtask
 // AW, two beats ahead of the last W beat. Each phase prints its line rate and
 // the cycles the ISP's W channel was held, and all are checked against 0.5
 // line per cycle and no hold once printed.
+// Every figure of a rate row is printed before the first check fails it
+function automatic void print_rate_targets(string name, int rate, int unsigned held);
+  $display("TARGET %s_line_rate_permille %0d 500 %s", name, rate, rate >= 500 ? "PASS" : "FAIL");
+  $display("TARGET %s_isp_w_held_cycles %0d 0 %s", name, held, held == 0 ? "PASS" : "FAIL");
+endfunction
+
+function automatic void check_rate_targets(string name, int rate, int unsigned held);
+  require(rate >= 500, $sformatf("%s: %0d lines per 1000 cycles, at least 500 required", name,
+                                 rate));
+  require(held == 0, $sformatf("%s: ISP W channel held %0d cycles in the window", name, held));
+endfunction
+
 task automatic rate_window(string name, addr_t base, int unsigned count, int unsigned stride,
                            int unsigned lead, bit reading, output int rate,
                            output int unsigned held);
@@ -889,11 +911,9 @@ task automatic test_alloc_slot_budget();
   w_watch      = 1'b0;
   if (NUM_MEM_PORTS > 1) require(collisions[2] != 0, "alloc_slot_budget: no B responses met");
   for (int phase = 0; phase < 3; phase++) begin
-    report_target_min($sformatf("slot_budget_line_rate_permille_phase%0d", phase), rates[phase],
-                      500);
-    report_target($sformatf("slot_budget_isp_w_held_cycles_phase%0d", phase), int'(held[phase]),
-                  0);
+    print_rate_targets($sformatf("slot_budget_phase%0d", phase), rates[phase], held[phase]);
   end
+  for (int phase = 0; phase < 3; phase++) check_rate_targets(names[phase], rates[phase], held[phase]);
 endtask
 
 // Stash rate with the NPU reading behind the ISP, by the bank pair each
@@ -928,9 +948,7 @@ task automatic test_stash_rate_pairs();
   stream_watch = 1'b0;
   w_watch      = 1'b0;
   for (int phase = 0; phase < 4; phase++) begin
-    report_target_min($sformatf("stash_pairs_line_rate_permille_phase%0d", phase), rates[phase],
-                      500);
-    report_target($sformatf("stash_pairs_isp_w_held_cycles_phase%0d", phase), int'(held[phase]),
-                  0);
+    print_rate_targets($sformatf("stash_pairs_phase%0d", phase), rates[phase], held[phase]);
   end
+  for (int phase = 0; phase < 4; phase++) check_rate_targets(names[phase], rates[phase], held[phase]);
 endtask
