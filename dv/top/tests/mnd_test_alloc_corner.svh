@@ -111,8 +111,9 @@ end
 // and a miss of another line of the slice retires an MSHR after the error.
 // When MAINT_BUSY falls, PW was serialized before the visit, so memory must
 // hold its bytes. Remap: X's page is pinned to the slice and moved to the
-// other slice instead, and the read of X through the new mapping returns
-// PW's bytes. Read: a read of X after the error must not reach the memory
+// other slice instead, the wake comes from a 33rd write-back that frees its
+// entry when one slot frees, and the read of X through the new mapping
+// returns PW's bytes. Read: a read of X after the error must not reach the memory
 // before the fill-error write has its B, and returns PW's bytes with OKAY.
 task automatic fill_error_round(int variant);
   string        names[3] = '{"walk", "remap", "read"};
