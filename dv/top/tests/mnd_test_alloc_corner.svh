@@ -88,7 +88,7 @@ int unsigned b_collisions = 0;
 
 always @(posedge clk) begin
   if (rst_n && collision_watch) begin
-    int handshakes = 0;
+    automatic int handshakes = 0;
     for (int m = 0; m < NUM_MEM_PORTS; m++) begin
       if (m_bvalid[m] === 1'b1 && m_bready[m] === 1'b1) handshakes++;
     end
@@ -546,8 +546,8 @@ task automatic test_refetch_mshr_starve();
       @(posedge clk);
     end
     if (round == 1) maint_wait_within(where, STARVE_LIMIT - (cycle - start), fall);
-    $display("%s: %0d memory reads open as the stores were sent, reads behind them done at +%0d, +%0d, +%0d cycles%s, %0d critical hits, longest %0d cycles",
-             where, outstanding, reads[0].done ? reads[0].done_cycle - start : -1,
+    $display("%s: stores sent at cycle %0d with %0d memory reads open, reads behind them done at +%0d, +%0d, +%0d cycles%s, %0d critical hits, longest %0d cycles",
+             where, start, outstanding, reads[0].done ? reads[0].done_cycle - start : -1,
              reads[1].done ? reads[1].done_cycle - start : -1,
              reads[2].done ? reads[2].done_cycle - start : -1,
              round ? $sformatf(", walk ended at +%0d", fall < 0 ? -1 : fall - start) : "",
