@@ -202,8 +202,9 @@ endfunction
 // ============================================================================
 
 // A flip in a written MSHR row changes exactly its bits, across the tiles of
-// the row, and a second flip restores the row. The warm-up write has left at
-// least one row of the slice written.
+// the row, and a second flip restores the row. The partial store of the
+// warm-up has left at least one row of the slice written, since a full-line
+// write allocates without an MSHR.
 function automatic void check_mshr_row_flip(int slice);
   string    ram = mshr_line_ram(slice);
   ram_row_t mask;
@@ -274,6 +275,15 @@ task automatic test_ecc_inject_paths();
             STATE_ENTRY_W), "inject_paths: state flip changed other bits");
     flip_tag(place.slice, place.set, place.way, 0, 1);
     flip_state(place.slice, place.set, place.way, 0);
+  end
+  begin
+    line_addr_t partial[$];
+    mnd_axi_txn store;
+    fresh_set_lines(place.slice, (place.set + 1) % NUM_SETS, 1, partial);
+    store = make_store(addr_of(partial[0]) + addr_t'(8), 3, 3, 0);
+    send(2, store);
+    wait_txn(store);
+    wait_all_idle();
   end
   check_mshr_row_flip(place.slice);
   send(1, make_line_read(addr_of(line), 2, 0));
