@@ -147,20 +147,16 @@ module mnd_slice_sched
   // ==========================================================================
   // Response space per slot
   // ==========================================================================
+  // The pick reads a registered copy of each slot's space, one cycle behind
+  // the flags, so the port select of every slot stays off the pick path. Issue
+  // still checks the live flag of the picked port, and a pick made on a stale
+  // flag waits one cycle and is made again.
   logic [MAX_PORTS-1:0] rd_space;
   logic [MAX_PORTS-1:0] wr_space;
-  logic [    SLOTS-1:0] space_ok;
+  logic [    SLOTS-1:0] space_ok_q;
 
   assign rd_space = rsp_credit.rd_space;
   assign wr_space = rsp_credit.wr_space;
-
-  for (genvar i = 0; i < SLOTS; i++) begin : g_space
-    if (i < REQ_SLOTS) begin : g_request
-      assign space_ok[i] = req_q[i].write ? wr_space[req_q[i].port] : rd_space[req_q[i].port];
-    end else begin : g_injected
-      assign space_ok[i] = 1'b1;
-    end
-  end
 
   // ==========================================================================
   // Slot order
@@ -444,7 +440,7 @@ module mnd_slice_sched
       assign hold_fits = 1'b1;
     end
 
-    assign can_issue[i] = space_ok[i] & hold_fits;
+    assign can_issue[i] = space_ok_q[i] & hold_fits;
   end
 
   // The next pick is prepared twice, once with the registered pick still
@@ -599,6 +595,23 @@ module mnd_slice_sched
   end
 
   assign alloc_onehot = arrival_onehot | inject_onehot;
+
+  // Space of each slot for the next pick
+  for (genvar i = 0; i < SLOTS; i++) begin : g_space
+    if (i < REQ_SLOTS) begin : g_request
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          space_ok_q[i] <= 1'b0;
+        end else if (arrival_onehot[i]) begin
+          space_ok_q[i] <= arrival_space;
+        end else begin
+          space_ok_q[i] <= req_q[i].write ? wr_space[req_q[i].port] : rd_space[req_q[i].port];
+        end
+      end
+    end else begin : g_injected
+      assign space_ok_q[i] = 1'b1;
+    end
+  end
 
   // A request parked while a wake is under way must not miss it, so a park
   // decided in the cycle of a wake or the one after goes straight to woken.
