@@ -121,7 +121,9 @@ module mnd_pa_burst
     end
   end
 
-  assign next_remaining = remaining - count;
+  // Only a segment that is not the last leaves a remainder, and its count is
+  // the whole line, so the remainder skips the compare with the length.
+  assign next_remaining = remaining - (LEN_W + 1)'(in_line);
 
   // ==========================================================================
   // Per-transfer step inside the line

@@ -382,7 +382,8 @@ module mnd_pa_read
   // Class cursors
   // ==========================================================================
   // Once the first line of a transaction has left, the rest of it moves into
-  // the class cursor.
+  // the class cursor. The record is loaded at every pick, last line or not,
+  // so the end-of-burst compare only reaches the valid flag.
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_cursor
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -393,7 +394,7 @@ module mnd_pa_read
     end
 
     always_ff @(posedge clk) begin
-      if (pick_onehot[c] && !class_line[c].last) begin
+      if (pick_onehot[c]) begin
         cur_q[c]           <= source[c];
         cur_q[c].addr      <= next_addr[c];
         cur_q[c].remaining <= next_remaining[c];

@@ -90,6 +90,23 @@ module mnd_pa_rob
     assign first_arrived[s] = arrived_q[s][segment_q[s].offset[LINE_OFFSET_W-1]];
   end
 
+  // A finished segment reaches the busy and head flags one cycle late, from
+  // a register, which keeps the arriving beat off the flag update. Until
+  // then the flags are read through the pending free and promotion.
+  logic             done_q;
+  logic [ROB_W-1:0] done_slot_q;
+  logic [SLOTS-1:0] free_onehot;
+  logic [SLOTS-1:0] promote_onehot;
+  logic [SLOTS-1:0] busy;
+  logic [SLOTS-1:0] head;
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_done
+    assign free_onehot[s]    = done_q & (done_slot_q == ROB_W'(s));
+    assign promote_onehot[s] = done_q & busy_q[s] & ~head_q[s] & (prev_q[s] == done_slot_q);
+    assign busy[s]           = busy_q[s] & ~free_onehot[s];
+    assign head[s]           = (head_q[s] | promote_onehot[s]) & ~free_onehot[s];
+  end
+
   // ==========================================================================
   // Reservation
   // ==========================================================================
@@ -101,7 +118,6 @@ module mnd_pa_rob
   logic     [SLOTS-1:0] tail_hit;
   logic                 tail_any;
   logic     [ROB_W-1:0] tail_slot;
-  logic     [SLOTS-1:0] free_onehot;
   segment_t             alloc_segment;
   logic                 pend_valid_q;
   logic     [SLOTS-1:0] pend_onehot_q;
@@ -136,11 +152,11 @@ module mnd_pa_rob
     end
   end
 
-  // The tail of the same ID gets the new slot as its successor. A tail freed
-  // in this cycle is skipped, so the new slot becomes head at once.
+  // The tail of the same ID gets the new slot as its successor. A tail that
+  // finishes in this cycle still links it, and its pending free promotes the
+  // new slot in the next cycle.
   for (genvar s = 0; s < SLOTS; s++) begin : g_tail
-    assign tail_hit[s] = busy_q[s] & ~has_next_q[s] & ~free_onehot[s] &
-        (segment_q[s].id == pend_segment_q.id);
+    assign tail_hit[s] = busy[s] & ~has_next_q[s] & (segment_q[s].id == pend_segment_q.id);
   end
 
   assign tail_any = |tail_hit;
@@ -213,13 +229,13 @@ module mnd_pa_rob
   logic [SLOTS-1:0] seg_onehot_q;
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_ready
-    assign ready_base[s] = busy_q[s] & head_q[s] & first_arrived[s] & ~seg_onehot_q[s];
+    assign ready_base[s] = busy[s] & head[s] & first_arrived[s] & ~seg_onehot_q[s];
   end
 
   // Empty-ROB bypass: the beat arriving now is the first one its ID owes,
   // and nothing else is waiting to go out.
   assign bypass_start = ~seg_valid_q & ~|ready_base & rsp_valid & out_idle &
-      busy_q[arrive_slot] & head_q[arrive_slot] &
+      busy[arrive_slot] & head[arrive_slot] &
       (arrive_segment.offset[LINE_OFFSET_W-1] == rsp_beat.beat);
 
   assign view_slot = seg_valid_q ? seg_slot_q : arrive_slot;
@@ -254,7 +270,6 @@ module mnd_pa_rob
   // the first cycle of a segment the register still describes the one
   // before, so no successor is offered then, and a slot allocated at that
   // edge has no beat yet. The successor then waits for its head flag.
-  logic [SLOTS-1:0] promote_onehot;
   logic [SLOTS-1:0] successor;
   logic [SLOTS-1:0] successor_q;
   logic             seg_moved_q;
@@ -266,19 +281,25 @@ module mnd_pa_rob
   logic             load;
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_chain
-    assign free_onehot[s] = finish & (view_slot == ROB_W'(s));
-    assign successor[s] = ~head_q[s] & (prev_q[s] == seg_slot_q);
-    assign promote_onehot[s] = finish & busy_q[s] & ~head_q[s] & (prev_q[s] == view_slot);
-    assign chain[s] = seg_valid_q & ~seg_moved_q & successor_q[s] & busy_q[s] & first_arrived[s];
+    assign successor[s] = ~head[s] & (prev_q[s] == seg_slot_q);
+    assign chain[s] = seg_valid_q & ~seg_moved_q & successor_q[s] & busy[s] & first_arrived[s];
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       successor_q <= '0;
       seg_moved_q <= 1'b0;
+      done_q      <= 1'b0;
     end else begin
       successor_q <= successor;
       seg_moved_q <= load | (issue & ~seg_valid_q);
+      done_q      <= finish;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (finish) begin
+      done_slot_q <= view_slot;
     end
   end
 
