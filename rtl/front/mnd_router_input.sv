@@ -7,10 +7,10 @@ module mnd_router_input
 #(
     parameter int unsigned NUM_SLICES = 8
 ) (
-    input logic           clk,
-    input logic           rst_n,
-          mnd_cfg_if.unit cfg,
-          mnd_req_if.dst  port_req,
+    input logic          clk,
+    input logic          rst_n,
+    input mnd_region_t   region  [NUM_REGIONS],
+          mnd_req_if.dst port_req,
 
     // Registered request, and its slice one-hot from the registered compares
     output logic                        stage_valid,
@@ -27,8 +27,7 @@ module mnd_router_input
   // overrides the hash. The page compares and the hash are registered with
   // the request, and the pick among the regions runs from the stage register
   // in the crossbar's cycle, so the path from the port adapter's register
-  // holds only the compares. The table does not change while requests are in
-  // the router, because a remap closes the ports and drains them first.
+  // holds only the compares. The table is the router's registered copy.
   localparam int unsigned SLICE_BITS = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 0;
   localparam int unsigned PAGE_W = ADDR_W - 12;
   localparam int unsigned TARGET_W = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 1;
@@ -73,11 +72,11 @@ module mnd_router_input
     logic from_base;
     logic to_limit;
 
-    assign from_base        = not_below(page, cfg.region[r].base);
-    assign to_limit         = not_below(cfg.region[r].limit, page);
-    assign region_hit[r]    = cfg.region[r].enable & from_base & to_limit;
-    assign region_pinned[r] = cfg.region[r].pinned;
-    assign region_slice[r]  = cfg.region[r].slice;
+    assign from_base        = not_below(page, region[r].base);
+    assign to_limit         = not_below(region[r].limit, page);
+    assign region_hit[r]    = region[r].enable & from_base & to_limit;
+    assign region_pinned[r] = region[r].pinned;
+    assign region_slice[r]  = region[r].slice;
   end
 
   assign hashed_slice = slice_hash(port_req.req.line, SLICE_BITS);

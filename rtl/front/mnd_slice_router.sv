@@ -28,6 +28,28 @@ module mnd_slice_router
   localparam int unsigned NUM_INPUTS = NUM_PORTS * NUM_CLASSES;
 
   // ==========================================================================
+  // Region table copy
+  // ==========================================================================
+  // The input stages compare against a registered copy of the register
+  // file's table, so no path runs from the register file into the compares.
+  // The copy is exact in use. A remap closes the ports and drains the router
+  // before the table changes, and a request admitted when the ports reopen
+  // takes more than one cycle to reach the router, so the copy is current.
+  mnd_region_t region_q[NUM_REGIONS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int r = 0; r < NUM_REGIONS; r++) begin
+        region_q[r] <= '0;
+      end
+    end else begin
+      for (int r = 0; r < NUM_REGIONS; r++) begin
+        region_q[r] <= cfg.region[r];
+      end
+    end
+  end
+
+  // ==========================================================================
   // Input stages
   // ==========================================================================
   logic       [NUM_INPUTS-1:0] stage_valid;
@@ -45,7 +67,7 @@ module mnd_slice_router
     ) u_input (
         .clk         (clk),
         .rst_n       (rst_n),
-        .cfg         (cfg),
+        .region      (region_q),
         .port_req    (port_req[i]),
         .stage_valid (stage_valid[i]),
         .stage_req   (stage_req[i]),
