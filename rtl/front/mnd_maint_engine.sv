@@ -51,6 +51,32 @@ module mnd_maint_engine
   endfunction
 
   // ==========================================================================
+  // Start registers
+  // ==========================================================================
+  // Both starts are taken into registers before they act, so no path runs
+  // from the register file into the command register. A start waiting in
+  // these registers counts as busy.
+  logic                         start_q;
+  mnd_maint_cmd_t               start_cmd_q;
+  logic           [SLICE_W-1:0] start_slice_q;
+  logic                         remap_start_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_q       <= 1'b0;
+      remap_start_q <= 1'b0;
+    end else begin
+      start_q       <= maint_start;
+      remap_start_q <= remap_clean_start;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    start_cmd_q   <= maint_cmd;
+    start_slice_q <= maint_slice;
+  end
+
+  // ==========================================================================
   // Operation in progress
   // ==========================================================================
   // A remap clean runs as two range walks, old range first. A remap that
@@ -90,7 +116,7 @@ module mnd_maint_engine
     assign walker[slice].cmd   = cmd_q;
     assign accepted[slice]     = walker_valid[slice] & walker_ready[slice];
     assign reported[slice]     = walker[slice].done;
-    assign named_slice[slice]  = (maint_slice == SLICE_W'(slice));
+    assign named_slice[slice]  = (start_slice_q == SLICE_W'(slice));
   end
 
   assign all_slices = '1;
@@ -98,9 +124,8 @@ module mnd_maint_engine
 
   // A remap clean begins when it arrives alone, or once a software operation
   // that started with it has completed.
-  assign remap_begin = (remap_clean_start & ~maint_start & ~busy_q) | (remap_waiting_q & ~busy_q);
-  assign remap_old_step = remap_begin ? (remap_clean_start ? remap_old_enable : old_enable_q) :
-      1'b0;
+  assign remap_begin = (remap_start_q & ~start_q & ~busy_q) | (remap_waiting_q & ~busy_q);
+  assign remap_old_step = remap_begin & old_enable_q;
   assign remap_new_step = step_done & remap_job_q & ~remap_second_q & new_enable_q;
 
   always_ff @(posedge clk) begin
@@ -135,16 +160,17 @@ module mnd_maint_engine
         new_base_q   <= remap_new_base;
         new_limit_q  <= remap_new_limit;
         new_enable_q <= remap_new_enable;
-        if (maint_start || busy_q) begin
-          remap_waiting_q <= 1'b1;
-        end
       end
 
-      if (maint_start && !busy_q) begin
+      if (remap_start_q && (start_q || busy_q)) begin
+        remap_waiting_q <= 1'b1;
+      end
+
+      if (start_q && !busy_q) begin
         busy_q      <= 1'b1;
         remap_job_q <= 1'b0;
-        cmd_q       <= maint_cmd;
-        concerned_q <= (maint_cmd.kind == MAINT_BY_SET_WAY) ? named_slice : all_slices;
+        cmd_q       <= start_cmd_q;
+        concerned_q <= (start_cmd_q.kind == MAINT_BY_SET_WAY) ? named_slice : all_slices;
         sent_q      <= '0;
         finished_q  <= '0;
       end else if (remap_begin) begin
@@ -156,20 +182,12 @@ module mnd_maint_engine
         finished_q      <= '0;
         if (remap_old_step) begin
           remap_second_q <= 1'b0;
-          cmd_q <= remap_clean_start ? page_clean(
-              remap_old_base, remap_old_limit
-          ) : page_clean(
-              old_base_q, old_limit_q
-          );
-          concerned_q <= all_slices;
+          cmd_q          <= page_clean(old_base_q, old_limit_q);
+          concerned_q    <= all_slices;
         end else begin
           remap_second_q <= 1'b1;
-          cmd_q <= remap_clean_start ? page_clean(
-              remap_new_base, remap_new_limit
-          ) : page_clean(
-              new_base_q, new_limit_q
-          );
-          concerned_q <= (remap_clean_start ? remap_new_enable : new_enable_q) ? all_slices : '0;
+          cmd_q          <= page_clean(new_base_q, new_limit_q);
+          concerned_q    <= new_enable_q ? all_slices : '0;
         end
       end else if (remap_new_step) begin
         remap_second_q <= 1'b1;
@@ -185,7 +203,7 @@ module mnd_maint_engine
     end
   end
 
-  assign maint_busy       = busy_q | remap_waiting_q;
+  assign maint_busy       = busy_q | remap_waiting_q | start_q | remap_start_q;
   assign maint_done       = maint_done_q;
   assign remap_clean_done = remap_done_q;
 
