@@ -219,10 +219,33 @@ module mnd_pa_rob
   logic     [        ROB_W-1:0] view_slot;
   segment_t                     view;
   logic                         view_beat;
+  logic                         view_left_zero;
   logic     [LINE_OFFSET_W-1:0] step_offset;
+  logic     [LINE_OFFSET_W-1:0] next_offset;
+  logic     [        LEN_W-1:0] next_left;
 
   assign arrive_slot    = rsp_beat.tag;
   assign arrive_segment = segment_q[arrive_slot];
+
+  // Each slot's answers for its first beat are prepared from the slot table,
+  // so the arriving tag only selects them and the step and length compare
+  // stay off the path from the router's beat register.
+  logic [        SLOTS-1:0] slot_left_zero;
+  logic [LINE_OFFSET_W-1:0] slot_step_offset[SLOTS];
+  logic [        LEN_W-1:0] slot_next_left  [SLOTS];
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_first_step
+    assign slot_left_zero[s] = (segment_q[s].left == '0);
+    assign slot_next_left[s] = segment_q[s].left - 1'b1;
+
+    mnd_pa_step u_step (
+        .offset     (segment_q[s].offset),
+        .size       (segment_q[s].size),
+        .mode       (segment_q[s].mode),
+        .wrap_mask  (segment_q[s].wrap_mask),
+        .next_offset(slot_step_offset[s])
+    );
+  end
 
   // The slot in service is also kept one-hot, and all zero while no segment
   // is in service, so the pick masks it without a compare.
@@ -247,15 +270,19 @@ module mnd_pa_rob
   assign bypass = bypass_hit | bypass_start;
   assign ram_issue = seg_valid_q & arrived_q[seg_slot_q][view_beat] & out_space;
   assign issue = bypass | ram_issue;
-  assign finish = issue & (view.left == '0);
+  assign view_left_zero = seg_valid_q ? (seg_q.left == '0) : slot_left_zero[arrive_slot];
+  assign finish = issue & view_left_zero;
 
   mnd_pa_step u_step (
-      .offset     (view.offset),
-      .size       (view.size),
-      .mode       (view.mode),
-      .wrap_mask  (view.wrap_mask),
+      .offset     (seg_q.offset),
+      .size       (seg_q.size),
+      .mode       (seg_q.mode),
+      .wrap_mask  (seg_q.wrap_mask),
       .next_offset(step_offset)
   );
+
+  assign next_offset = seg_valid_q ? step_offset : slot_step_offset[arrive_slot];
+  assign next_left   = seg_valid_q ? seg_q.left - 1'b1 : slot_next_left[arrive_slot];
 
   // ==========================================================================
   // Next segment
@@ -360,8 +387,8 @@ module mnd_pa_rob
     end else if (issue) begin
       seg_slot_q   <= view_slot;
       seg_q        <= view;
-      seg_q.offset <= step_offset;
-      seg_q.left   <= view.left - 1'b1;
+      seg_q.offset <= next_offset;
+      seg_q.left   <= next_left;
     end
   end
 
