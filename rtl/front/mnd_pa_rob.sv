@@ -238,7 +238,7 @@ module mnd_pa_rob
     assign slot_left_zero[s] = (segment_q[s].left == '0);
     assign slot_next_left[s] = segment_q[s].left - 1'b1;
 
-    mnd_pa_step u_step (
+    mnd_pa_step u_first_step (
         .offset     (segment_q[s].offset),
         .size       (segment_q[s].size),
         .mode       (segment_q[s].mode),
