@@ -294,17 +294,24 @@ The boundary of every top-level interface is listed below.
      - 0
    * - mnd_cfg_if
      - register file to every unit
-     - Settings and pulses from the register file's registers
+     - Settings and pulses from the register file's registers. The router
+       compares requests with its own registered copy of the region table
      - 0
+   * - Maintenance start
+     - register file to maintenance engine
+     - Software start, reclaim start, command and remap clean start into
+       the engine's start registers. A start held there counts as busy
+     - 1
 
 The unloaded read hit keeps its 12 cycles (section 3). The unloaded miss gains
 the two lane cycles, the slice's address lane and the crossbar's read-data
-lane. The router's input stage still compares the page of a request with the
-region table in the cycle in which the request leaves the port adapter, the
-slice's empty-queue bypass takes the crossbar's request into S1 in the cycle
-after its register, and the reorder buffer takes the router's beat into its
-slot flags in the same way, so these boundaries carry logic on the receiving
-side of the register.
+lane. Two boundaries on the hit path still carry logic on the receiving side
+of the register, because a register there would add a cycle to every hit.
+The slice's empty-queue bypass takes the crossbar's request into S1 and into
+the response reservations in the cycle after the crossbar's register. The
+reorder buffer's empty bypass takes the router's beat to RVALID and into its
+segment register, while its busy and head flags follow a finished segment
+one cycle later from a register.
 
 3 Hit path
 ==========
@@ -386,9 +393,11 @@ input stage registers the request together with the results of 16 range
 compares on 28-bit page numbers and the XOR hash. The lowest-index pick among
 the regions and the one-hot select of the pinned slice run from these
 registers at the start of the crossbar cycle. The pinned slice of each region
-is decoded to one-hot from the table registers. The table does not change
-while requests are in the router, because a remap closes the ports and drains
-them first.
+is decoded to one-hot from the table registers. The compares read the
+router's registered copy of the register file's table. The copy is exact,
+because a remap closes the ports and drains the router before the table
+changes, and a request admitted when the ports reopen needs more than one
+cycle to reach the router.
 
 The request crossbar has one arbiter per slice. It picks among the inputs that
 target the slice and hold a credit for the slice and class, critical first,
@@ -438,7 +447,10 @@ hits.
 
 A request is issued only when mnd_rsp_credit_if shows space in its port's
 response queue (rd_space for a read, wr_space for a write), and it takes that
-space. The pipeline gives the space back when the request is replayed, parked
+space. The pick reads the space of each slot from a register that follows the
+flags one cycle behind, and the issue checks the live flag of the picked
+port, so a pick made on a stale flag waits one cycle and is then made again.
+The pipeline gives the space back when the request is replayed, parked
 or turned into a miss. Parked requests wait for the MSHR file's wake pulse and
 are then re-issued oldest first. While any request or maintenance visit is
 parked for an MSHR, newer operations that need one park too, so a freed MSHR
@@ -819,7 +831,9 @@ runs one operation at a time: a software clean or invalidate, the clean step
 of a region remap, or a reclaim walk. It sends a mnd_maint_if command to the
 walker of each slice concerned (every slice, or the one named by a set-and-way
 operation), collects their done pulses and drives MAINT_BUSY and the
-completion pulses. A remap clean is two range walks, old range then new
+completion pulses. Each start is registered before it acts, so the command
+reaches the walkers two cycles after the start, and MAINT_BUSY rises in the
+cycle after it. A remap clean is two range walks, old range then new
 range, with page bounds widened to lines. A remap clean that arrives in the
 cycle of a software start waits for that operation. The remap sequence (hold,
 drain, clean both ranges, apply, release) is sequenced by the register file,
