@@ -227,13 +227,20 @@ task automatic flip_held_fill(int slice, line_addr_t line);
   flip_ram(mshr_fill_ram(slice, 0), held_fill_id[line] % NUM_MSHRS, word_mask(1, 1'b1, 0));
 endtask
 
+// Bank pair of a source's line, which is set bit 0. The poisoned line sits on
+// pair 1, because its evicting full-line write is a replace that holds its
+// pair for two cycles and would delay the pair-0 hit of the same cycle.
+function automatic int source_pair(int source);
+  return int'(source == SOURCE_PAIR1 || source == SOURCE_POISON);
+endfunction
+
 // Lines of every slice and source, each in a set of its own, warmed all at
 // once, then the faults injected
 task automatic prepare_sources(int round, ref slice_sources_t sources[NUM_SLICES]);
   for (int s = 0; s < NUM_SLICES; s++) begin
     line_addr_t picked[$];
     for (int k = 0; k < SOURCE_COUNT; k++) begin
-      source_lines(s, (2 * (SOURCE_COUNT * round + k) + (k == SOURCE_PAIR1)) % NUM_SETS, s, picked);
+      source_lines(s, (2 * (SOURCE_COUNT * round + k) + source_pair(k)) % NUM_SETS, s, picked);
       sources[s].line[k]    = picked[0];
       sources[s].evictor[k] = picked[1];
       sources[s].port[k]    = (k + 2 * s) % NUM_PORTS;
