@@ -399,7 +399,9 @@ byte enable set is still sent, with WSTRB zero.
 The AXI ID of a fill read is {slice index, MSHR index}, and that of a write
 is {slice index, write slot}, with the slice in bits [7:5] and the MSHR or
 slot in bits [4:0]. A write takes one of the slice's 32 write slots when its
-AW is issued and gives it back at its B. Bits that a build does not use are
+AW is issued and gives it back at its B. One MSHR of each slice is kept for
+refetches after an uncorrectable error, so requests and maintenance visits
+hold at most NUM_MSHRS - 1 MSHRs of a slice at once. Bits that a build does not use are
 zero. At any time each ID has at most one read and at most one write
 outstanding on each memory port. The memory may return R and B in any order
 across IDs and may interleave the R beats of different IDs. Each memory port

@@ -104,14 +104,15 @@ task automatic test_class_queues();
     send(port, make_store(addr_of(newcomers[next_store]) + 8, 3, next_store % 16, 0));
   end
   repeat (300) @(posedge clk);
-  require(model.slice_outcome_count(busy_slice, SER_MISS_ALLOC) - misses_before == NUM_MSHRS,
+  // One MSHR is kept for refetches, so requests take all others
+  require(model.slice_outcome_count(busy_slice, SER_MISS_ALLOC) - misses_before == NUM_MSHRS - 1,
           $sformatf(
           "class_queues: %0d misses allocated in slice %0d with the memories stalled, expected %0d",
           model.slice_outcome_count(
               busy_slice, SER_MISS_ALLOC
           ) - misses_before,
           busy_slice,
-          NUM_MSHRS
+          NUM_MSHRS - 1
           ));
   for (int m = 0; m < NUM_MEM_PORTS; m++) begin
     if (m_arvalid[m] === 1'b1) fill_waiting = 1'b1;

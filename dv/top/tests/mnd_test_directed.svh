@@ -184,13 +184,14 @@ task automatic test_mshr_full();
   end
   repeat (400) @(posedge clk);
 
-  // The premise: slice 0 has taken a miss into every MSHR and parks the rest
+  // The premise: slice 0 has taken a miss into every MSHR but the one kept
+  // for refetches, and parks the rest
   misses_taken = model.outcome_count(0, SER_MISS_ALLOC) - misses_before;
   waiting = 0;
   foreach (model.open_txns[serial]) begin
     if (model.count_serialized(model.open_txns[serial]) == 0) waiting++;
   end
-  require(misses_taken >= NUM_MSHRS, $sformatf(
+  require(misses_taken >= NUM_MSHRS - 1, $sformatf(
           "mshr_full: only %0d misses allocated while the memories stall", misses_taken));
   require(waiting != 0, "mshr_full: no miss is waiting for an MSHR");
   $display("mshr_full: %0d misses hold MSHRs, %0d reads wait unserialized", misses_taken, waiting);
