@@ -126,7 +126,8 @@ bind mnd_lookup_pipe mnd_chk_formal_victim #(
 // Data array bounds
 // ============================================================================
 bind mnd_data_array mnd_chk_formal_darray #(
-    .MISS_WAIT_LIMIT(MISS_WAIT_LIMIT)
+    .MISS_WAIT_LIMIT(MISS_WAIT_LIMIT),
+    .QUEUE_DEPTH    (HIT_QUEUE_DEPTH)
 ) u_chk_formal_darray (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -138,6 +139,7 @@ bind mnd_data_array mnd_chk_formal_darray #(
     .refetch_inflight(INFLIGHT_W'(refetch_request_q.mshr)),
     .miss_valid      (darray.miss_valid),
     .miss_ready      (darray.miss_ready),
+    .arbiter_wait    (miss_wait_q),
     .release_pending (done_pending_q),
     .hit_nofill      (darray.hit.write & ~darray.hit.scrub & (&darray.hit.wdata.be)),
     .hit_set         (darray.hit.set),
@@ -147,5 +149,15 @@ bind mnd_data_array mnd_chk_formal_darray #(
     .issue_replace   ({iss_kind_q[1] == BANK_REPLACE, iss_kind_q[0] == BANK_REPLACE}),
     .issue_set       ({iss_q[1].set, iss_q[0].set}),
     .issue_way       ({iss_q[1].way, iss_q[0].way}),
-    .issue_inflight  ({iss_q[1].inflight, iss_q[0].inflight})
+    .issue_inflight  ({iss_q[1].inflight, iss_q[0].inflight}),
+    .queue_count     (u_hit_queue.count_q),
+    .queue_read      (u_hit_queue.g_body.read_pointer_q),
+    .queue_write     (u_hit_queue.g_body.write_pointer_q),
+    .queue_rows      (u_hit_queue.g_body.body_q),
+    .queue_head      (hit_head.inflight),
+    .issue_kind      ({iss_kind_q[1], iss_kind_q[0]}),
+    .return_kind     ({ret_kind_q[1], ret_kind_q[0]}),
+    .return_read     ({|ret_q[1].read_bank, |ret_q[0].read_bank}),
+    .return_merge    ({|ret_q[1].merge_bank, |ret_q[0].merge_bank}),
+    .return_inflight ({ret_q[1].inflight, ret_q[0].inflight})
 );
