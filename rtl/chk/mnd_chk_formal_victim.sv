@@ -137,12 +137,10 @@ module mnd_chk_formal_victim
          (MERGE_COUNT_W'(states[w].readers) <= merged_reads)) |
         (fixup_here & ((inject_fixup == FIXUP_FILL_ERROR) | (inject_fixup == FIXUP_INVALIDATE))) |
         swept | (go & (op == OP_MAINT));
-    assign may_rise[w] = restash[w] | (stash_go & (outcome == SER_MISS_ALLOC) &
-                                       (way == WAY_W'(w)));
+    assign may_rise[w] = restash[w] | (stash_go & (outcome == SER_MISS_ALLOC) & (way == WAY_W'(w)));
 
     assign held_before[w] = tags[w].valid & states[w].prot & owner_is_part[w];
-    assign held_after[w] = next_tags[w].valid & next_states[w].prot &
-        (next_tags[w].owner == part);
+    assign held_after[w] = next_tags[w].valid & next_states[w].prot & (next_tags[w].owner == part);
   end
 
   always_comb begin
@@ -159,8 +157,13 @@ module mnd_chk_formal_victim
     a_readers_iff_protected :
     assert property (@(posedge clk) disable iff (!rst_n)
         go |-> next_states[w].prot == (next_states[w].readers != '0))
-    else $error("way %0d: reader count %0d with protection %0d", w, next_states[w].readers,
-                next_states[w].prot);
+    else
+      $error(
+          "way %0d: reader count %0d with protection %0d",
+          w,
+          next_states[w].readers,
+          next_states[w].prot
+      );
 
     a_protection_ends_by_rule :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -181,8 +184,13 @@ module mnd_chk_formal_victim
   a_cap_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
       stash_go |-> held_after_count <= cap || held_after_count <= held_before_count)
-  else $error("stash left %0d protected lines of partition %0d in the set, cap %0d",
-              held_after_count, part, cap);
+  else
+    $error(
+        "stash left %0d protected lines of partition %0d in the set, cap %0d",
+        held_after_count,
+        part,
+        cap
+    );
 
   c_foreign_read :
   cover property (@(posedge clk) disable iff (!rst_n) |foreign_read);
@@ -261,5 +269,85 @@ module mnd_chk_formal_victim
   assert property (@(posedge clk) disable iff (reset)
       request && select_found && select_valid[select_way] |-> select_rrpv[select_way] == top_rrpv)
   else $error("victim does not have the highest RRPV among the candidates");
+
+  // ==========================================================================
+  // Reach of the antecedents
+  // ==========================================================================
+  // With +FORMAL_REACH a run prints how often each property's antecedent
+  // held, so the test that exercises a property can be told.
+  int unsigned reach_request;
+  int unsigned reach_allocate;
+  int unsigned reach_blocked;
+  int unsigned reach_protection_end;
+  int unsigned reach_readers_rise;
+  int unsigned reach_foreign_read;
+  int unsigned reach_stash;
+  int unsigned reach_nofill;
+  int unsigned reach_nofill_dirty;
+  int unsigned reach_fill;
+  int unsigned reach_empty_first;
+  int unsigned reach_oldest;
+
+  logic [NUM_WAYS-1:0] states_prot;
+  logic [NUM_WAYS-1:0] next_states_prot;
+  logic [NUM_WAYS-1:0] readers_rise;
+
+  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_reach
+    assign states_prot[w]      = states[w].prot;
+    assign next_states_prot[w] = next_states[w].prot;
+    assign readers_rise[w]     = next_states[w].readers > states[w].readers;
+  end
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      reach_request        <= 0;
+      reach_allocate       <= 0;
+      reach_blocked        <= 0;
+      reach_protection_end <= 0;
+      reach_readers_rise   <= 0;
+      reach_foreign_read   <= 0;
+      reach_stash          <= 0;
+      reach_nofill         <= 0;
+      reach_nofill_dirty   <= 0;
+      reach_fill           <= 0;
+      reach_empty_first    <= 0;
+      reach_oldest         <= 0;
+    end else begin
+      reach_request <= reach_request + 32'(request);
+      reach_allocate <= reach_allocate + 32'(allocate);
+      reach_blocked <= reach_blocked + 32'(request && !(&allowed));
+      reach_protection_end <= reach_protection_end + 32'(go && |(states_prot & ~next_states_prot));
+      reach_readers_rise <= reach_readers_rise + 32'(go && |readers_rise);
+      reach_foreign_read <= reach_foreign_read + 32'(|(foreign_read & states_prot));
+      reach_stash <= reach_stash + 32'(stash_go);
+      reach_nofill <= reach_nofill + 32'(go && nofill);
+      reach_nofill_dirty <= reach_nofill_dirty + 32'(go && nofill && victim_dirty);
+      reach_fill <= reach_fill + 32'(allocate && !nofill);
+      reach_empty_first <= reach_empty_first + 32'(request && |empty_candidates);
+      reach_oldest <= reach_oldest +
+          32'(request && select_found && select_valid[select_way] && !(&select_candidates));
+    end
+  end
+
+  final begin
+    if ($test$plusargs("FORMAL_REACH")) begin
+      $display("formal reach %m a_victim_allowed %0d", reach_allocate);
+      $display("formal reach %m a_line_kept %0d", reach_blocked);
+      $display("formal reach %m a_readers_iff_protected %0d", reach_request);
+      $display("formal reach %m a_protection_ends_by_rule %0d", reach_protection_end);
+      $display("formal reach %m a_readers_rise_by_stash %0d", reach_readers_rise);
+      $display("formal reach %m a_foreign_read_counts %0d", reach_foreign_read);
+      $display("formal reach %m a_cap_kept %0d", reach_stash);
+      $display("formal reach %m a_nofill_settled %0d", reach_nofill);
+      $display("formal reach %m a_fill_pending %0d", reach_fill);
+      $display("formal reach %m a_nofill_entry %0d", reach_nofill);
+      $display("formal reach %m a_nofill_writeback %0d", reach_nofill_dirty);
+      $display("formal reach %m a_select_found %0d", reach_request);
+      $display("formal reach %m a_select_candidate %0d", reach_request);
+      $display("formal reach %m a_select_way %0d", reach_allocate);
+      $display("formal reach %m a_select_empty_first %0d", reach_empty_first);
+      $display("formal reach %m a_select_oldest %0d", reach_oldest);
+    end
+  end
 
 endmodule

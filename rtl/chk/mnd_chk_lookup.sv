@@ -205,6 +205,38 @@ module mnd_chk_lookup
   assert property (@(posedge clk) disable iff (reset) !nofill_overtaken)
   else $error("set %0d way %0d sent to the array ahead of its no-fill write", hit_set, hit_way);
 
+  // With +FORMAL_REACH a run prints how often a request met a set with a
+  // no-fill write still owed, the antecedent of the two checks above.
+  logic        nofill_set_met;
+  int unsigned reach_nofill_alloc;
+  int unsigned reach_nofill_hit;
+
+  always_comb begin
+    nofill_set_met = 1'b0;
+    for (int entry = 0; entry < INFLIGHT_ENTRIES; entry++) begin
+      if (nofill_q[entry] && s4_valid && s4_set == nofill_set_q[entry]) begin
+        nofill_set_met = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      reach_nofill_alloc <= 0;
+      reach_nofill_hit   <= 0;
+    end else begin
+      reach_nofill_alloc <= reach_nofill_alloc + 32'(nofill_set_met && allocate);
+      reach_nofill_hit   <= reach_nofill_hit + 32'(|nofill_q && hit_valid);
+    end
+  end
+
+  final begin
+    if ($test$plusargs("FORMAL_REACH")) begin
+      $display("formal reach %m a_nofill_not_victim %0d", reach_nofill_alloc);
+      $display("formal reach %m a_nofill_not_overtaken %0d", reach_nofill_hit);
+    end
+  end
+
   // ==========================================================================
   // In-flight table
   // ==========================================================================
