@@ -8,6 +8,7 @@ set -euo pipefail
 if (($# < 2)); then
   echo "usage: dv/mutants/draw.sh COUNT UNIT.. (UNIT names dv/unit/UNIT, or top)"
   echo "  DRAW_FILES='rtl/a.sv ..' draws only from those files, DRAW_TEST=NAME names the test"
+  echo "  DRAW_SINCE=COMMIT draws only lines added or changed since that commit"
   exit 1
 fi
 count=$1
@@ -148,6 +149,23 @@ while IFS=$'\t' read -r file unit name rank; do
       }
     }' "$file"
 done < "$work/files" > "$work/lines"
+
+# A later draw may keep to the lines added or changed since the last one, so
+# that a unit's new logic is drawn rather than its old lines again.
+if [[ -n ${DRAW_SINCE:-} ]]; then
+  git rev-parse -q --verify "$DRAW_SINCE^{commit}" > /dev/null ||
+    { echo "draw.sh: no commit $DRAW_SINCE"; exit 1; }
+  cut -f 1 "$work/files" | xargs git diff -U0 "$DRAW_SINCE" -- | awk -v OFS='\t' '
+    /^\+\+\+ b\// { file = substr($0, 7) }
+    /^@@/ {
+      split(substr($3, 2), range, ",")
+      count = (range[2] == "") ? 1 : range[2]
+      for (i = 0; i < count; i++) print file, range[1] + i
+    }' > "$work/changed"
+  awk -F '\t' 'FNR == NR { changed[$1 "\t" $2] = 1; next } ($1 "\t" $2) in changed' \
+    "$work/changed" "$work/lines" > "$work/lines.changed"
+  mv "$work/lines.changed" "$work/lines"
+fi
 
 # Lines already in the table are not drawn again
 awk -F '\t' 'FNR == NR { if ($1 !~ /^#|^id$/) seen[$2 "\t" $3] = 1; next }
