@@ -208,9 +208,12 @@ module mnd_pa_rob
   assign arrive_slot    = rsp_beat.tag;
   assign arrive_segment = segment_q[arrive_slot];
 
+  // The slot in service is also kept one-hot, and all zero while no segment
+  // is in service, so the pick masks it without a compare.
+  logic [SLOTS-1:0] seg_onehot_q;
+
   for (genvar s = 0; s < SLOTS; s++) begin : g_ready
-    assign ready_base[s] = busy_q[s] & head_q[s] & first_arrived[s] &
-        ~(seg_valid_q & (seg_slot_q == ROB_W'(s)));
+    assign ready_base[s] = busy_q[s] & head_q[s] & first_arrived[s] & ~seg_onehot_q[s];
   end
 
   // Empty-ROB bypass: the beat arriving now is the first one its ID owes,
@@ -246,8 +249,15 @@ module mnd_pa_rob
   // service is offered to the pick whether or not the segment finishes now,
   // which keeps the arriving beat off the pick; load uses the pick only at a
   // finish.
+  //
+  // The successor compare is registered, so the pick starts from flops. In
+  // the first cycle of a segment the register still describes the one
+  // before, so no successor is offered then, and a slot allocated at that
+  // edge has no beat yet. The successor then waits for its head flag.
   logic [SLOTS-1:0] promote_onehot;
   logic [SLOTS-1:0] successor;
+  logic [SLOTS-1:0] successor_q;
+  logic             seg_moved_q;
   logic [SLOTS-1:0] chain;
   logic [SLOTS-1:0] ready_select;
   logic [SLOTS-1:0] select_onehot;
@@ -256,10 +266,20 @@ module mnd_pa_rob
   logic             load;
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_chain
-    assign free_onehot[s]    = finish & (view_slot == ROB_W'(s));
-    assign successor[s]      = ~head_q[s] & (prev_q[s] == seg_slot_q);
+    assign free_onehot[s] = finish & (view_slot == ROB_W'(s));
+    assign successor[s] = ~head_q[s] & (prev_q[s] == seg_slot_q);
     assign promote_onehot[s] = finish & busy_q[s] & ~head_q[s] & (prev_q[s] == view_slot);
-    assign chain[s]          = seg_valid_q & successor[s] & busy_q[s] & first_arrived[s];
+    assign chain[s] = seg_valid_q & ~seg_moved_q & successor_q[s] & busy_q[s] & first_arrived[s];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      successor_q <= '0;
+      seg_moved_q <= 1'b0;
+    end else begin
+      successor_q <= successor;
+      seg_moved_q <= load | (issue & ~seg_valid_q);
+    end
   end
 
   assign ready_select = ready_base | chain;
@@ -291,9 +311,31 @@ module mnd_pa_rob
   end
 
   always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seg_onehot_q <= '0;
+    end else if (load) begin
+      seg_onehot_q <= select_onehot;
+    end else if (finish) begin
+      seg_onehot_q <= '0;
+    end else if (bypass_start) begin
+      seg_onehot_q <= SLOTS'(1) << arrive_slot;
+    end
+  end
+
+  // Segment of the picked slot, by its one-hot grant
+  segment_t select_segment;
+
+  always_comb begin
+    select_segment = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      select_segment = select_segment | ({$bits(segment_t) {select_onehot[s]}} & segment_q[s]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (load) begin
       seg_slot_q <= select_slot;
-      seg_q      <= segment_q[select_slot];
+      seg_q      <= select_segment;
     end else if (issue) begin
       seg_slot_q   <= view_slot;
       seg_q        <= view;
@@ -445,6 +487,6 @@ module mnd_pa_rob
   // Unused
   // ==========================================================================
   logic unused;
-  assign unused = ^{select_onehot, out_push_ready, out_full, rsp_beat.port, rsp_beat.last};
+  assign unused = ^{out_push_ready, out_full, rsp_beat.port, rsp_beat.last};
 
 endmodule

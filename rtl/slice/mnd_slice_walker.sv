@@ -27,11 +27,12 @@ module mnd_slice_walker
     $error("walker parameters out of range");
   end
 
-  typedef enum logic [1:0] {
-    WALK_IDLE  = 2'd0,
-    WALK_SETUP = 2'd1,
-    WALK_RUN   = 2'd2,
-    WALK_DRAIN = 2'd3
+  typedef enum logic [2:0] {
+    WALK_IDLE  = 3'd0,
+    WALK_SETUP = 3'd1,
+    WALK_START = 3'd2,
+    WALK_RUN   = 3'd3,
+    WALK_DRAIN = 3'd4
   } walk_state_e;
 
   walk_state_e                      state_q;
@@ -46,28 +47,63 @@ module mnd_slice_walker
   // Sets to visit
   // ==========================================================================
   // A range shorter than NUM_SETS lines visits only its own sets, starting at
-  // the set of its base and wrapping at the top. The subtract runs in the
-  // setup cycle, from the command register.
+  // the set of its base and wrapping at the top. The subtract and the order
+  // compare run in the setup cycle from the command register, and the count
+  // is formed from their registers in the start cycle.
   logic           [LINE_ADDR_W-1:0] span;
-  logic                             range_empty;
+  logic           [LINE_ADDR_W-1:0] span_q;
+  logic                             range_empty_q;
   logic                             range_whole;
   logic           [    COUNT_W-1:0] setup_count;
   logic           [   SET_BITS-1:0] setup_first;
 
-  assign span        = cmd_q.limit - cmd_q.base;
-  assign range_empty = cmd_q.limit < cmd_q.base;
-  assign range_whole = span >= LINE_ADDR_W'(NUM_SETS - 1);
+  // limit - base with a prefix carry tree of log2 steps, whose carry out
+  // also gives limit >= base. Written as the operators, the subtract and
+  // the compare were built as chains as long as the line address.
+  function automatic logic [LINE_ADDR_W:0] difference(input logic [LINE_ADDR_W-1:0] a,
+                                                      input logic [LINE_ADDR_W-1:0] b);
+    logic [LINE_ADDR_W-1:0] passes;
+    logic [LINE_ADDR_W-1:0] makes;
+    logic [LINE_ADDR_W-1:0] group_passes;
+    logic [LINE_ADDR_W-1:0] carry;
+    passes       = a ^ ~b;
+    makes        = a & ~b;
+    // The carry into bit 0 is the one of the two's complement
+    makes[0]     = makes[0] | passes[0];
+    group_passes = passes;
+    for (int distance = 1; distance < LINE_ADDR_W; distance = distance * 2) begin
+      for (int high = LINE_ADDR_W - 1; high >= distance; high--) begin
+        makes[high]        = makes[high] | (group_passes[high] & makes[high-distance]);
+        group_passes[high] = group_passes[high] & group_passes[high-distance];
+      end
+    end
+    carry = {makes[LINE_ADDR_W-2:0], 1'b1};
+    return {makes[LINE_ADDR_W-1], passes ^ carry};
+  endfunction
+
+  logic not_empty;
+
+  assign {not_empty, span} = difference(cmd_q.limit, cmd_q.base);
+
+  always_ff @(posedge clk) begin
+    if (state_q == WALK_SETUP) begin
+      span_q        <= span;
+      range_empty_q <= ~not_empty;
+    end
+  end
+
+  assign range_whole = span_q >= LINE_ADDR_W'(NUM_SETS - 1);
 
   always_comb begin
     setup_first = '0;
     setup_count = COUNT_W'(NUM_SETS);
     case (cmd_q.kind)
       MAINT_BY_RANGE: begin
-        if (range_empty) begin
+        if (range_empty_q) begin
           setup_count = '0;
         end else if (!range_whole) begin
           setup_first = cmd_q.base[SET_BITS-1:0];
-          setup_count = COUNT_W'(span[SET_BITS-1:0]) + 1'b1;
+          setup_count = COUNT_W'(span_q[SET_BITS-1:0]) + 1'b1;
         end
       end
       MAINT_BY_SET_WAY: begin
@@ -172,9 +208,12 @@ module mnd_slice_walker
   // ==========================================================================
   // Walk sequence
   // ==========================================================================
-  // The walk ends once every operation has left S5 and every MSHR that was in
-  // use at that point has freed. That covers the walk's own write-backs and
-  // every memory write of a selected line queued before the walk.
+  // The walk ends once every operation has left S5, every MSHR that was in
+  // use at that point has freed and every memory write held then has its
+  // response. That covers the walk's own write-backs and every memory write
+  // of a selected line queued before the walk.
+  assign walk.write_snapshot = (state_q == WALK_RUN) && (remaining_q == '0) && (tokens_q == '0);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q     <= WALK_IDLE;
@@ -194,6 +233,9 @@ module mnd_slice_walker
           end
         end
         WALK_SETUP: begin
+          state_q <= WALK_START;
+        end
+        WALK_START: begin
           cursor_q    <= setup_first;
           remaining_q <= setup_count;
           state_q     <= WALK_RUN;
@@ -210,7 +252,7 @@ module mnd_slice_walker
         end
         WALK_DRAIN: begin
           pending_q <= pending_q & walk.mshr_busy;
-          if ((pending_q & walk.mshr_busy) == '0) begin
+          if ((pending_q & walk.mshr_busy) == '0 && !walk.write_pending) begin
             done_q  <= 1'b1;
             state_q <= WALK_IDLE;
           end
