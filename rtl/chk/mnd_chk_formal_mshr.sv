@@ -367,4 +367,78 @@ module mnd_chk_formal_mshr
   assert property (@(posedge clk) disable iff (reset) s4_valid && s4_alloc_ok |=> !(&busy_q))
   else $error("S4 allocation answer with every MSHR taken");
 
+  // ==========================================================================
+  // Reach of the antecedents
+  // ==========================================================================
+  // With +FORMAL_REACH a run prints how often each property's antecedent
+  // held.
+  int unsigned reach_alloc;
+  int unsigned reach_busy;
+  int unsigned reach_matching;
+  int unsigned reach_retire;
+  int unsigned reach_merge;
+  int unsigned reach_freed;
+  int unsigned reach_targets;
+  int unsigned reach_answer;
+  int unsigned reach_answer_fill;
+  int unsigned reach_no_match;
+  int unsigned reach_merge_ok;
+  int unsigned reach_merge_read;
+  int unsigned reach_merge_write;
+  int unsigned reach_alloc_ok;
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      reach_alloc       <= 0;
+      reach_busy        <= 0;
+      reach_matching    <= 0;
+      reach_retire      <= 0;
+      reach_merge       <= 0;
+      reach_freed       <= 0;
+      reach_targets     <= 0;
+      reach_answer      <= 0;
+      reach_answer_fill <= 0;
+      reach_no_match    <= 0;
+      reach_merge_ok    <= 0;
+      reach_merge_read  <= 0;
+      reach_merge_write <= 0;
+      reach_alloc_ok    <= 0;
+    end else begin
+      reach_alloc <= reach_alloc + 32'(alloc);
+      reach_busy <= reach_busy + 32'(|busy_q);
+      reach_matching <= reach_matching + 32'($countones(matching_q) > 1);
+      reach_retire <= reach_retire + 32'(retire);
+      reach_merge <= reach_merge + 32'(merge);
+      reach_freed <= reach_freed + 32'(|freed);
+      reach_targets <= reach_targets + 32'(entry_targets != '0);
+      reach_answer <= reach_answer + 32'(answer);
+      reach_answer_fill <= reach_answer_fill + 32'(answer && needs_fill_q[rdata_key]);
+      reach_no_match <= reach_no_match + 32'(s4_valid && !s4_match);
+      reach_merge_ok <= reach_merge_ok + 32'(s4_valid && s4_match && s4_merge_ok);
+      reach_merge_read <= reach_merge_read + 32'(s4_valid && s4_match && s4_merge_ok && !s4_write);
+      reach_merge_write <= reach_merge_write + 32'(s4_valid && s4_match && s4_merge_ok && s4_write);
+      reach_alloc_ok <= reach_alloc_ok + 32'(s4_valid && s4_alloc_ok);
+    end
+  end
+
+  final begin
+    if ($test$plusargs("FORMAL_REACH")) begin
+      $display("formal reach %m a_alloc_fresh %0d", reach_alloc);
+      $display("formal reach %m a_idle_free %0d", reach_busy);
+      $display("formal reach %m a_unique_line %0d", reach_matching);
+      $display("formal reach %m a_retire_owned %0d", reach_retire);
+      $display("formal reach %m a_merge_owned %0d", reach_merge);
+      $display("formal reach %m a_free_complete %0d", reach_freed);
+      $display("formal reach %m a_targets_fit %0d", reach_targets);
+      $display("formal reach %m a_answer_owed %0d", reach_answer);
+      $display("formal reach %m a_answer_last %0d", reach_answer);
+      $display("formal reach %m a_answer_filled %0d", reach_answer_fill);
+      $display("formal reach %m a_no_match_free %0d", reach_no_match);
+      $display("formal reach %m a_match_entry %0d", reach_merge_ok);
+      $display("formal reach %m a_merge_read_room %0d", reach_merge_read);
+      $display("formal reach %m a_merge_write_order %0d", reach_merge_write);
+      $display("formal reach %m a_alloc_room %0d", reach_alloc_ok);
+    end
+  end
+
 endmodule

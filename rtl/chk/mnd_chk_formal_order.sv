@@ -197,4 +197,69 @@ module mnd_chk_formal_order
   assert property (@(posedge clk) disable iff (reset) b_valid && b_ready |-> flight_q[SLOT_W'(b_id)])
   else $error("write response for ID %0d with no write outstanding", b_id);
 
+  // ==========================================================================
+  // Reach of the antecedents
+  // ==========================================================================
+  // With +FORMAL_REACH a run prints how often each property's antecedent
+  // held. A request held back counts the cycles in which a requested read or
+  // write waited for an earlier write of its line, and for a write awaiting
+  // its response.
+  logic        [NUM_MSHRS-1:0] read_held;
+  logic        [NUM_MSHRS-1:0] write_held;
+  logic        [NUM_MSHRS-1:0] read_held_response;
+  logic        [NUM_MSHRS-1:0] write_held_response;
+  int unsigned                 reach_read_held;
+  int unsigned                 reach_write_held;
+  int unsigned                 reach_read_held_response;
+  int unsigned                 reach_write_held_response;
+  int unsigned                 reach_ar;
+  int unsigned                 reach_aw;
+  int unsigned                 reach_open;
+  int unsigned                 reach_b;
+
+  for (genvar entry = 0; entry < NUM_MSHRS; entry++) begin : g_reach
+    assign read_held[entry] = read_owed_q[entry] & (read_wait_q[entry] != '0);
+    assign write_held[entry] = write_open_q[entry] & (write_wait_q[entry] != '0);
+    assign read_held_response[entry] = read_owed_q[entry] &
+        (read_wait_q[entry][TAGS-1:NUM_MSHRS] != '0);
+    assign write_held_response[entry] = write_open_q[entry] &
+        (write_wait_q[entry][TAGS-1:NUM_MSHRS] != '0);
+  end
+
+  always_ff @(posedge clk) begin
+    if (reset) begin
+      reach_read_held           <= 0;
+      reach_write_held          <= 0;
+      reach_read_held_response  <= 0;
+      reach_write_held_response <= 0;
+      reach_ar                  <= 0;
+      reach_aw                  <= 0;
+      reach_open                <= 0;
+      reach_b                   <= 0;
+    end else begin
+      reach_read_held           <= reach_read_held + 32'(|read_held);
+      reach_write_held          <= reach_write_held + 32'(|write_held);
+      reach_read_held_response  <= reach_read_held_response + 32'(|read_held_response);
+      reach_write_held_response <= reach_write_held_response + 32'(|write_held_response);
+      reach_ar                  <= reach_ar + 32'(ar_valid);
+      reach_aw                  <= reach_aw + 32'(aw_valid);
+      reach_open                <= reach_open + 32'(|write_open_q);
+      reach_b                   <= reach_b + 32'(b_valid && b_ready);
+    end
+  end
+
+  final begin
+    if ($test$plusargs("FORMAL_REACH")) begin
+      $display("formal reach %m a_read_after_writes %0d", reach_read_held);
+      $display("formal reach %m a_write_after_writes %0d", reach_write_held);
+      $display("formal reach %m a_read_not_awaiting_response %0d", reach_read_held_response);
+      $display("formal reach %m a_write_not_awaiting_response %0d", reach_write_held_response);
+      $display("formal reach %m a_read_requested %0d", reach_ar);
+      $display("formal reach %m a_write_requested %0d", reach_aw);
+      $display("formal reach %m a_busy_while_open %0d", reach_open);
+      $display("formal reach %m a_write_id_free %0d", reach_aw);
+      $display("formal reach %m a_response_owed %0d", reach_b);
+    end
+  end
+
 endmodule
