@@ -9,6 +9,7 @@ if (($# < 2)); then
   echo "usage: dv/mutants/draw.sh COUNT UNIT.. (UNIT names dv/unit/UNIT, or top)"
   echo "  DRAW_FILES='rtl/a.sv ..' draws only from those files, DRAW_TEST=NAME names the test"
   echo "  DRAW_SINCE=COMMIT draws only lines added or changed since that commit"
+  echo "  DRAW_CONTROL=N draws N of the rows in control logic (half by default)"
   exit 1
 fi
 count=$1
@@ -171,7 +172,7 @@ fi
 awk -F '\t' 'FNR == NR { if ($1 !~ /^#|^id$/) seen[$2 "\t" $3] = 1; next }
              !(($1 "\t" $2) in seen)' "$table" "$work/lines" > "$work/fresh"
 
-control=$((count / 2))
+control=${DRAW_CONTROL:-$((count / 2))}
 awk -F '\t' '$3 == "control"' "$work/fresh" | shuf -n "$control" > "$work/drawn"
 awk -F '\t' '$3 == "datapath"' "$work/fresh" | shuf -n $((count - control)) >> "$work/drawn"
 
