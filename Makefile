@@ -107,11 +107,13 @@ coverage:
 # SymbiYosys proofs of the miss path, victim choice and data-array bounds,
 # longest first, so make -j starts it at once.  Every proof of formal/ must be
 # listed, so none is left out unnoticed.
-FORMAL_PROOFS  := drelease dmiss dhit ddone dnofill mshr order answers victim
+FORMAL_PROOFS  := order drelease dmiss dhit ddone dnofill mshr order_short answers victim
 FORMAL_TIMEOUT ?= 3600
 FORMAL_FILES   := $(basename $(notdir $(wildcard formal/*.sby)))
 
-FORMAL_CI      := $(FORMAL_PROOFS)
+# The order proof at its full depth takes far longer than the CI budget since
+# the write slots joined it, so CI runs the same harness at a shallower bound.
+FORMAL_CI      := $(filter-out order,$(FORMAL_PROOFS))
 
 formal: formal-listed $(addprefix formal-,$(FORMAL_PROOFS))
 
