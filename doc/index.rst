@@ -4,7 +4,7 @@ Minden-LLC
 
 Minden-LLC is an eight-slice, 4 MiB, 16-way memory-side last-level cache with
 four AXI4 requester ports, four AXI4 memory ports and APB4 configuration. It is
-described in four documents:
+described in five documents:
 
 - `Interface specification <interface.rst>`_ defines what is seen at the
   ports and registers, and the block is verified against it.
@@ -14,3 +14,5 @@ described in four documents:
   slice and what the models leave out.
 - `Design review <design_review.rst>`_ lists the cases that broke the plan and
   their fixes.
+- `Formal proofs <formal.rst>`_ lists the proofs, their depths and the
+  simulation checks and tests that repeat each property.

@@ -1,0 +1,383 @@
+========================
+Minden-LLC Formal Proofs
+========================
+
+1 Proofs
+========
+
+The proofs of ``formal/`` are run by SymbiYosys on small instances of three
+parts of the slice: the data array (4 sets, 2 ways), the victim choice of S4
+(4 ways), and the MSHR file with the write-back unit (4 MSHRs, 2 write slots).
+Each proof is a harness module (``formal/mnd_fv_*.sv``) that drives the unit
+from free inputs under the assumptions its neighbours guarantee, and a
+properties module that holds one assertion of one expression per rule.
+``make formal-NAME`` runs one proof, and ``make formal`` runs them all.
+
+The proofs are listed below with their depth and CPU time. An unbounded proof
+holds for every trace. A bounded proof holds for every trace up to its depth
+in cycles after reset, and no further. CPU times are from ``make formal-NAME``,
+one or two proofs at a time on a loaded machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 38 22 14 14
+
+   * - Proof
+     - Rules
+     - Kind
+     - CPU s
+     - In CI
+   * - victim
+     - Victim choice, protection and reader counts, no-fill allocation in S4
+     - Unbounded (induction, logic without state)
+     - 2
+     - Yes
+   * - ddone
+     - The data array releases only in-flight entries it holds
+     - Unbounded (induction, depth 2)
+     - 47
+     - Yes
+   * - dmiss
+     - A miss-path operation waits at most its bound for the banks
+     - Unbounded (PDR)
+     - 66
+     - Yes
+   * - drelease
+     - A completed hit is released within one turn of the release arbiter
+     - Unbounded (PDR)
+     - 78
+     - Yes
+   * - dhit
+     - A hit holds its in-flight entry at most 24 cycles, narrow traffic
+     - Bounded, depth 32
+     - 70
+     - Yes
+   * - dnofill
+     - A no-fill allocation's entry is held, and its row read only by its
+       own read-out, until its line is written
+     - Bounded, depth 11
+     - 220
+     - Yes
+   * - mshr
+     - MSHR ownership, completion and S4 answers
+     - Bounded, depth 20
+     - 95
+     - Yes
+   * - answers
+     - Every read target answered exactly once, after its fill
+     - Bounded, depth 11
+     - 35
+     - Yes
+   * - order
+     - Per-line memory order, no read or write of a line while a write of
+       it awaits its B, write IDs and responses
+     - Bounded, depth 15
+     - 1,085
+     - No
+   * - order_short
+     - The order harness and rules at a shallower bound
+     - Bounded, depth 12
+     - 54
+     - Yes
+
+2 Simulation twins
+==================
+
+Every property of a proof is also written as a concurrent assertion in a
+bound checker module, so that the simulator checks it on the full design.
+The checkers are ``rtl/chk/mnd_chk_formal_*.sv``, bound by
+``rtl/chk/mnd_formal_bind.sv``, and the no-fill rules of the lookup pipeline
+in ``rtl/chk/mnd_chk_lookup.sv``. Every top-level build and the slice
+testbench compile them. A twin may be weaker where the design needs a
+qualifier the harness supplies by assumption, for example a valid operation
+in S4.
+
+With ``+FORMAL_REACH`` a run prints how often each twin's antecedent held,
+counted in cycles and summed over the slices. The table below names, for
+every property, its twin and a test whose run reaches it, with that count.
+The counts were taken with
+``make test TESTS=NAME SIM_FLAGS='--threads 1 --build-threads 1 --stop-after-errors 1 +FORMAL_REACH'``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 24 30 22 14
+
+   * - Proof
+     - Property
+     - Twin
+     - Test
+     - Reached
+   * - ddone
+     - ``a_done_owed``
+     - mnd_chk_formal_darray: ``a_done_owed``
+     - ``top_stash_target``
+     - 20,620
+   * - ddone
+     - helper lemmas: queue pointers
+     - mnd_chk_formal_darray: ``a_queue_pointers``
+     - ``top_stash_target``
+     - 10,656
+   * - ddone
+     - helper lemmas: places held, not pending
+     - mnd_chk_formal_darray: ``a_place_held``, ``a_pending_held``
+     - ``top_stash_target``
+     - 10,656
+   * - ddone
+     - helper lemmas: one place per hit
+     - mnd_chk_formal_darray: ``a_place_once``
+     - ``top_stash_target``
+     - 10,656
+   * - ddone
+     - helper lemma: queue count
+     - mnd_chk_fifo: ``a_count_in_range``
+     - ``top_stash_target``
+     - not counted
+   * - dhit
+     - ``a_hit_bound``
+     - mnd_chk_formal_darray: ``a_hit_bound``
+     - ``top_stash_target``
+     - 35,190
+   * - drelease
+     - ``a_release_bound``
+     - mnd_chk_formal_darray: ``a_release_bound``
+     - ``top_stash_target``
+     - 20,620
+   * - dmiss
+     - ``a_miss_bound``
+     - mnd_chk_formal_darray: ``a_miss_bound``
+     - ``top_random_layout``
+     - 691
+   * - dmiss
+     - ``a_wait_tracks``
+     - mnd_chk_formal_darray: ``a_wait_tracks``
+     - ``top_random_layout``
+     - 691
+   * - dnofill
+     - ``a_nofill_held``
+     - mnd_chk_formal_darray: ``a_nofill_held``
+     - ``top_stash_target``
+     - 12,428
+   * - dnofill
+     - ``a_nofill_not_read_ahead``
+     - mnd_chk_formal_darray: ``a_nofill_not_read_ahead``
+     - ``top_stash_target``
+     - 8,229
+   * - victim
+     - ``a_victim_allowed, a_victim_in_range``
+     - mnd_chk_formal_victim: ``a_victim_allowed``
+     - ``top_stash_target``
+     - 16,664
+   * - victim
+     - ``a_line_kept``
+     - mnd_chk_formal_victim: ``a_line_kept``
+     - ``top_stash_target``
+     - 24,856
+   * - victim
+     - ``a_readers_iff_protected``
+     - mnd_chk_formal_victim: ``a_readers_iff_protected``
+     - ``top_stash_target``
+     - 24,856
+   * - victim
+     - ``a_protection_ends_by_rule``
+     - mnd_chk_formal_victim: ``a_protection_ends_by_rule``
+     - ``top_stash_target``
+     - 8,192
+   * - victim
+     - ``a_readers_rise_by_stash``
+     - mnd_chk_formal_victim: ``a_readers_rise_by_stash``
+     - ``top_stash_target``
+     - 8,192
+   * - victim
+     - ``a_foreign_read_counts``
+     - mnd_chk_formal_victim: ``a_foreign_read_counts``
+     - ``top_stash_target``
+     - 8,192
+   * - victim
+     - ``a_cap_kept``
+     - mnd_chk_formal_victim: ``a_cap_kept``
+     - ``top_stash_target``
+     - 8,192
+   * - victim
+     - ``a_nofill_settled``
+     - mnd_chk_formal_victim: ``a_nofill_settled``
+     - ``top_stash_target``
+     - 12,428
+   * - victim
+     - ``a_fill_pending``
+     - mnd_chk_formal_victim: ``a_fill_pending``
+     - ``top_stash_target``
+     - 4,236
+   * - victim
+     - ``a_nofill_entry``
+     - mnd_chk_formal_victim: ``a_nofill_entry``
+     - ``top_stash_target``
+     - 12,428
+   * - victim
+     - ``a_nofill_writeback, a_nofill_writeback_kind``
+     - mnd_chk_formal_victim: ``a_nofill_writeback``
+     - ``top_stash_target``
+     - 4,096
+   * - victim
+     - ``a_select_found``
+     - mnd_chk_formal_victim: ``a_select_found``
+     - ``top_stash_target``
+     - 24,856
+   * - victim
+     - ``a_select_onehot, a_select_candidate``
+     - mnd_chk_formal_victim: ``a_select_candidate``
+     - ``top_stash_target``
+     - 24,856
+   * - victim
+     - ``a_select_way``
+     - mnd_chk_formal_victim: ``a_select_way``
+     - ``top_stash_target``
+     - 16,664
+   * - victim
+     - ``a_select_empty_first``
+     - mnd_chk_formal_victim: ``a_select_empty_first``
+     - ``top_stash_target``
+     - 20,760
+   * - victim
+     - ``a_select_oldest``
+     - mnd_chk_formal_victim: ``a_select_oldest``
+     - ``top_stash_target``
+     - 4,096
+   * - victim, dnofill (assumed)
+     - in-flight way never a victim
+     - mnd_chk_lookup: ``a_nofill_not_victim``
+     - ``top_random_layout``
+     - 17
+   * - dnofill (assumed)
+     - no other hit on the row first
+     - mnd_chk_lookup: ``a_nofill_not_overtaken``
+     - ``top_stash_target``
+     - 13,097
+   * - mshr
+     - ``a_alloc_fresh``
+     - mnd_chk_formal_mshr: ``a_alloc_fresh``
+     - ``top_stash_target``
+     - 8,332
+   * - mshr
+     - ``a_idle_free``
+     - mnd_chk_formal_mshr: ``a_idle_free``
+     - ``top_stash_target``
+     - 152,808
+   * - mshr
+     - ``a_unique_line``
+     - mnd_chk_formal_mshr: ``a_unique_line``
+     - ``top_stash_target``
+     - 92,148
+   * - mshr
+     - ``a_retire_owned``
+     - mnd_chk_formal_mshr: ``a_retire_owned``
+     - ``top_stash_target``
+     - 4,236
+   * - mshr
+     - ``a_merge_owned``
+     - mnd_chk_formal_mshr: ``a_merge_owned``
+     - ``top_random_layout``
+     - 223
+   * - mshr
+     - ``a_free_complete``
+     - mnd_chk_formal_mshr: ``a_free_complete``
+     - ``top_stash_target``
+     - 8,184
+   * - mshr
+     - ``a_targets_fit``
+     - mnd_chk_formal_mshr: ``a_targets_fit``
+     - ``top_stash_target``
+     - 134,196
+   * - mshr
+     - ``a_no_match_free``
+     - mnd_chk_formal_mshr: ``a_no_match_free``
+     - ``top_stash_target``
+     - 24,856
+   * - mshr
+     - ``a_match_entry``
+     - mnd_chk_formal_mshr: ``a_match_entry``
+     - ``top_random_layout``
+     - 223
+   * - mshr
+     - ``a_merge_read_room``
+     - mnd_chk_formal_mshr: ``a_merge_read_room``
+     - ``top_random_layout``
+     - 119
+   * - mshr
+     - ``a_merge_write_order``
+     - mnd_chk_formal_mshr: ``a_merge_write_order``
+     - ``top_random_layout``
+     - 104
+   * - mshr
+     - ``a_alloc_room``
+     - mnd_chk_formal_mshr: ``a_alloc_room``
+     - ``top_stash_target``
+     - 24,856
+   * - answers
+     - ``a_answer_owed``
+     - mnd_chk_formal_mshr: ``a_answer_owed``
+     - ``top_stash_target``
+     - 8,472
+   * - answers
+     - ``a_answer_last``
+     - mnd_chk_formal_mshr: ``a_answer_last``
+     - ``top_stash_target``
+     - 8,472
+   * - answers
+     - ``a_answer_filled``
+     - mnd_chk_formal_mshr: ``a_answer_filled``
+     - ``top_stash_target``
+     - 8,472
+   * - order
+     - ``a_read_after_writes``
+     - mnd_chk_formal_order: ``a_read_after_writes``
+     - ``top_alloc_wb_held``
+     - 3,174
+   * - order
+     - ``a_write_after_writes``
+     - mnd_chk_formal_order: ``a_write_after_writes``
+     - ``top_alloc_wb_order``
+     - 3,164
+   * - order
+     - ``a_no_access_awaiting_response``
+     - mnd_chk_formal_order: ``a_read_not_awaiting_response``, ``a_write_not_awaiting_response``
+     - ``top_random_layout``
+     - 41
+   * - order
+     - ``a_read_requested``
+     - mnd_chk_formal_order: ``a_read_requested``
+     - ``top_stash_target``
+     - 4,236
+   * - order
+     - ``a_write_requested``
+     - mnd_chk_formal_order: ``a_write_requested``
+     - ``top_stash_target``
+     - 4,096
+   * - order
+     - ``a_busy_while_open``
+     - mnd_chk_formal_order: ``a_busy_while_open``
+     - ``top_stash_target``
+     - 10,323
+   * - order
+     - ``a_write_id_free``
+     - mnd_chk_formal_order: ``a_write_id_free``
+     - ``top_stash_target``
+     - 4,096
+   * - order
+     - ``a_response_owed``
+     - mnd_chk_formal_order: ``a_response_owed``
+     - ``top_stash_target``
+     - 4,096
+
+
+3 Assumptions and lemmas
+========================
+
+The no-fill proof (dnofill) assumes that no fill or victim read of the miss
+path reaches the row of a no-fill allocation whose write is owed. The victim
+proof shows that a way held in the in-flight table is never a victim, and
+``a_nofill_not_victim`` of the lookup checker checks the same in simulation.
+The release proof (ddone) is strengthened by lemmas that place every hit
+owing a release in exactly one queue row or pipeline stage. These have twins
+(``a_queue_pointers``, ``a_place_held``, ``a_place_once``, ``a_pending_held``)
+apart from the lemma that the harness's own table of held entries equals the
+one of the properties module, which names no signal of the design.
