@@ -346,19 +346,3 @@ task automatic test_ecc_mshr_no_alloc();
     clear_err_state();
   end
 endtask
-
-// ============================================================================
-// Dispatch
-// ============================================================================
-
-task automatic run_ecc_mshr_case(string name, output bit known);
-  known = 1'b1;
-  case (name)
-    "ecc_mshr_fill":  test_ecc_mshr_fill();
-    "ecc_mshr_merge": test_ecc_mshr_merge();
-    "ecc_mshr_no_alloc": test_ecc_mshr_no_alloc();
-    "ecc_refetch_state": test_ecc_refetch_state(1'b0);
-    "ecc_refetch_stash_hint": test_ecc_refetch_state(1'b1);
-    default:          known = 1'b0;
-  endcase
-endtask
