@@ -15,7 +15,8 @@ module mnd_chk_formal_darray
     localparam int unsigned QUEUE_ROWS      = QUEUE_DEPTH - 1,
     localparam int unsigned POINTER_W       = (QUEUE_ROWS > 1) ? $clog2(QUEUE_ROWS) : 1,
     localparam int unsigned WAIT_W          = $clog2(MISS_WAIT_LIMIT + 1),
-    localparam int unsigned HIT_W           = $bits(mnd_darray_hit_t)
+    localparam int unsigned STORE_DATA_W    = $bits(mnd_wdata_t),
+    localparam int unsigned CONTROL_W       = $bits(mnd_darray_hit_t) - STORE_DATA_W
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -52,7 +53,7 @@ module mnd_chk_formal_darray
     input logic [$clog2(QUEUE_DEPTH+1)-1:0]              queue_count,
     input logic [            POINTER_W-1:0]              queue_read,
     input logic [            POINTER_W-1:0]              queue_write,
-    input logic [                HIT_W-1:0]              queue_rows     [QUEUE_ROWS],
+    input logic [            CONTROL_W-1:0]              queue_rows     [QUEUE_ROWS],
     input logic [              INDEX_W-1:0]              queue_head,
     input logic [                PAIRS-1:0][        2:0] issue_kind,
     input logic [                PAIRS-1:0][        2:0] return_kind,
@@ -224,7 +225,8 @@ module mnd_chk_formal_darray
     /* verilator lint_on UNUSEDSIGNAL */
     int unsigned     offset;
 
-    assign stored = queue_rows[row];
+    // Queue rows hold every field but the store data
+    assign stored = mnd_darray_hit_t'({queue_rows[row], {STORE_DATA_W{1'b0}}});
     assign offset = (row >= 32'(queue_read)) ? row - 32'(queue_read) :
         row + QUEUE_ROWS - 32'(queue_read);
     assign place_valid[row] = (queue_count > 1) && (offset < 32'(queue_count) - 1);
