@@ -35,28 +35,28 @@ one or two proofs at a time on a loaded machine.
    * - ddone
      - The data array releases only in-flight entries it holds
      - Unbounded (induction, depth 2)
-     - 47
+     - 34
      - Yes
    * - dmiss
      - A miss-path operation waits at most its bound for the banks
      - Unbounded (PDR)
-     - 66
+     - 75
      - Yes
    * - drelease
      - A completed hit is released within one turn of the release arbiter
      - Unbounded (PDR)
-     - 78
+     - 75
      - Yes
    * - dhit
      - A hit holds its in-flight entry at most 24 cycles, narrow traffic
      - Bounded, depth 32
-     - 70
+     - 75
      - Yes
    * - dnofill
      - A no-fill allocation's entry is held, and its row read only by its
        own read-out, until its line is written
      - Bounded, depth 11
-     - 220
+     - 265
      - Yes
    * - mshr
      - MSHR ownership, completion and S4 answers
@@ -94,9 +94,12 @@ in S4.
 
 With ``+FORMAL_REACH`` a run prints how often each twin's antecedent held,
 counted in cycles and summed over the slices. The table below names, for
-every property, its twin and a test whose run reaches it, with that count.
-The counts were taken with
+every property, its twin and the test whose run reached it most often, with
+that count. Where one property has two twins, the lower count is given. The
+counts come from four runs (``top_random_layout``, ``top_stash_target``,
+``top_alloc_wb_held`` and ``top_alloc_wb_order``), each made with
 ``make test TESTS=NAME SIM_FLAGS='--threads 1 --build-threads 1 --stop-after-errors 1 +FORMAL_REACH'``.
+The FIFO checker's count bound holds in every FIFO and was not counted.
 
 .. list-table::
    :header-rows: 1
@@ -146,12 +149,12 @@ The counts were taken with
      - ``a_miss_bound``
      - mnd_chk_formal_darray: ``a_miss_bound``
      - ``top_random_layout``
-     - 691
+     - 807
    * - dmiss
      - ``a_wait_tracks``
      - mnd_chk_formal_darray: ``a_wait_tracks``
      - ``top_random_layout``
-     - 691
+     - 807
    * - dnofill
      - ``a_nofill_held``
      - mnd_chk_formal_darray: ``a_nofill_held``
@@ -246,7 +249,7 @@ The counts were taken with
      - in-flight way never a victim
      - mnd_chk_lookup: ``a_nofill_not_victim``
      - ``top_random_layout``
-     - 17
+     - 16
    * - dnofill (assumed)
      - no other hit on the row first
      - mnd_chk_lookup: ``a_nofill_not_overtaken``
@@ -276,7 +279,7 @@ The counts were taken with
      - ``a_merge_owned``
      - mnd_chk_formal_mshr: ``a_merge_owned``
      - ``top_random_layout``
-     - 223
+     - 197
    * - mshr
      - ``a_free_complete``
      - mnd_chk_formal_mshr: ``a_free_complete``
@@ -296,17 +299,17 @@ The counts were taken with
      - ``a_match_entry``
      - mnd_chk_formal_mshr: ``a_match_entry``
      - ``top_random_layout``
-     - 223
+     - 201
    * - mshr
      - ``a_merge_read_room``
      - mnd_chk_formal_mshr: ``a_merge_read_room``
      - ``top_random_layout``
-     - 119
+     - 103
    * - mshr
      - ``a_merge_write_order``
      - mnd_chk_formal_mshr: ``a_merge_write_order``
      - ``top_random_layout``
-     - 104
+     - 98
    * - mshr
      - ``a_alloc_room``
      - mnd_chk_formal_mshr: ``a_alloc_room``
@@ -341,7 +344,7 @@ The counts were taken with
      - ``a_no_access_awaiting_response``
      - mnd_chk_formal_order: ``a_read_not_awaiting_response``, ``a_write_not_awaiting_response``
      - ``top_random_layout``
-     - 41
+     - 167
    * - order
      - ``a_read_requested``
      - mnd_chk_formal_order: ``a_read_requested``
