@@ -53,7 +53,15 @@ bind mnd_slice mnd_chk_mshr #(
     .fill_spoiled         (u_mshr.fill_spoiled_q),
     .xfer_uncorrectable   (miss_wb.xfer_uncorrectable),
     .written_uncorrectable(u_writeback.write_uncorrectable_q),
-    .buffer_err_valid     (mshr_buffer_err.valid)
+    .buffer_err_valid     (mshr_buffer_err.valid),
+    .walk_snapshot        (walk.write_snapshot),
+    .walk_pending         (walk.write_pending),
+    .write_owed           (u_mshr.send_needed),
+    .entry_leave          (u_mshr.retire_event | u_mshr.free_event),
+    .write_recorded       (u_writeback.write_recorded),
+    .write_candidate      (u_writeback.write_candidate),
+    .write_issue          (u_writeback.write_issue),
+    .spare_kept           (1'b1)
 );
 
 // ============================================================================
@@ -97,6 +105,35 @@ bind mnd_mshr_file mnd_chk_valid_ready #(
     .valid  (wb.xfer_valid),
     .ready  (wb.xfer_ready),
     .payload({wb.xfer_data, wb.xfer_line})
+);
+
+// ============================================================================
+// Victims into the victim buffer
+// ============================================================================
+// The victim buffer has one write port. The array returns at most one victim
+// read-out per cycle over both pairs, and a row handed over by the MSHR file
+// waits for a cycle without one.
+bind mnd_data_array mnd_chk_onehot #(
+    .N         (2),
+    .ALLOW_ZERO(1'b1)
+) u_chk_victim_return (
+    .clk(clk),
+    .rst_n(rst_n),
+    .valid(1'b1),
+    .bits({
+      (ret_kind_q[1] == BANK_VICTIM) | (ret_kind_q[1] == BANK_REPLACE),
+      (ret_kind_q[0] == BANK_VICTIM) | (ret_kind_q[0] == BANK_REPLACE)
+    })
+);
+
+bind mnd_writeback mnd_chk_onehot #(
+    .N         (2),
+    .ALLOW_ZERO(1'b1)
+) u_chk_buffer_write (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(1'b1),
+    .bits ({darray.victim_valid, xfer_fire})
 );
 
 // ============================================================================
@@ -207,6 +244,8 @@ bind mnd_slice mnd_chk_poison #(
     .full              (poison_full),
     .entry_valid       (poison_valid),
     .entry_line        (poison_line),
+    .s4_line           (mshr.s4_line),
+    .s4_poisoned       (line_poisoned),
     .ar_valid          (mem.ar_valid),
     .ar_ready          (mem.ar_ready),
     .ar_line           (mem.ar.line),

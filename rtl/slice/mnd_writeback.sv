@@ -462,9 +462,13 @@ module mnd_writeback
   // The victim buffer row is read one cycle before it enters the AW register,
   // so one write leaves every two cycles, as fast as its two W beats. With
   // every write slot taken, a write keeps its victim-buffer entry and waits.
+  // Waiting writes take free slots oldest first, by the cycle in which each
+  // was recorded, so a write that a walk waits for cannot be passed forever
+  // by newer write-backs of a stash stream.
   logic        [NUM_MSHRS-1:0] write_candidate;
   logic        [NUM_MSHRS-1:0] write_pick;
   logic                        write_any;
+  logic        [NUM_MSHRS-1:0] write_recorded;
   logic                        aw_valid_q;
   logic        [  INDEX_W-1:0] aw_entry_q;
   mnd_mem_aw_t                 aw_q;
@@ -476,18 +480,26 @@ module mnd_writeback
         (write_slot_dep_q[slot] == '0);
   end
 
-  assign write_load = write_any & slot_free_any & ~stage_valid_q & (~aw_valid_q | mem.aw_ready);
+  assign write_load     = write_any & slot_free_any & ~stage_valid_q & (~aw_valid_q | mem.aw_ready);
 
-  mnd_rr_arb #(
+  assign write_recorded = victim_event | xfer_event;
+  assign write_any      = |write_candidate;
+
+  mnd_age_matrix #(
       .N(NUM_MSHRS)
-  ) u_write_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (write_candidate),
-      .advance    (write_load),
-      .grant      (write_pick),
-      .grant_index(write_pick_index),
-      .any        (write_any)
+  ) u_write_age (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .alloc   (write_recorded),
+      .eligible(write_candidate),
+      .oldest  (write_pick)
+  );
+
+  mnd_onehot_to_bin #(
+      .N(NUM_MSHRS)
+  ) u_write_index (
+      .onehot(write_pick),
+      .index (write_pick_index)
   );
 
   assign write_issue  = write_load ? write_pick : '0;
@@ -546,13 +558,17 @@ module mnd_writeback
   // Writes a walk waits for
   // ==========================================================================
   // A write held at the snapshot is followed from its victim-buffer entry
-  // into its write slot, and leaves the set at its response.
+  // into its write slot, and leaves the set at its response. The snapshot
+  // also marks every MSHR in use, because a failed fill can still hand over
+  // its merged bytes, and a bypass write its row, after the drain point. The
+  // mark stays until the MSHR frees, and each write loaded from a marked
+  // entry marks its slot.
   logic [  NUM_MSHRS-1:0] walk_entry_now;
   logic [WRITE_SLOTS-1:0] walk_slot_now;
   logic [  NUM_MSHRS-1:0] walk_entry_q;
   logic [WRITE_SLOTS-1:0] walk_slot_q;
 
-  assign walk_entry_now = walk_snapshot ? write_waiting : walk_entry_q;
+  assign walk_entry_now = walk_snapshot ? (write_waiting | wb.entry_busy) : walk_entry_q;
   assign walk_slot_now  = walk_snapshot ? slot_busy : walk_slot_q;
 
   always_ff @(posedge clk) begin
@@ -560,7 +576,7 @@ module mnd_writeback
       walk_entry_q <= '0;
       walk_slot_q  <= '0;
     end else begin
-      walk_entry_q <= walk_entry_now & ~write_issue;
+      walk_entry_q <= walk_entry_now & (write_waiting | wb.entry_busy);
       walk_slot_q  <= (walk_slot_now & ~slot_release) |
           ((|(walk_entry_now & write_issue)) ? slot_take : '0);
     end
