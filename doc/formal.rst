@@ -61,12 +61,12 @@ one or two proofs at a time on a loaded machine.
    * - mshr
      - MSHR ownership, completion and S4 answers
      - Bounded, depth 20
-     - 95
+     - 86
      - Yes
    * - answers
      - Every read target answered exactly once, after its fill
      - Bounded, depth 11
-     - 35
+     - 36
      - Yes
    * - order
      - Per-line memory order, no read or write of a line while a write of
@@ -77,7 +77,7 @@ one or two proofs at a time on a loaded machine.
    * - order_short
      - The order harness and rules at a shallower bound
      - Bounded, depth 12
-     - 54
+     - 58
      - Yes
 
 2 Simulation twins
