@@ -72,7 +72,7 @@ one or two proofs at a time on a loaded machine.
      - Per-line memory order, no read or write of a line while a write of
        it awaits its B, write IDs and responses
      - Bounded, depth 15
-     - 1,085
+     - 1,002
      - No
    * - order_short
      - The order harness and rules at a shallower bound
