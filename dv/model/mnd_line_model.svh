@@ -492,6 +492,7 @@ class mnd_line_model;
     mnd_ser_outcome_e outcome = mnd_ser_outcome_e'(rec.outcome);
     stamp_view_t      stamp = stamp_of(part, accept_cycle);
     mnd_line_state    state = find(slice, rec.line);
+    line_addr_t       line = rec.line;
     bit               stash_hint = rec.write && port_user[3];
     int               readers = int'(port_user[5:4]);
 
@@ -532,7 +533,7 @@ class mnd_line_model;
     case (outcome)
       SER_HIT: begin
         if (state == null) begin
-          state = new(rec.line, slice, set, way, -1, cycle);
+          state = new(line, slice, set, way, -1, cycle);
           state.prot = PROT_UNKNOWN;
           place(state, way);
         end else begin
@@ -570,6 +571,7 @@ class mnd_line_model;
     int            set = set_of(rec.line);
     int            way = int'(rec.way);
     int unsigned   key = way_key(slice, set, way);
+    line_addr_t    line = rec.line;
     mnd_line_state state;
 
     if (way >= num_ways) begin
@@ -615,7 +617,10 @@ class mnd_line_model;
       drop(victim);
     end
 
-    state = new(rec.line, slice, set, way, part, cycle);
+    // The line goes to the constructor through a variable, because Verilator
+    // passes a constructor argument selected from a packed struct with the
+    // struct's higher bits still set, and the line's key is then wrong.
+    state = new(line, slice, set, way, part, cycle);
     state.fill_pending = 1'b1;
     state.fill_error   = fill_failed(rec.line);
     place(state, way);
