@@ -765,7 +765,9 @@ module tb_top
   // _STASH, _ECC or _ECC_RACE), and a build without such a define holds them
   // all. Each task that waits is copied into every caller by Verilator, so a
   // build of all tests becomes a function too large to compile. Tasks that no
-  // test of the build calls are left out of it.
+  // test of the build calls are left out of it. MND_TESTS_COVERAGE holds only
+  // the tests of the coverage runs and is defined alone.
+`ifndef MND_TESTS_COVERAGE
 `ifndef MND_TESTS_BASE
 `ifndef MND_TESTS_MAINT
 `ifndef MND_TESTS_STASH
@@ -776,6 +778,7 @@ module tb_top
 `define MND_TESTS_STASH
 `define MND_TESTS_ECC
 `define MND_TESTS_ECC_RACE
+`endif
 `endif
 `endif
 `endif
@@ -812,6 +815,20 @@ module tb_top
     $display("test %s: %0d ports, %0d slices, %0d memory ports, %0d sets, seed-driven stimulus",
              test_name, NUM_PORTS, NUM_SLICES, NUM_MEM_PORTS, NUM_SETS);
     case (test_name)
+`ifdef MND_TESTS_COVERAGE
+      "random":               test_random();
+      "fill_error":           test_fill_error();
+      "maint_drop":           test_maint_drop();
+      "stash_cap":            test_stash_cap();
+      "stress":               test_stress();
+      "ecc_inject_paths":     test_ecc_inject_paths();
+      "ecc_tag":              test_ecc_tag();
+      "ecc_poison_full":      test_ecc_poison_full();
+      "ecc_wb_error":         test_ecc_wb_error();
+      "ecc_refetch_evict", "ecc_refetch_owner":
+      test_ecc_refetch_owner(test_name == "ecc_refetch_owner");
+      "ecc_mshr_fill":        test_ecc_mshr_fill();
+`endif
 `ifdef MND_TESTS_BASE
       "random":               test_random();
       "byte_merge":           test_byte_merge();
