@@ -73,7 +73,9 @@ done < "$run_list"
 ((${#names[@]})) || { echo "coverage: $run_list lists no run"; exit 1; }
 
 # Code is compiled without optimization, because these runs are short and the
-# compile of the generated code is the larger cost.  A build is kept while no
+# compile of the generated code is the larger cost.  Xs and initial values are
+# zero from the build, as the zero start above needs, which keeps the code
+# smaller than a choice made at run time.  A build is kept while no
 # source is newer than its binary.  The dispatcher's references to the taps'
 # exports are weak, and the linker takes no archive member for a weak
 # reference, so the exports are named as undefined to pull them in.
@@ -91,7 +93,7 @@ build_one() {
   fi
   # shellcheck disable=SC2086
   { time (verilator --binary --timing --assert --coverage-line --coverage-user \
-      --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+      --x-assign 0 --x-initial fast -Wno-fatal -Wno-lint -Wno-style \
       -y dv/models "$here/coverage.vlt" ${build_args[$key]} --Mdir "$dir" -o sim -j 1 \
       -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 USER_LDFLAGS=$link_flags" \
       > "$dir/build.log" 2>&1); } 2> "$dir/cpu.raw"

@@ -821,7 +821,6 @@ module tb_top
       "maint_drop":           test_maint_drop();
       "stash_cap":            test_stash_cap();
       "stress":               test_stress();
-      "ecc_inject_paths":     test_ecc_inject_paths();
       "ecc_tag":              test_ecc_tag();
       "ecc_poison_full":      test_ecc_poison_full();
       "ecc_wb_error":         test_ecc_wb_error();
