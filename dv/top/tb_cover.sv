@@ -39,7 +39,7 @@ module tb_cover
   // ==========================================================================
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : port_gen
-    covergroup cg_read_burst @(posedge clk iff (rst_n && arvalid[p] && arready[p]));
+    covergroup cg_read_burst;
       option.per_instance = 0;
       burst: coverpoint arburst[p] {
         bins fixed = {BURST_FIXED};
@@ -48,7 +48,7 @@ module tb_cover
       }
     endgroup
 
-    covergroup cg_write_burst @(posedge clk iff (rst_n && awvalid[p] && awready[p]));
+    covergroup cg_write_burst;
       option.per_instance = 0;
       burst: coverpoint awburst[p] {
         bins fixed = {BURST_FIXED};
@@ -57,7 +57,7 @@ module tb_cover
       }
     endgroup
 
-    covergroup cg_read_resp @(posedge clk iff (rst_n && rvalid[p] && rready[p]));
+    covergroup cg_read_resp;
       option.per_instance = 0;
       resp: coverpoint rresp[p] {
         bins okay = {RESP_OKAY};
@@ -69,6 +69,16 @@ module tb_cover
     cg_read_burst  read_burst_cg = new();
     cg_write_burst write_burst_cg = new();
     cg_read_resp   read_resp_cg = new();
+
+    // Each covergroup is sampled from an always block, which reads its
+    // condition and values at the edge where the monitors read them. With a
+    // clocking event on the covergroup, the Verilator build missed one-cycle
+    // events such as the error log records.
+    always @(posedge clk) begin
+      if (rst_n && arvalid[p] && arready[p]) read_burst_cg.sample();
+      if (rst_n && awvalid[p] && awready[p]) write_burst_cg.sample();
+      if (rst_n && rvalid[p] && rready[p]) read_resp_cg.sample();
+    end
   end
 
   // ==========================================================================
@@ -76,7 +86,7 @@ module tb_cover
   // ==========================================================================
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : slice_gen
-    covergroup cg_request @(posedge clk iff (rst_n && request_valid[s]));
+    covergroup cg_request;
       option.per_instance = 0;
       lat_class: coverpoint request[s].stamp.cfg.lat_class {
         bins critical = {CLASS_CRIT};
@@ -87,7 +97,7 @@ module tb_cover
       class_by_write: cross lat_class, write;
     endgroup
 
-    covergroup cg_stash @(posedge clk iff (rst_n && request_valid[s] && request[s].stash));
+    covergroup cg_stash;
       option.per_instance = 0;
       readers: coverpoint request[s].readers {
         bins unprotected = {0};
@@ -95,7 +105,7 @@ module tb_cover
       }
     endgroup
 
-    covergroup cg_outcome @(posedge clk iff (rst_n && ser_valid[s]));
+    covergroup cg_outcome;
       option.per_instance = 0;
       op: coverpoint ser_rec[s].op {
         bins read = {OP_READ};
@@ -118,7 +128,7 @@ module tb_cover
       }
     endgroup
 
-    covergroup cg_decide @(posedge clk iff (rst_n && decide_valid[s]));
+    covergroup cg_decide;
       option.per_instance = 0;
       decision: coverpoint {decide_replay[s], decide_park[s], decide_mshr[s]} {
         bins replay = {3'b100};
@@ -127,8 +137,7 @@ module tb_cover
       }
     endgroup
 
-    covergroup cg_event @(posedge clk iff (rst_n && (error_event[s].valid ||
-                                                      count_event[s].valid)));
+    covergroup cg_event;
       option.per_instance = 0;
       error: coverpoint error_event[s].kind iff (error_event[s].valid) {
         bins data_corr = {ERR_DATA_CORR};
@@ -152,6 +161,14 @@ module tb_cover
     cg_outcome outcome_cg = new();
     cg_decide  decide_cg = new();
     cg_event   event_cg = new();
+
+    always @(posedge clk) begin
+      if (rst_n && request_valid[s]) request_cg.sample();
+      if (rst_n && request_valid[s] && request[s].stash) stash_cg.sample();
+      if (rst_n && ser_valid[s]) outcome_cg.sample();
+      if (rst_n && decide_valid[s]) decide_cg.sample();
+      if (rst_n && (error_event[s].valid || count_event[s].valid)) event_cg.sample();
+    end
   end
 
   // ==========================================================================
@@ -188,7 +205,7 @@ module tb_cover
     maint_kind  = 2'(pwdata >> maint_kind_shift);
   end
 
-  covergroup cg_maint @(posedge clk iff (rst_n && maint_start));
+  covergroup cg_maint;
     option.per_instance = 0;
     op: coverpoint maint_op {
       bins clean = {MAINT_CLEAN};
@@ -204,5 +221,9 @@ module tb_cover
   endgroup
 
   cg_maint maint_cg = new();
+
+  always @(posedge clk) begin
+    if (rst_n && maint_start) maint_cg.sample();
+  end
 
 endmodule
