@@ -427,9 +427,13 @@ class mnd_maint_model;
   // The way is invalid, so the next allocation into it evicts nothing
   // A fix-up that left its line out of the array, a failed fill or an
   // invalidation, so no visit finds it there
-  function void fixup(int slice, mnd_ser_t rec);
+  // A walk record makes the line model forget its set, so a line it did not
+  // know before the fix-up is taken as removed only when its fill failed.
+  // The line stays resident otherwise, and a later walk still selects it.
+  function void fixup(int slice, mnd_ser_t rec, bit known);
     int unsigned key;
     if (!where.exists(rec.line) || model.lines.find(slice, rec.line) != null) return;
+    if (!known && !model.lines.fill_failed(rec.line)) return;
     key = where[rec.line];
     where.delete(rec.line);
     committed.delete(rec.line);

@@ -462,9 +462,10 @@ package mnd_ref_model_pkg;
 
       if (rec.op == OP_MAINT) maint.visit(slice, rec, cycle);
       if (rec.op != OP_READ && rec.op != OP_WRITE) begin
+        bit known = lines.find(slice, rec.line) != null;
         other_records++;
         lines.injected(slice, rec, cycle);
-        if (rec.op == OP_FIXUP) maint.fixup(slice, rec);
+        if (rec.op == OP_FIXUP) maint.fixup(slice, rec, known);
         ecc_other_record(slice, rec, cycle);
         return;
       end
