@@ -81,6 +81,14 @@ export MACRO_PLACEMENT_TCL = $(PNR_HOME)/macros.tcl
 export PLACE_DENSITY       = 0.62
 endif
 
+# The port adapter's five register file macros are the tiles of one array
+# and share its address pins. They are placed back to back in the middle of
+# the core with their pins facing outwards (spine.tcl), so no pin edge faces
+# another macro or the core edge.
+ifeq ($(DESIGN_NAME),mnd_port_adapter)
+export MACRO_PLACEMENT_TCL = $(PNR_HOME)/spine.tcl
+endif
+
 # ============================================================================
 # Pins
 # ============================================================================
