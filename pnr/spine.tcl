@@ -18,18 +18,19 @@ lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
 set gap [expr {2 * $halo_y}]
 
 # Macros by name, so the tiles of one array sit in order
-set macros {}
+set names {}
 foreach inst [$block getInsts] {
   if {[[$inst getMaster] isBlock]} {
-    lappend macros $inst
+    lappend names [$inst getName]
   }
 }
-if {[llength $macros] == 0} {
+if {[llength $names] == 0} {
   return
 }
-set macros [lsort -command {apply {{a b} {
-  string compare -dictionary [$a getName] [$b getName]
-}}} $macros]
+set macros {}
+foreach name [lsort -dictionary $names] {
+  lappend macros [$block findInst $name]
+}
 
 # Columns: left column pins to the left, right column pins to the right
 set count_left  [expr {([llength $macros] + 1) / 2}]
