@@ -23,9 +23,12 @@ rm -rf "$out/runs" && mkdir -p "$out"
 # Runs and builds
 # ============================================================================
 
-# A row is name, file list, top, seed, then parameters (-G NAME=VALUE) and C
-# sources, which select the build, and plusargs, which go to the run.  Every
-# run starts from random register values, so random-init= is taken as read.
+# A row is name, file list, top, seed, then parameters (-G NAME=VALUE),
+# defines (-D NAME) and C sources, which select the build, and plusargs, which
+# go to the run.  Every run starts from zero register values, and
+# random-init= is passed over.  Verilator has two states, so a random start
+# looks to the checkers' reset window like a reset already over, where the
+# simulator starts it unknown; the random start is left to make test.
 #
 # Under Verilator the injection taps reach the macro models through exported
 # functions that a C dispatcher calls in each tap's scope. The dispatcher is
@@ -34,7 +37,7 @@ rm -rf "$out/runs" && mkdir -p "$out"
 # left out, and a run that injects then fails.
 bind=dv/inject/mnd_macro_bind.sv
 dispatcher=dv/inject/mnd_inject_dpi.c
-names=() builds=() seeds=() plusargs=()
+names=() builds=() seeds=() plusargs=() build_order=()
 declare -A build_args=()
 mkdir -p "$out/lists"
 while read -r row; do
@@ -54,6 +57,7 @@ while read -r row; do
   for ((i = 4; i < ${#fields[@]}; i++)); do
     case ${fields[i]} in
       -G) args+=("-G${fields[i + 1]}"); i=$((i + 1)) ;;
+      -D) args+=("+define+${fields[i + 1]}"); i=$((i + 1)) ;;
       *.c) args+=("${fields[i]}") ;;
       +*) run_args+=("${fields[i]}") ;;
       random-init=*) ;;
@@ -61,6 +65,7 @@ while read -r row; do
     esac
   done
   key=$(echo "${args[*]}" | md5sum | cut -c1-12)
+  [[ -n ${build_args[$key]:-} ]] || build_order+=("$key")
   build_args[$key]="${args[*]}"
   [[ " ${names[*]} " == *" $name "* ]] && { echo "$run_list: $name is listed twice"; exit 1; }
   names+=("$name") builds+=("$key") seeds+=("${fields[3]}") plusargs+=("${run_args[*]}")
@@ -68,25 +73,33 @@ done < "$run_list"
 ((${#names[@]})) || { echo "coverage: $run_list lists no run"; exit 1; }
 
 # Code is compiled without optimization, because these runs are short and the
-# compile of the generated code is the larger cost.
+# compile of the generated code is the larger cost.  A build is kept while no
+# source is newer than its binary.  The dispatcher's references to the taps'
+# exports are weak, and the linker takes no archive member for a weak
+# reference, so the exports are named as undefined to pull them in.
+link_flags=-Wl,-u,mnd_macro_access_1rw,-u,mnd_macro_access_1r1w
 build_one() {
   local key=$1 dir=$out/build/$1 code
   local TIMEFORMAT='%U %S'
   mkdir -p "$dir"
+  rm -f "$dir/done"
+  if [[ -x $dir/sim && -z $(find rtl dv/bfm dv/inject dv/model dv/models dv/top dv/unit \
+      "$here/coverage.vlt" -newer "$dir/sim" -type f -print -quit) ]]; then
+    echo 0 > "$dir/cpu"
+    touch "$dir/done"
+    return
+  fi
   # shellcheck disable=SC2086
   { time (verilator --binary --timing --assert --coverage-line --coverage-user \
       --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-      -y dv/models ${build_args[$key]} --Mdir "$dir" -o sim -j "$jobs" \
-      -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" > "$dir/build.log" 2>&1); } 2> "$dir/cpu.raw"
+      -y dv/models "$here/coverage.vlt" ${build_args[$key]} --Mdir "$dir" -o sim -j 1 \
+      -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 USER_LDFLAGS=$link_flags" \
+      > "$dir/build.log" 2>&1); } 2> "$dir/cpu.raw"
   code=$?
   awk '{ printf "%.1f\n", $1 + $2 }' "$dir/cpu.raw" > "$dir/cpu" && rm -f "$dir/cpu.raw"
-  return $code
+  ((code == 0)) || echo "coverage: build $key failed, see ${out#"$root"/}/build/$key/build.log"
+  touch "$dir/done"
 }
-
-for key in "${!build_args[@]}"; do
-  echo "build $key: ${build_args[$key]}"
-  build_one "$key" || echo "coverage: build $key failed, see ${out#"$root"/}/build/$key/build.log"
-done
 
 # ============================================================================
 # One run in its own folder
@@ -103,7 +116,7 @@ run_one() {
   local TIMEFORMAT='%U %S'
   # shellcheck disable=SC2068
   { time (cd "$root" && timeout -k 10 "$limit" "$out/build/$key/sim" +verilator+seed+"$seed" \
-      +verilator+rand+reset+2 +verilator+coverage+file+"$dir/coverage.dat" $@ \
+      +verilator+coverage+file+"$dir/coverage.dat" $@ \
       > "$dir/sim.log" 2>&1 < /dev/null); } 2> "$dir/cpu.raw"
   code=$?
   awk '{ printf "%.1f\n", $1 + $2 }' "$dir/cpu.raw" > "$dir/cpu" && rm -f "$dir/cpu.raw"
@@ -121,10 +134,35 @@ run_one() {
   echo "$result" > "$dir/result"
 }
 
-for i in "${!names[@]}"; do
+# ============================================================================
+# Launch
+# ============================================================================
+
+# Builds start first, in the order of their first row, so the list puts the
+# longest build first. Each run starts once its build is done, while other
+# builds go on, and every job keeps to one core.
+for key in "${build_order[@]}"; do rm -f "$out/build/$key/done"; done
+waiting_builds=("${build_order[@]}")
+waiting_runs=("${!names[@]}")
+while ((${#waiting_builds[@]} + ${#waiting_runs[@]})); do
   while (($(jobs -rp | wc -l) >= jobs)); do wait -n; done
-  # shellcheck disable=SC2086
-  run_one "${names[i]}" "${builds[i]}" "${seeds[i]}" ${plusargs[i]} &
+  if ((${#waiting_builds[@]})); then
+    echo "build ${waiting_builds[0]}: ${build_args[${waiting_builds[0]}]}"
+    build_one "${waiting_builds[0]}" &
+    waiting_builds=("${waiting_builds[@]:1}")
+    continue
+  fi
+  started=0
+  for slot in "${!waiting_runs[@]}"; do
+    i=${waiting_runs[slot]}
+    [[ -f $out/build/${builds[i]}/done ]] || continue
+    # shellcheck disable=SC2086
+    run_one "${names[i]}" "${builds[i]}" "${seeds[i]}" ${plusargs[i]} &
+    unset 'waiting_runs[slot]'
+    started=1
+    break
+  done
+  ((started)) || wait -n || sleep 5
 done
 wait
 
@@ -144,8 +182,19 @@ for name in "${names[@]}"; do
     echo "FAIL   $name ($result, see ${out#"$root"/}/runs/$name/sim.log)"
   fi
 done
-cat "$out"/build/*/cpu "$out"/runs/*/cpu 2> /dev/null |
-  awk '{ total += $1 } END { printf "CPU time of the builds and runs: %.0f s\n", total }'
+# CPU seconds of every build and run, longest first
+{
+  for key in "${build_order[@]}"; do
+    printf '%8s  build %s %s\n' "$(cat "$out/build/$key/cpu" 2> /dev/null || echo -)" "$key" \
+      "${build_args[$key]}"
+  done
+  for name in "${names[@]}"; do
+    printf '%8s  run %s\n' "$(cat "$out/runs/$name/cpu" 2> /dev/null || echo -)" "$name"
+  done
+} | sort -rn > "$out/cpu.txt"
+awk '$2 == "build" { builds += $1 } $2 == "run" { runs += $1 }
+  END { printf "CPU time: %.0f s, %.0f s in builds and %.0f s in runs, listed in %s\n",
+        builds + runs, builds, runs, FILENAME }' "$out/cpu.txt" | sed "s|$root/||"
 
 echo "coverage runs: ${#passed[@]} passed, $failed failed"
 python3 "$here/report.py" "$root" "$here/exclusions.list" "$here/known.list" "$out" "${passed[@]}"
