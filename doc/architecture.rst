@@ -214,7 +214,13 @@ names show the direction.
 
 At full size the slices, port adapters, router, memory crossbar and memory
 ports are placed millimetres apart around the SRAM macros, so every signal
-between two top-level units leaves a register of the sender. Every ready and
+between two top-level units leaves a register of the sender, directly or
+through one short stage of selection after it (a queue head, a bypass
+multiplexer or an arbiter's select). Such a signal reaches the receiver
+within three tenths of the cycle, and the receiver's input logic has the
+rest. The constraints give each unit this split at every port, so the timing
+of each unit alone bounds every path that crosses a boundary. The few ports
+split otherwise are listed in section 9.5 with their reasons. Every ready and
 credit is itself a register of the receiver, so no ready depends on another
 unit's valid or data in the same cycle. Where a ready is registered, the
 receiver holds a skid register or a lane queue that takes the one transfer
@@ -1025,12 +1031,32 @@ zero-extended to the 6 bits of the slot index. R and B are routed
 back by the slice bits of the ID. The memory port turns a line-level AR into a
 two-beat INCR read and a line-level AW into a two-beat INCR write with WSTRB
 from the byte enables. R and B each pass through one register per memory
-port. Each slice takes one R beat and one B per cycle, chosen round robin
+port, which takes only responses that match an outstanding operation (section
+6.1). Each slice takes one R beat and one B per cycle, chosen round robin
 among the memory ports, so a register that waits for its slice lowers RREADY
 or BREADY for at most NUM_MEM_PORTS - 1 cycles. Because each fill has a
 reserved line buffer, the slice itself never refuses R. The slice registers
 each R beat once more before the MSHR file, because the crossbar's pick and
 the MSHR file's bookkeeping of the beat do not fit in one cycle.
+
+6.1 Response check
+------------------
+
+A response that names no operation of the block would otherwise be routed by
+its ID bits into an MSHR or a write slot that is idle or that belongs to
+another line, and could complete that operation with another line's data.
+Each memory port therefore keeps one outstanding flag per read ID (slice and
+MSHR) and per write ID (slice and write slot), set when the address is
+accepted at its pins, and one beat flag per read ID. A read's flag clears
+with its second beat and a write's flag with its B. An R beat or a B whose
+ID has no outstanding flag is accepted at the pins and dropped. The beat of
+an outstanding read takes LAST from the port's own count, and a beat whose
+RLAST differs from that count is passed on. Each dropped response and each
+RLAST mismatch is reported to the register file as error kind MEM_RESP,
+which sets IRQ_STATUS.MEM_RESP. The operation whose response was lost waits
+until the block is reset, so software treats the interrupt as fatal. The
+flags are looked up in the cycle the response is accepted, from the ID at
+the pins, so the check adds no cycle to a fill or a write-back.
 
 7 Configuration and maintenance
 ===============================
@@ -1272,3 +1298,32 @@ DRAM model's latency. top_alloc_slot_budget measures at most 34 slots in use
 at a write latency of 58 cycles and 37 at 64. A write-back that finds no slot keeps its MSHR until
 one frees, which the MSHRs cover. top_stash_rate measures both phases,
 the stash stream alone and with the NPU reading.
+
+9.5 Port timing
+---------------
+
+Every unit is timed alone against port delays that refer to the clock at one
+of its own flip-flops, which stands for the neighbouring unit's register on
+the balanced clock tree at each corner. A port between two units is split at
+three tenths of the cycle (section 2.1). The ports split otherwise are
+listed below, each at both of its ends, as the constraints give them.
+
+==========================================  =====  ============================
+Ports                                       Share  Reason
+==========================================  =====  ============================
+Block pins (requester, memory, APB, irq)    0.2    The SoC's budget for the
+                                                   block's pins
+Slice read data and write acknowledgement   0.4    Response queue bypass of the
+to the router                                      data array's output
+                                                   register, on the hit path
+Port adapter old generation flag to the     0.6    Compare of the register
+register file                                      file's generation with
+                                                   every open transaction
+Register file maintenance and remap clean   0.6    Start decode from the
+start to the maintenance engine                    engine's busy flag and the
+                                                   APB write
+==========================================  =====  ============================
+
+The share is the part of the cycle by which the sender delivers. The last two
+rows pass through a unit between two registers of another, so the sender's
+logic starts from an input that arrives at three tenths of the cycle.
