@@ -1311,8 +1311,14 @@ listed below, each at both of its ends, as the constraints give them.
 ==========================================  =====  ============================
 Ports                                       Share  Reason
 ==========================================  =====  ============================
-Block pins (requester, memory, APB, irq)    0.2    The SoC's budget for the
+Block inputs (requester, memory, APB)       0.2    The SoC's budget for the
                                                    block's pins
+Block outputs (requester, memory, APB,      0.8    The SoC's budget for the
+irq)                                               block's pins
+Router request to the slice, router read    0.2    The slice's empty-queue
+data and write acknowledgement to the              bypass and the port
+port adapter                                       adapter's reorder bypass on
+                                                   the hit path (section 2.1)
 Slice read data and write acknowledgement   0.4    Response queue bypass of the
 to the router                                      data array's output
                                                    register, on the hit path
@@ -1324,6 +1330,8 @@ start to the maintenance engine                    engine's busy flag and the
                                                    APB write
 ==========================================  =====  ============================
 
-The share is the part of the cycle by which the sender delivers. The last two
-rows pass through a unit between two registers of another, so the sender's
-logic starts from an input that arrives at three tenths of the cycle.
+The share is the part of the cycle by which the sender delivers. The three
+rows of the hit path keep logic beside a register where a register would add
+a cycle to every hit. The last two rows pass through a unit between two
+registers of another, so the sender's logic starts from an input that
+arrives at three tenths of the cycle.
