@@ -216,10 +216,12 @@ At full size the slices, port adapters, router, memory crossbar and memory
 ports are placed millimetres apart around the SRAM macros, so every signal
 between two top-level units leaves a register of the sender, directly or
 through one short stage of selection after it (a queue head, a bypass
-multiplexer or an arbiter's select). Such a signal reaches the receiver
-within three tenths of the cycle, and the receiver's input logic has the
-rest. The constraints give each unit this split at every port, so the timing
-of each unit alone bounds every path that crosses a boundary. The few ports
+multiplexer or an arbiter's select). Such a signal leaves the sender by
+three tenths of the cycle and is taken by the receiver at seven twentieths,
+which leaves a twentieth for the wire and the clock skew between the units,
+and the receiver's input logic has the rest. The constraints give each unit
+this split at every port, so the timing of each unit alone bounds every path
+that crosses a boundary, given the wire and skew allowance. The few ports
 split otherwise are listed in section 9.5 with their reasons. Every ready and
 credit is itself a register of the receiver, so no ready depends on another
 unit's valid or data in the same cycle. Where a ready is registered, the
@@ -1304,34 +1306,44 @@ the stash stream alone and with the NPU reading.
 
 Every unit is timed alone against port delays that refer to the clock at one
 of its own flip-flops, which stands for the neighbouring unit's register on
-the balanced clock tree at each corner. A port between two units is split at
-three tenths of the cycle (section 2.1). The ports split otherwise are
-listed below, each at both of its ends, as the constraints give them.
+the balanced clock tree at each corner. Synthesis, before any tree exists,
+counts the same delays from the edge at the registers. A signal between two
+units leaves the sender by three tenths of the cycle and is taken by the
+receiver at seven twentieths (section 2.1). The twentieth between them
+(130 ps) is left for the wire and the clock skew between the two units. For
+hold the sender keeps each output 70 ps past its clock and the receiver
+counts on 50 ps, so the chip's clock tree must match the units' trees within
+20 ps at the fast corner. The ports timed otherwise are listed below as the
+share of the cycle by which the sender delivers and at which the receiver
+takes the signal.
 
-==========================================  =====  ============================
-Ports                                       Share  Reason
-==========================================  =====  ============================
-Block inputs (requester, memory, APB)       0.2    The SoC's budget for the
-                                                   block's pins
-Block outputs (requester, memory, APB,      0.8    The SoC's budget for the
-irq)                                               block's pins
-Router request to the slice, router read    0.2    The slice's empty-queue
-data and write acknowledgement to the              bypass and the port
-port adapter                                       adapter's reorder bypass on
-                                                   the hit path (section 2.1)
-Slice read data and write acknowledgement   0.4    Response queue bypass of the
-to the router                                      data array's output
-                                                   register, on the hit path
-Port adapter old generation flag to the     0.6    Compare of the register
-register file                                      file's generation with
-                                                   every open transaction
-Register file maintenance and remap clean   0.6    Start decode from the
-start to the maintenance engine                    engine's busy flag and the
-                                                   APB write
-==========================================  =====  ============================
+==========================================  ======  ========  ==============================
+Ports                                       Sender  Receiver  Reason
+==========================================  ======  ========  ==============================
+Block inputs (requester, memory, APB)       0.2     0.25      The SoC's budget for the
+                                                              block's pins, and the top's
+                                                              port gates
+Block outputs (requester, memory, APB,      0.75    0.8       The same
+irq)
+Router request to the slice, router read    0.2     0.25      The slice's empty-queue
+data and write acknowledgement to the                         bypass and the port adapter's
+port adapter                                                  reorder bypass on the hit path
+                                                              (section 2.1)
+Slice read data and write acknowledgement   0.4     0.45      Response queue bypass of the
+to the router                                                 data array's output register,
+                                                              on the hit path
+Port adapter old generation flag to the     0.6     0.65      Compare of the register file's
+register file                                                 generation with every open
+                                                              transaction
+Register file maintenance and remap clean   0.6     0.65      Start decode from the engine's
+start to the maintenance engine                               busy flag and the APB write
+==========================================  ======  ========  ==============================
 
-The share is the part of the cycle by which the sender delivers. The three
-rows of the hit path keep logic beside a register where a register would add
-a cycle to every hit. The last two rows pass through a unit between two
-registers of another, so the sender's logic starts from an input that
-arrives at three tenths of the cycle.
+The SoC delivers the block's inputs at a fifth of the cycle and takes its
+outputs up to four fifths, and the units behind the pins leave a twentieth to
+the top's port gates and the wire. The three rows of the hit path keep logic
+beside a register where a register would add a cycle to every hit. The last
+two rows pass through a unit between two registers of another, so the
+sender's logic starts from an input that arrives at seven twentieths of the
+cycle. The constraints fail when a listed port name matches no port, so a
+renamed port cannot fall back to the default split at one end only.
