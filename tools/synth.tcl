@@ -10,14 +10,14 @@
 # optional stages=DIR asks for the inner stages that guide the equivalence
 # check, reference=FILE for the RTL written as its reference, and
 # blackboxes=A,B for modules kept as black boxes, one box for each set of
-# parameters.
-array set setting {threads 1 depth 3 stages {} reference {} blackboxes {}}
+# parameters, and effort= the optimization effort (medium when not given).
+array set setting {threads 1 depth 3 effort medium stages {} reference {} blackboxes {}}
 set parameters {}
 foreach word $argv {
   if {![regexp {^([A-Za-z_][A-Za-z0-9_]*)=(.*)$} $word -> name value]} {
     error "synth.tcl: not NAME=VALUE: $word"
   }
-  if {$name in {top list sdc out platform threads depth stages reference blackboxes}} {
+  if {$name in {top list sdc out platform threads depth effort stages reference blackboxes}} {
     set setting($name) $value
   } else {
     lappend parameters $name=$value
@@ -102,9 +102,9 @@ set ::env(DESIGN_NAME) $setting(top)
 read_sdc $setting(sdc)
 if {$setting(stages) ne ""} {
   file delete -force $setting(stages)
-  synthesize -stages $setting(stages)
+  synthesize -effort $setting(effort) -stages $setting(stages)
 } else {
-  synthesize
+  synthesize -effort $setting(effort)
 }
 if {$setting(reference) ne ""} {
   write_reference -findings $setting(reference).findings $setting(reference)
