@@ -180,18 +180,19 @@ model:
 # black box. The units' parameter defaults are the full-size values that
 # mnd_llc passes them, so no parameter is given. The eight slices and the four
 # port adapters differ only in the index constants, of which index 0 is
-# built. SYNTH_PARALLEL runs go at once. A run that fails leaves no summary,
-# and syn/summary.py then fails the target, as it does on negative slack and
-# on an output port with logic after its register outside the boundaries it
-# lists.
+# built. SYNTH_PARALLEL runs go at once, at high effort, since at the default
+# effort paths that no change touched moved by up to 400 ps between runs. A run that fails leaves no summary,
+# and syn/summary.py then fails the target, as it does on negative slack. The
+# port delays of syn/mnd_llc.sdc bound every path that crosses a unit's ports.
 SYNTH_DIR       := $(BUILD_DIR)/synth
 SYNTH_THREADS   ?= 3
 SYNTH_PARALLEL  ?= 2
+SYNTH_EFFORT    ?= high
 SYNTH_UNITS     := $(PNR_UNITS)
 SYNTH_RUNS      := $(SYNTH_UNITS) top
 SYNTH_BOXES     := $(subst $(eq_space),$(eq_comma),$(foreach unit,$(SYNTH_UNITS),$($(unit)_TOP)))
 synth_top        = $(if $(filter top,$(1)),$(full_TOP),$($(1)_TOP))
-synth_params     = $(if $(filter top,$(1)),$(full_PARAMS) blackboxes=$(SYNTH_BOXES))
+synth_params     = effort=$(SYNTH_EFFORT) $(if $(filter top,$(1)),$(full_PARAMS) blackboxes=$(SYNTH_BOXES))
 
 .PHONY: $(addprefix synth-,$(SYNTH_RUNS)) synth-whole
 

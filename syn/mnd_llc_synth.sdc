@@ -2,18 +2,9 @@
 # mnd_llc_synth.sdc : constraints for synthesis, before placement
 # ============================================================================
 
+# Port delays on a virtual clock, counted from the edge at the registers
+set port_virtual_clock 1
 source [file join [file dirname [info script]] mnd_llc.sdc]
-
-# ============================================================================
-# Clock latency
-# ============================================================================
-
-# Synthesis estimates the clock tree itself and counts delays on a virtual
-# clock from the edge at the registers, which before layout is the stated
-# insertion delay. A latency given here would replace that estimate, so both
-# latencies are taken off.
-unset_clock_latency [get_clocks clk]
-unset_clock_latency -source [get_clocks clk_port]
 
 # ============================================================================
 # Reset tree

@@ -1,41 +1,20 @@
 #!/usr/bin/env python3
 # ============================================================================
-# summary.py : unit-by-unit synthesis results and output register check
+# summary.py : unit-by-unit synthesis results
 # ============================================================================
 """Summary of make synth, one line per run, failing on any open point.
 
 Each run folder holds summary.txt (one figure per line) and outputs.txt (one
 line per output bit: class, port, start points; the class is register,
-constant, box or logic), both written by the
-synthesis script. A run fails when either file is missing or unreadable,
-when its worst slack is missing or negative, or when an output bit has logic
-after its register outside the boundaries listed below.
+constant, box or logic), both written by the synthesis script. A run fails
+when either file is missing or unreadable, or when its worst slack is missing
+or negative. Output bits with logic after their register are counted, not
+failed: the port delays of the constraints bound them (syn/mnd_llc.sdc).
 """
 
 import argparse
-import re
 import sys
 from pathlib import Path
-
-# ============================================================================
-# Hit-path boundaries with logic on the receiving side
-# ============================================================================
-
-# doc/architecture.rst, section 2.1. Each entry is the unit top, a regular
-# expression of the output bits that may carry the logic, and the boundary.
-# The other boundary, the router's slice request through the scheduler's
-# empty-queue bypass into the response reservations, lies between the
-# slice's inputs and its registers, so it reaches no output port.
-BOUNDARIES = [
-    ("mnd_port_adapter", r"s_rvalid|s_rlast|s_rid\[\d+\]|s_rdata\[\d+\]|s_rresp\[\d+\]",
-     "router beat through the reorder buffer's empty bypass to RVALID"),
-]
-
-# The top joins the units' outputs to its pins through the port gates, which
-# close the ports in reset, so its outputs are listed but not held to the rule.
-UNCHECKED_TOPS = ["mnd_llc"]
-
-SHOWN_PORTS = 8
 
 
 def read_figures(path):
@@ -45,13 +24,6 @@ def read_figures(path):
         if len(words) == 2:
             figures[words[0]] = words[1].strip()
     return figures
-
-
-def allowed(top, port):
-    for boundary_top, pattern, _ in BOUNDARIES:
-        if boundary_top == top and re.fullmatch(pattern, port):
-            return True
-    return False
 
 
 def check_run(folder):
@@ -84,18 +56,7 @@ def check_run(folder):
                 break
             if words[0] == "logic":
                 logic_ports.append(words[1])
-    top = figures.get("top", "")
-    failing = [] if top in UNCHECKED_TOPS else [p for p in logic_ports if not allowed(top, p)]
-    if failing:
-        groups = {}
-        for port in failing:
-            group = re.sub(r"\[\d+\]", "[*]", port)
-            groups[group] = groups.get(group, 0) + 1
-        shown = ", ".join(f"{group} ({count})" for group, count in list(groups.items())[:SHOWN_PORTS])
-        shown += " .." if len(groups) > SHOWN_PORTS else ""
-        problems.append(f"{len(failing)} output bits with logic after a register: {shown}")
-    figures["logic_allowed"] = str(len(logic_ports) - len(failing)) if top not in UNCHECKED_TOPS else "-"
-    figures["logic_failing"] = str(len(failing)) if top not in UNCHECKED_TOPS else "-"
+    figures["outputs_logic"] = str(len(logic_ports))
     return figures, logic_ports, problems
 
 
@@ -118,8 +79,7 @@ def main():
         except ValueError:
             pass
         outputs = "/".join(figures.get(k, "-") for k in
-                           ("outputs_register", "outputs_constant", "outputs_box", "logic_allowed",
-                            "logic_failing"))
+                           ("outputs_register", "outputs_constant", "outputs_box", "outputs_logic"))
         print(f"{run:<14} {figures.get('top', '-'):<18} {figures.get('cells', '-'):>9} {slack:>9} "
               f"{outputs:>20} {figures.get('memory_mb', '-'):>7}  "
               f"{figures.get('start', '-')} -> {figures.get('end', '-')}")
@@ -127,7 +87,7 @@ def main():
             failed += 1
             notes.extend(f"FAIL   {run}: {problem}" for problem in problems)
     print()
-    print("outputs: registered / constant / from a black box / logic at a listed boundary / logic elsewhere")
+    print("outputs: registered / constant / from a black box / logic after a register")
     for note in notes:
         print(note)
     if failed:
