@@ -112,3 +112,12 @@ export PWR_NETS_VOLTAGES =
 export GND_NETS_VOLTAGES =
 
 export POST_FINAL_REPORT_TCL = $(PNR_HOME)/corners.tcl
+
+# ============================================================================
+# Timing repair
+# ============================================================================
+
+# Hold repair aims 20 ps past zero, because the routed wires still move the
+# fast-corner hold slack of the output ports by a few ps after the last
+# repair (the port adapter ended at -6.7 ps when repaired to zero).
+export HOLD_SLACK_MARGIN = 20

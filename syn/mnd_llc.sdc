@@ -67,8 +67,9 @@ set_output_delay -min $output_delay_min {*}$port_clock [all_outputs]
 # wire to the pins take a twentieth between them and the units. Three
 # boundaries of the hit path keep logic beside the register, because a
 # register there would add a cycle to every hit. The router's registers
-# deliver early into the slice's empty-queue bypass and the port adapter's
-# reorder bypass, and the slice's read data and write acknowledgements leave
+# deliver the request (not its write data) early into the slice's empty-queue
+# bypass, and the read data and write acknowledgements into the port
+# adapter's reorder bypass, and the slice's read data and write acknowledgements leave
 # through the response queue's bypass of the data array's output register.
 # Two signals pass through a unit between two registers of another: the old
 # generation flag, from the register file's generation through the port
@@ -83,8 +84,8 @@ set port_times {
   mnd_mem_port      output 0.75 {m_*}
   mnd_regfile       input  0.25 {paddr* psel penable pwrite pwdata* pstrb* pprot*}
   mnd_regfile       output 0.75 {prdata* pready pslverr irq}
-  mnd_slice_router  output 0.20 {slice_req* port_rdata* port_wack*}
-  mnd_slice         input  0.25 {slice_req*}
+  mnd_slice_router  output 0.20 {slice_req*.valid slice_req*.req* port_rdata* port_wack*}
+  mnd_slice         input  0.25 {slice_req.valid slice_req.req*}
   mnd_port_adapter  input  0.25 {rdata* wack*}
   mnd_slice         output 0.40 {port_rdata* port_wack*}
   mnd_slice_router  input  0.45 {slice_rdata* slice_wack*}
