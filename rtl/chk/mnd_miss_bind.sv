@@ -188,7 +188,11 @@ bind mnd_writeback mnd_chk_valid_ready #(
 // ============================================================================
 // Memory port
 // ============================================================================
-bind mnd_mem_port mnd_chk_mem_port u_chk_axi (
+bind mnd_mem_port mnd_chk_mem_port #(
+    .NUM_SLICES (NUM_SLICES),
+    .NUM_MSHRS  (NUM_MSHRS),
+    .WRITE_SLOTS(WRITE_SLOTS)
+) u_chk_axi (
     .clk      (clk),
     .rst_n    (rst_n),
     .m_awid   (m_awid),
@@ -219,10 +223,15 @@ bind mnd_mem_port mnd_chk_mem_port u_chk_axi (
     .m_rlast  (m_rlast),
     .m_rvalid (m_rvalid),
     .m_rready (m_rready),
-    .r_held   (mem.r_valid),
-    .r_taken  (mem.r_ready),
-    .b_held   (mem.b_valid),
-    .b_taken  (mem.b_ready)
+    .r_held     (mem.r_valid),
+    .r_taken    (mem.r_ready),
+    .r_last     (mem.r.last),
+    .b_held     (mem.b_valid),
+    .b_taken    (mem.b_ready),
+    .read_open  (read_open_q),
+    .read_second(read_second_q),
+    .write_open (write_open_q),
+    .err        (err)
 );
 
 // ============================================================================

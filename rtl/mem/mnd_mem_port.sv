@@ -4,11 +4,18 @@
 
 module mnd_mem_port
   import mnd_pkg::*;
-(
+#(
+    parameter int unsigned NUM_SLICES  = DEF_SLICES,
+    parameter int unsigned NUM_MSHRS   = DEF_MSHRS,
+    parameter int unsigned WRITE_SLOTS = DEF_WSLOTS
+) (
     input logic clk,
     input logic rst_n,
 
     mnd_mem_if.slave mem,
+
+    // Dropped or corrected responses to the register file
+    output mnd_mem_err_t err,
 
     // Write address
     output logic [ M_ID_W-1:0] m_awid,
@@ -209,15 +216,138 @@ module mnd_mem_port
   assign m_wlast   = beat_q;
 
   // ==========================================================================
+  // Outstanding operations
+  // ==========================================================================
+  // One flag per read ID and per write ID, set by the address handshake at
+  // the pins and looked up from the ID at the pins in the cycle a response
+  // is accepted. A read also keeps the beat it expects next.
+  typedef logic [NUM_SLICES-1:0][NUM_MSHRS-1:0] read_flags_t;
+  typedef logic [NUM_SLICES-1:0][WRITE_SLOTS-1:0] write_flags_t;
+
+  logic                       ar_fire;
+  logic                       aw_fire;
+  logic                       r_fire;
+  logic                       b_fire;
+
+  logic         [SLICE_W-1:0] ar_slice;
+  logic         [ MSHR_W-1:0] ar_mshr;
+  logic         [SLICE_W-1:0] aw_slice;
+  logic         [WSLOT_W-1:0] aw_slot;
+  logic         [SLICE_W-1:0] r_slice;
+  logic         [ MSHR_W-1:0] r_mshr;
+  logic                       r_pad;
+  logic         [SLICE_W-1:0] b_slice;
+  logic         [WSLOT_W-1:0] b_slot;
+
+  read_flags_t                read_open_q;
+  read_flags_t                read_second_q;
+  write_flags_t               write_open_q;
+  read_flags_t                read_start;
+  read_flags_t                read_match;
+  write_flags_t               write_start;
+  write_flags_t               write_match;
+
+  logic                       r_known;
+  logic                       r_second;
+  logic                       r_pass;
+  logic                       r_error;
+  logic                       b_known;
+  logic                       b_pass;
+  logic                       b_error;
+
+  assign ar_fire  = m_arvalid & m_arready;
+  assign aw_fire  = m_awvalid & m_awready;
+  assign r_fire   = m_rvalid & m_rready;
+  assign b_fire   = m_bvalid & m_bready;
+
+  assign ar_slice = m_arid[M_ID_W-1-:SLICE_W];
+  assign ar_mshr  = m_arid[MSHR_W-1:0];
+  assign aw_slice = m_awid[M_ID_W-1-:SLICE_W];
+  assign aw_slot  = m_awid[WSLOT_W-1:0];
+  assign r_slice  = m_rid[M_ID_W-1-:SLICE_W];
+  assign r_mshr   = m_rid[MSHR_W-1:0];
+  assign r_pad    = |m_rid[MEM_ID_W-1:MSHR_W];
+  assign b_slice  = m_bid[M_ID_W-1-:SLICE_W];
+  assign b_slot   = m_bid[WSLOT_W-1:0];
+
+  // ID decode
+  always_comb begin
+    for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
+      for (int unsigned entry = 0; entry < NUM_MSHRS; entry++) begin
+        read_start[slice][entry] = ar_slice == SLICE_W'(slice) && ar_mshr == MSHR_W'(entry);
+        read_match[slice][entry] = r_slice == SLICE_W'(slice) && r_mshr == MSHR_W'(entry);
+      end
+      for (int unsigned slot = 0; slot < WRITE_SLOTS; slot++) begin
+        write_start[slice][slot] = aw_slice == SLICE_W'(slice) && aw_slot == WSLOT_W'(slot);
+        write_match[slice][slot] = b_slice == SLICE_W'(slice) && b_slot == WSLOT_W'(slot);
+      end
+    end
+  end
+
+  // Lookup
+  // A read ID with the bit between slice and MSHR set is never issued, so
+  // it matches no flag.
+  assign r_known  = ~r_pad & |(read_match & read_open_q);
+  assign r_second = |(read_match & read_second_q);
+  assign r_pass   = r_fire & r_known;
+  assign r_error  = r_fire & (~r_known | (m_rlast != r_second));
+  assign b_known  = |(write_match & write_open_q);
+  assign b_pass   = b_fire & b_known;
+  assign b_error  = b_fire & ~b_known;
+
+  // Flag update
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_open_q   <= '0;
+      read_second_q <= '0;
+      write_open_q  <= '0;
+    end else begin
+      for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
+        for (int unsigned entry = 0; entry < NUM_MSHRS; entry++) begin
+          if (ar_fire && read_start[slice][entry]) begin
+            read_open_q[slice][entry]   <= 1'b1;
+            read_second_q[slice][entry] <= 1'b0;
+          end else if (r_pass && read_match[slice][entry]) begin
+            read_open_q[slice][entry]   <= ~r_second;
+            read_second_q[slice][entry] <= ~r_second;
+          end
+        end
+        for (int unsigned slot = 0; slot < WRITE_SLOTS; slot++) begin
+          if (aw_fire && write_start[slice][slot]) begin
+            write_open_q[slice][slot] <= 1'b1;
+          end else if (b_pass && write_match[slice][slot]) begin
+            write_open_q[slice][slot] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Error report
+  // ==========================================================================
+  // The slice of an R error is reported ahead of that of a B error in the
+  // same cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      err <= '0;
+    end else begin
+      err.valid   <= r_error | b_error;
+      err.several <= r_error & b_error;
+      err.slice   <= r_error ? r_slice : b_slice;
+    end
+  end
+
+  // ==========================================================================
   // Read data and write responses
   // ==========================================================================
   // Both are registered on entry. READY drops only while the register holds
   // a beat or response that the crossbar's lane does not take in that cycle,
   // which happens when the lane is full behind a slice that another memory
-  // port delivers to.
+  // port delivers to. A response that matches no outstanding operation is
+  // accepted and leaves the register empty.
   logic                   r_valid_q;
-  // A read ID is {slice, MSHR} zero-extended to the slot width, so the bit
-  // between the two is never read back.
+  // The bit between slice and MSHR is zero in every read passed on
   /* verilator lint_off UNUSEDSIGNAL */
   logic      [M_ID_W-1:0] r_id_q;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -236,12 +366,12 @@ module mnd_mem_port
       r_valid_q <= 1'b0;
       b_valid_q <= 1'b0;
     end else begin
-      if (m_rvalid && m_rready) begin
+      if (r_pass) begin
         r_valid_q <= 1'b1;
       end else if (mem.r_ready) begin
         r_valid_q <= 1'b0;
       end
-      if (m_bvalid && m_bready) begin
+      if (b_pass) begin
         b_valid_q <= 1'b1;
       end else if (mem.b_ready) begin
         b_valid_q <= 1'b0;
@@ -249,14 +379,16 @@ module mnd_mem_port
     end
   end
 
+  // The data registers load on every handshake, so their enable does not
+  // wait for the lookup. LAST comes from the port's own count.
   always_ff @(posedge clk) begin
-    if (m_rvalid && m_rready) begin
+    if (r_fire) begin
       r_id_q   <= m_rid;
       r_data_q <= m_rdata;
       r_resp_q <= mnd_resp_e'(m_rresp);
-      r_last_q <= m_rlast;
+      r_last_q <= r_second;
     end
-    if (m_bvalid && m_bready) begin
+    if (b_fire) begin
       b_id_q   <= m_bid;
       b_resp_q <= mnd_resp_e'(m_bresp);
     end

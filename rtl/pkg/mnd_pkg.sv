@@ -217,7 +217,8 @@ package mnd_pkg;
     ERR_POISON_FULL   = 4'd7,
     ERR_FILL_RESP     = 4'd8,
     ERR_WB_RESP       = 4'd9,
-    ERR_MERGE_LOST    = 4'd10
+    ERR_MERGE_LOST    = 4'd10,
+    ERR_MEM_RESP      = 4'd11
   } mnd_err_e;
 
   // ==========================================================================
@@ -321,6 +322,13 @@ package mnd_pkg;
     logic [WSLOT_W-1:0] id;
     mnd_resp_e          resp;
   } mnd_mem_b_t;
+
+  // Response that a memory port dropped or whose RLAST it overrode
+  typedef struct packed {
+    logic               valid;
+    logic               several;
+    logic [SLICE_W-1:0] slice;
+  } mnd_mem_err_t;
 
   // ==========================================================================
   // Tag and state entries

@@ -21,6 +21,19 @@ module mnd_miss_axi_memory
   int unsigned               max_latency = 40;
   bit                        hold_writes = 1'b0;
 
+  // Faults put on the memory's side of the pins, set by the testbench. An
+  // injected R beat or B is shown in place of the model's, which waits
+  // behind it. flip_percent inverts RLAST on that share of the model's beats.
+  bit                        inject_r = 1'b0;
+  logic        [ M_ID_W-1:0] inject_rid = '0;
+  logic        [ DATA_W-1:0] inject_rdata = '0;
+  logic                      inject_rlast = 1'b0;
+  bit                        inject_b = 1'b0;
+  logic        [ M_ID_W-1:0] inject_bid = '0;
+  int unsigned               flip_percent = 0;
+  logic                      flip_q;
+  mnd_mem_err_t              err;
+
   logic        [ M_ID_W-1:0] awid;
   logic        [ ADDR_W-1:0] awaddr;
   logic        [  LEN_W-1:0] awlen;
@@ -41,6 +54,10 @@ module mnd_miss_axi_memory
   logic        [        1:0] bresp;
   logic                      bvalid;
   logic                      bready;
+  logic        [ M_ID_W-1:0] dram_bid;
+  logic        [        1:0] dram_bresp;
+  logic                      dram_bvalid;
+  logic                      dram_bready;
   logic        [ M_ID_W-1:0] arid;
   logic        [ ADDR_W-1:0] araddr;
   logic        [  LEN_W-1:0] arlen;
@@ -58,11 +75,39 @@ module mnd_miss_axi_memory
   logic                      rlast;
   logic                      rvalid;
   logic                      rready;
+  logic        [ M_ID_W-1:0] dram_rid;
+  logic        [ DATA_W-1:0] dram_rdata;
+  logic        [        1:0] dram_rresp;
+  logic                      dram_rlast;
+  logic                      dram_rvalid;
+  logic                      dram_rready;
+
+  // A flip is drawn only while no beat is shown or one is taken, so RLAST
+  // holds while a beat waits.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flip_q <= 1'b0;
+    end else if (!rvalid || rready) begin
+      flip_q <= ($urandom_range(99) < flip_percent);
+    end
+  end
+
+  assign rvalid      = inject_r | dram_rvalid;
+  assign rid         = inject_r ? inject_rid : dram_rid;
+  assign rdata       = inject_r ? inject_rdata : dram_rdata;
+  assign rresp       = inject_r ? 2'b00 : dram_rresp;
+  assign rlast       = inject_r ? inject_rlast : dram_rlast ^ flip_q;
+  assign dram_rready = rready & ~inject_r;
+  assign bvalid      = inject_b | dram_bvalid;
+  assign bid         = inject_b ? inject_bid : dram_bid;
+  assign bresp       = inject_b ? 2'b00 : dram_bresp;
+  assign dram_bready = bready & ~inject_b;
 
   mnd_mem_port u_port (
       .clk      (clk),
       .rst_n    (rst_n),
       .mem      (mem),
+      .err      (err),
       .m_awid   (awid),
       .m_awaddr (awaddr),
       .m_awlen  (awlen),
@@ -125,10 +170,10 @@ module mnd_miss_axi_memory
       .wlast           (wlast),
       .wvalid          (wvalid),
       .wready          (wready),
-      .bid             (bid),
-      .bresp           (bresp),
-      .bvalid          (bvalid),
-      .bready          (bready),
+      .bid             (dram_bid),
+      .bresp           (dram_bresp),
+      .bvalid          (dram_bvalid),
+      .bready          (dram_bready),
       .arid            (arid),
       .araddr          (araddr),
       .arlen           (arlen),
@@ -136,12 +181,12 @@ module mnd_miss_axi_memory
       .arburst         (arburst),
       .arvalid         (arvalid),
       .arready         (arready),
-      .rid             (rid),
-      .rdata           (rdata),
-      .rresp           (rresp),
-      .rlast           (rlast),
-      .rvalid          (rvalid),
-      .rready          (rready)
+      .rid             (dram_rid),
+      .rdata           (dram_rdata),
+      .rresp           (dram_rresp),
+      .rlast           (dram_rlast),
+      .rvalid          (dram_rvalid),
+      .rready          (dram_rready)
   );
 
 endmodule
