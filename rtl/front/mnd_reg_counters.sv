@@ -6,7 +6,8 @@ module mnd_reg_counters
   import mnd_pkg::*;
   import mnd_reg_pkg::*;
 #(
-    parameter int unsigned NUM_SLICES = DEF_SLICES
+    parameter int unsigned NUM_SLICES    = DEF_SLICES,
+    parameter int unsigned NUM_MEM_PORTS = DEF_MEM_PORTS
 ) (
     input logic clk,
     input logic rst_n,
@@ -18,6 +19,7 @@ module mnd_reg_counters
     input mnd_err_evt_t   [NUM_SLICES-1:0] err_evt,
     input mnd_err_sum_t   [NUM_SLICES-1:0] err_sum,
     input logic           [NUM_SLICES-1:0] slice_poison_full,
+    input mnd_mem_err_t   [NUM_MEM_PORTS-1:0] mem_err,
     input logic                            maint_done_irq,
 
     // Counter selected by the APB address of the setup phase
@@ -53,16 +55,19 @@ module mnd_reg_counters
   mnd_count_evt_t [NUM_SLICES-1:0] count_evt_q;
   mnd_err_evt_t   [NUM_SLICES-1:0] err_evt_q;
   mnd_err_sum_t   [NUM_SLICES-1:0] err_sum_q;
+  mnd_mem_err_t   [NUM_MEM_PORTS-1:0] mem_err_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       count_evt_q <= '0;
       err_evt_q   <= '0;
       err_sum_q   <= '0;
+      mem_err_q   <= '0;
     end else begin
       count_evt_q <= count_evt;
       err_evt_q   <= err_evt;
       err_sum_q   <= err_sum;
+      mem_err_q   <= mem_err;
     end
   end
 
@@ -153,12 +158,18 @@ module mnd_reg_counters
   // Error log and interrupt
   // ==========================================================================
 
-  // The log holds the first record of the lowest slice. A second slice, or a
-  // slice that reported several errors in the cycle, sets the overflow.
+  // The log holds the first record of the lowest slice, or when no slice
+  // reports, that of the lowest memory port. A second source, or a source
+  // that reported several errors in the cycle, sets the overflow.
   logic                 err_any;
   logic [  SLICE_W-1:0] err_first_slice;
   logic                 err_several;
   logic [ERR_KINDS-1:0] err_kinds;
+  logic                 mem_any;
+  logic [  SLICE_W-1:0] mem_first_slice;
+  mnd_err_evt_t         log_record;
+  logic [  SLICE_W-1:0] log_slice;
+  logic                 log_any;
   logic [    IRQ_W-1:0] irq_set;
 
   always_comb begin
@@ -166,6 +177,8 @@ module mnd_reg_counters
     err_any         = 1'b0;
     err_several     = 1'b0;
     err_kinds       = '0;
+    mem_any         = 1'b0;
+    mem_first_slice = '0;
     irq_set         = '0;
     for (int slice = NUM_SLICES - 1; slice >= 0; slice--) begin
       if (err_evt_q[slice].valid) begin
@@ -174,16 +187,36 @@ module mnd_reg_counters
         err_first_slice = SLICE_W'(slice);
       end
     end
+    for (int port = NUM_MEM_PORTS - 1; port >= 0; port--) begin
+      if (mem_err_q[port].valid) begin
+        err_several     = err_several | err_any | mem_any | mem_err_q[port].several;
+        mem_any         = 1'b1;
+        mem_first_slice = mem_err_q[port].slice;
+      end
+    end
     for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
       if (err_sum_q[slice].several) begin
         err_several = 1'b1;
       end
       err_kinds |= err_sum_q[slice].kinds;
     end
+
+    // Memory port records carry the slice of the response's ID only
+    log_any    = err_any | mem_any;
+    log_record = err_evt_q[err_first_slice];
+    log_slice  = err_first_slice;
+    if (!err_any) begin
+      log_record       = '0;
+      log_record.valid = mem_any;
+      log_record.kind  = ERR_MEM_RESP;
+      log_slice        = mem_first_slice;
+    end
+
     irq_set[IRQ_ERR_UNCORR] = err_kinds[ERR_DATA_UNCORR_DIRTY] | err_kinds[ERR_TAG_UNCORR] |
         err_kinds[ERR_POISON_ENTER];
     irq_set[IRQ_LOST_DATA] = err_kinds[ERR_WB_RESP] | err_kinds[ERR_MERGE_LOST];
     irq_set[IRQ_POISON_FULL] = err_kinds[ERR_POISON_FULL];
+    irq_set[IRQ_MEM_RESP] = mem_any;
     if (|slice_poison_full) begin
       irq_set[IRQ_POISON_FULL] = 1'b1;
     end
@@ -203,18 +236,18 @@ module mnd_reg_counters
       // An error that arrives with the clear is held as the first one after
       // it, so that the clear never loses an error the log could take.
       if (write_strobe && write.addr == ADDR_ERRLOG_STATUS && write.data[0]) begin
-        if (err_any) begin
-          errlog          <= err_evt_q[err_first_slice];
-          errlog_slice    <= err_first_slice;
+        if (log_any) begin
+          errlog          <= log_record;
+          errlog_slice    <= log_slice;
           errlog_overflow <= err_several;
         end else begin
           errlog.valid    <= 1'b0;
           errlog_overflow <= 1'b0;
         end
-      end else if (err_any) begin
+      end else if (log_any) begin
         if (!errlog.valid) begin
-          errlog          <= err_evt_q[err_first_slice];
-          errlog_slice    <= err_first_slice;
+          errlog          <= log_record;
+          errlog_slice    <= log_slice;
           errlog_overflow <= err_several;
         end else begin
           errlog_overflow <= 1'b1;

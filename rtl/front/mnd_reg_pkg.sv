@@ -57,7 +57,8 @@ package mnd_reg_pkg;
   localparam int unsigned IRQ_LOST_DATA = 1;
   localparam int unsigned IRQ_POISON_FULL = 2;
   localparam int unsigned IRQ_MAINT_DONE = 3;
-  localparam int unsigned IRQ_W = 4;
+  localparam int unsigned IRQ_MEM_RESP = 4;
+  localparam int unsigned IRQ_W = 5;
 
   localparam int unsigned PAGE_W = ADDR_W - 12;
 

@@ -45,6 +45,9 @@ module mnd_regfile
     input logic [NUM_SLICES-1:0][POISON_ENTRIES-1:0]                  poison_valid,
     input logic [NUM_SLICES-1:0][POISON_ENTRIES-1:0][LINE_ADDR_W-1:0] poison_line,
 
+    // Memory port response errors
+    input mnd_mem_err_t [NUM_MEM_PORTS-1:0] mem_err,
+
     // Admission generation drain
     input logic [NUM_PORTS-1:0] old_gen_busy,
 
@@ -202,7 +205,8 @@ module mnd_regfile
   // ==========================================================================
 
   mnd_reg_counters #(
-      .NUM_SLICES(NUM_SLICES)
+      .NUM_SLICES   (NUM_SLICES),
+      .NUM_MEM_PORTS(NUM_MEM_PORTS)
   ) u_counters (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -211,6 +215,7 @@ module mnd_regfile
       .err_evt          (err_evt),
       .err_sum          (err_sum),
       .slice_poison_full(slice_poison_full),
+      .mem_err          (mem_err),
       .maint_done_irq   (maint_done_irq),
       .read_addr        (paddr),
       .counter_read     (counter_read),

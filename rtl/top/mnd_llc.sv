@@ -329,11 +329,17 @@ module mnd_llc
       .port_mem (port_mem)
   );
 
+  mnd_mem_err_t [NUM_MEM_PORTS-1:0] mem_err;
+
   for (genvar mem_port = 0; mem_port < NUM_MEM_PORTS; mem_port++) begin : mem_port_gen
-    mnd_mem_port u_mem_port (
+    mnd_mem_port #(
+        .NUM_SLICES(NUM_SLICES),
+        .NUM_MSHRS (NUM_MSHRS)
+    ) u_mem_port (
         .clk      (clk),
         .rst_n    (rst_unit_n[NUM_PORTS+mem_port]),
         .mem      (port_mem[mem_port]),
+        .err      (mem_err[mem_port]),
         .m_awid   (m_awid[mem_port]),
         .m_awaddr (m_awaddr[mem_port]),
         .m_awlen  (m_awlen[mem_port]),
@@ -463,6 +469,7 @@ module mnd_llc
       .slice_poison_full(slice_poison_full),
       .poison_valid     (poison_valid),
       .poison_line      (poison_line),
+      .mem_err          (mem_err),
       .old_gen_busy     (old_gen_busy),
       .maint_start      (maint_start),
       .maint_cmd        (maint_cmd),

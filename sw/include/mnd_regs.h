@@ -60,6 +60,7 @@
 #define MND_IRQ_LOST_DATA            (1u << 1)
 #define MND_IRQ_POISON_FULL          (1u << 2)
 #define MND_IRQ_MAINT_DONE           (1u << 3)
+#define MND_IRQ_MEM_RESP             (1u << 4)
 
 /* MND_MAINT_CTRL fields */
 #define MND_MAINT_CTRL_OP_SHIFT      0
@@ -125,6 +126,7 @@
 #define MND_ERR_FILL_RESP            8u
 #define MND_ERR_WB_RESP              9u
 #define MND_ERR_MERGE_LOST           10u
+#define MND_ERR_MEM_RESP             11u
 
 /* Partition settings, one block per partition */
 #define MND_PARTITIONS               8u

@@ -135,7 +135,7 @@ function automatic void register_list(ref register_t list[$]);
   list.push_back(make_register("EPOCH_ADVANCE", regs("MND_EPOCH_ADVANCE"), 0, 0, ACCESS_WO, 0));
   list.push_back(make_register("COMMIT", regs("MND_COMMIT"), 0, 0, ACCESS_W1S, 0));
   list.push_back(make_register("IRQ_STATUS", regs("MND_IRQ_STATUS"), 0, 0, ACCESS_W1C, 0));
-  list.push_back(make_register("IRQ_ENABLE", regs("MND_IRQ_ENABLE"), 0, 32'hF, ACCESS_RW, 0));
+  list.push_back(make_register("IRQ_ENABLE", regs("MND_IRQ_ENABLE"), 0, 32'h1F, ACCESS_RW, 0));
   list.push_back(make_register("MAINT_CTRL", regs("MND_MAINT_CTRL"), 0, maint_mask, ACCESS_CMD, 0));
   list.push_back(make_register(
                  "MAINT_BASE_LO", regs("MND_MAINT_BASE_LO"), 0, 32'hFFFF_FFC0, ACCESS_RW, 0));

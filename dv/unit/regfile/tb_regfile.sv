@@ -197,6 +197,7 @@ module tb_regfile
   logic           [NUM_SLICES-1:0][POISON_ENTRIES-1:0]                  poison_valid;
   logic           [NUM_SLICES-1:0][POISON_ENTRIES-1:0][LINE_ADDR_W-1:0] poison_line;
   logic           [ NUM_PORTS-1:0]                                      old_gen_busy;
+  mnd_mem_err_t   [NUM_MEM_PORTS-1:0]                                   mem_err;
 
   logic                                                                 maint_start;
   mnd_maint_cmd_t                                                       maint_cmd;
@@ -244,6 +245,7 @@ module tb_regfile
       .slice_poison_full(slice_poison_full),
       .poison_valid     (poison_valid),
       .poison_line      (poison_line),
+      .mem_err          (mem_err),
       .old_gen_busy     (old_gen_busy),
       .maint_start      (maint_start),
       .maint_cmd        (maint_cmd),
@@ -286,6 +288,8 @@ module tb_regfile
   mnd_err_evt_t   [NUM_SLICES-1:0] err_manual;
   mnd_count_evt_t [NUM_SLICES-1:0] count_random;
   mnd_err_evt_t   [NUM_SLICES-1:0] err_random;
+  mnd_mem_err_t   [NUM_MEM_PORTS-1:0] mem_err_manual;
+  mnd_mem_err_t   [NUM_MEM_PORTS-1:0] mem_err_random;
   logic                            random_events;
   int unsigned                     random_error_percent;
   logic                            reset_noise;
@@ -302,6 +306,7 @@ module tb_regfile
   mnd_err_evt_t                    err_source           [NUM_SLICES][  ERR_SOURCES];
 
   assign count_evt = random_events ? count_random : count_manual;
+  assign mem_err   = random_events ? mem_err_random : mem_err_manual;
 
   always_comb begin
     for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
@@ -363,8 +368,19 @@ module tb_regfile
     return record;
   endfunction
 
+  function automatic mnd_mem_err_t random_mem_error(int unsigned percent);
+    mnd_mem_err_t record;
+    record.valid   = ($urandom_range(99) < percent);
+    record.several = 1'($urandom_range(1));
+    record.slice   = SLICE_W'($urandom());
+    return record;
+  endfunction
+
   always @(posedge agent_clk) begin
     if (random_events || reset_noise) begin
+      for (int port = 0; port < NUM_MEM_PORTS; port++) begin
+        mem_err_random[port] <= random_mem_error(random_error_percent / 4);
+      end
       for (int slice = 0; slice < NUM_SLICES; slice++) begin
         count_random[slice] <= random_count();
         err_random[slice]   <= random_error(random_error_percent);
@@ -504,8 +520,8 @@ module tb_regfile
   logic            [          31:0] model_active_policy         [  NUM_PARTS];
   logic            [          31:0] model_timer                 [  NUM_PARTS];
   logic            [          15:0] model_epoch                 [  NUM_PARTS];
-  logic            [           3:0] model_irq_status;
-  logic            [           3:0] model_irq_enable;
+  logic            [           4:0] model_irq_status;
+  logic            [           4:0] model_irq_enable;
   logic            [          31:0] model_maint_ctrl;
   logic            [          31:0] model_maint_base_lo;
   logic            [          31:0] model_maint_base_hi;
@@ -778,7 +794,7 @@ module tb_regfile
 
   function automatic logic [31:0] irq_mask();
     return h("MND_IRQ_ERR_UNCORR") | h("MND_IRQ_LOST_DATA") | h("MND_IRQ_POISON_FULL") |
-        h("MND_IRQ_MAINT_DONE");
+        h("MND_IRQ_MAINT_DONE") | h("MND_IRQ_MEM_RESP");
   endfunction
 
   function automatic logic [31:0] qos_word_mask();
@@ -899,7 +915,8 @@ module tb_regfile
       REG_IRQ_STATUS: begin
         value = 32'(model_irq_status);
         if (recent(last_event)) begin
-          compare &= ~(h("MND_IRQ_ERR_UNCORR") | h("MND_IRQ_LOST_DATA") | h("MND_IRQ_POISON_FULL"));
+          compare &= ~(h("MND_IRQ_ERR_UNCORR") | h("MND_IRQ_LOST_DATA") | h("MND_IRQ_POISON_FULL") |
+                       h("MND_IRQ_MEM_RESP"));
         end
         if (recent(last_poison)) compare &= ~h("MND_IRQ_POISON_FULL");
         if (recent(last_maint_activity)) compare &= ~h("MND_IRQ_MAINT_DONE");
@@ -934,16 +951,24 @@ module tb_regfile
         if (!model_err_valid && model_err_ever) begin
           compare = h("MND_ERRLOG_VALID") | h("MND_ERRLOG_OVERFLOW");
         end
+        // PART, WAY and SET are not defined for a memory response error
+        if (model_err_ever && model_err_record.kind == ERR_MEM_RESP) begin
+          compare &= ~((h("MND_ERRLOG_PART_MASK") << h("MND_ERRLOG_PART_SHIFT")) |
+                       (h("MND_ERRLOG_WAY_MASK") << h("MND_ERRLOG_WAY_SHIFT")) |
+                       (h("MND_ERRLOG_SET_MASK") << h("MND_ERRLOG_SET_SHIFT")));
+        end
         if (recent(last_event)) compare = '0;
       end
       REG_ERRLOG_ADDR_LO: begin
         value = {model_err_record.line[25:0], 6'b0};
         if (!model_err_valid && model_err_ever) compare = ~ADDR_LO_MASK;
+        if (model_err_ever && model_err_record.kind == ERR_MEM_RESP) compare &= ~ADDR_LO_MASK;
         if (recent(last_event)) compare = '0;
       end
       REG_ERRLOG_ADDR_HI: begin
         value = 32'(model_err_record.line[LINE_ADDR_W-1:26]);
         if (!model_err_valid && model_err_ever) compare = ~ADDR_HI_MASK;
+        if (model_err_ever && model_err_record.kind == ERR_MEM_RESP) compare &= ~ADDR_HI_MASK;
         if (recent(last_event)) compare = '0;
       end
       REG_WAY_MASK: value = model_shadow_mask[target.index];
@@ -1025,9 +1050,9 @@ module tb_regfile
         end
       end
       REG_COMMIT: model_commit |= NUM_PARTS'(written & EPOCH_PARTITIONS);
-      REG_IRQ_STATUS: model_irq_status &= ~4'(written & irq_mask());
+      REG_IRQ_STATUS: model_irq_status &= ~5'(written & irq_mask());
       REG_IRQ_ENABLE:
-      model_irq_enable = 4'(merge(32'(model_irq_enable), data, strobes, irq_mask()));
+      model_irq_enable = 5'(merge(32'(model_irq_enable), data, strobes, irq_mask()));
       REG_MAINT_CTRL: begin
         model_maint_ctrl = merge(model_maint_ctrl, data, strobes, maint_ctrl_mask());
         if ((written & h(
@@ -1460,10 +1485,10 @@ module tb_regfile
           endcase
           case (record.kind)
             ERR_DATA_UNCORR_DIRTY, ERR_TAG_UNCORR, ERR_POISON_ENTER: begin
-              model_irq_status |= 4'(h("MND_IRQ_ERR_UNCORR"));
+              model_irq_status |= 5'(h("MND_IRQ_ERR_UNCORR"));
             end
-            ERR_WB_RESP, ERR_MERGE_LOST: model_irq_status |= 4'(h("MND_IRQ_LOST_DATA"));
-            ERR_POISON_FULL: model_irq_status |= 4'(h("MND_IRQ_POISON_FULL"));
+            ERR_WB_RESP, ERR_MERGE_LOST: model_irq_status |= 5'(h("MND_IRQ_LOST_DATA"));
+            ERR_POISON_FULL: model_irq_status |= 5'(h("MND_IRQ_POISON_FULL"));
             default: ;
           endcase
           if (model_err_valid) begin
@@ -1478,8 +1503,29 @@ module tb_regfile
       end
     end
 
+    // Memory ports after the slices, lowest port first, each with one or two
+    // errors
+    for (int unsigned port = 0; port < NUM_MEM_PORTS; port++) begin
+      if (mem_err[port].valid) begin
+        last_event = cycle;
+        model_irq_status |= 5'(h("MND_IRQ_MEM_RESP"));
+        for (int unsigned error = 0; error < (mem_err[port].several ? 2 : 1); error++) begin
+          if (model_err_valid) begin
+            model_err_overflow = 1'b1;
+          end else begin
+            model_err_valid  = 1'b1;
+            model_err_ever   = 1'b1;
+            model_err_record = '0;
+            model_err_record.valid = 1'b1;
+            model_err_record.kind  = ERR_MEM_RESP;
+            model_err_slice  = mem_err[port].slice;
+          end
+        end
+      end
+    end
+
     if (|slice_poison_full) begin
-      model_irq_status |= 4'(h("MND_IRQ_POISON_FULL"));
+      model_irq_status |= 5'(h("MND_IRQ_POISON_FULL"));
       last_poison = cycle;
     end
     if (slice_poison_full != poison_full_previous) last_poison = cycle;
@@ -1492,7 +1538,7 @@ module tb_regfile
       if (!model_engine_busy) begin
         tb_error($sformatf("cycle %0d: testbench engine finished with no operation", cycle));
       end
-      if (model_engine_user) model_irq_status |= 4'(h("MND_IRQ_MAINT_DONE"));
+      if (model_engine_user) model_irq_status |= 5'(h("MND_IRQ_MAINT_DONE"));
       model_engine_busy   = 1'b0;
       model_engine_user   = 1'b0;
       model_maint_running = model_maint_due;
@@ -1967,6 +2013,7 @@ module tb_regfile
   endtask
 
   task automatic clear_events();
+    mem_err_manual <= '0;
     for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
       count_manual[slice] <= '0;
       err_manual[slice]   <= '0;
@@ -2695,6 +2742,27 @@ module tb_regfile
     read_log();
     read_all();
 
+    // Memory port errors: alone, two of one port, several ports, and with
+    // slice errors in the same cycle, which are held ahead of them
+    for (int unsigned step = 0; step < 8; step++) begin
+      write(h("MND_ERRLOG_STATUS"), h("MND_ERRLOG_VALID"));
+      write(h("MND_IRQ_STATUS"), irq_mask());
+      write(h("MND_IRQ_ENABLE"), $urandom());
+      @(posedge clk);
+      for (int unsigned port = 0; port < NUM_MEM_PORTS; port++) begin
+        mem_err_manual[port] <= random_mem_error((step < 2) ? ((port == 0) ? 100 : 0) : 60);
+      end
+      if (step >= 6) begin
+        for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
+          err_manual[slice] <= random_error(50);
+        end
+      end
+      @(posedge clk);
+      clear_events();
+      read_log();
+      read_all();
+    end
+
     // A full poison table sets its bit every cycle until it empties
     write(h("MND_IRQ_ENABLE"), irq_mask());
     @(posedge clk);
@@ -2974,6 +3042,7 @@ module tb_regfile
     end
 
     cycle                = 0;
+    mem_err_manual       = '0;
     fast_mode            = 1'b0;
     first_sample         = 1'b1;
     reset_previous       = 1'b1;

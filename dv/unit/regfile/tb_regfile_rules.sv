@@ -116,6 +116,7 @@ module tb_regfile_rules
       .slice_poison_full(slice_poison_full),
       .poison_valid     (poison_valid),
       .poison_line      (poison_line),
+      .mem_err          ('0),
       .old_gen_busy     (old_gen_busy),
       .maint_start      (maint_start),
       .maint_cmd        (maint_cmd),
