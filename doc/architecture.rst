@@ -298,6 +298,11 @@ The boundary of every top-level interface is listed below.
      - Events from the S5 and error-merge registers into the register
        file's input registers
      - 0
+   * - Memory response errors
+     - memory port to register file
+     - Report from the port's error register into the register file's
+       input register
+     - 0
    * - mnd_cfg_if
      - register file to every unit
      - Settings and pulses from the register file's registers. The router
@@ -1057,6 +1062,13 @@ which sets IRQ_STATUS.MEM_RESP. The operation whose response was lost waits
 until the block is reset, so software treats the interrupt as fatal. The
 flags are looked up in the cycle the response is accepted, from the ID at
 the pins, so the check adds no cycle to a fill or a write-back.
+
+At full size each memory port holds 256 read flags, 256 beat flags and 512
+write flags (8 slices of 32 MSHRs and 64 write slots). Only the ID bits that
+name a flag are decoded, and the flag lookup, a 256- or 512-way AND-OR of
+one-hot ID matches, feeds the valid bit and LAST of the input register only.
+The data register loads on every handshake, so its enable does not wait for
+the lookup.
 
 7 Configuration and maintenance
 ===============================

@@ -456,13 +456,28 @@ expected, since ARLOCK and AWLOCK are always 0. The block handles it as OKAY,
 except that a read transfer that uses an R beat answered EXOKAY returns
 EXOKAY.
 
-The memory ports do not check the memory's side of the protocol. Each R beat
-takes its place in the line from RLAST (clear on the first beat, set on the
-second), and each R or B goes to the MSHR or write slot that its ID names. An
-R or B whose ID has no operation outstanding, or an R whose RLAST breaks that
-rule, is not detected. Its effect is undefined and can include wrong data for
-another line, a missing or false error report, and an MSHR or write slot that
-never retires, after which the slice stops serving requests.
+Each memory port checks every R beat and B against the operations it has
+outstanding. A read ID is outstanding from the cycle after its AR handshake
+until its second R beat is taken, and a write ID from the cycle after its AW
+handshake until its B is taken. Reads and writes are tracked apart, so a read
+and a write with the same ID number are different operations. A read ID with
+bit 5 set, or with a slice or MSHR index that the build does not have, is
+never outstanding, and neither is a write ID outside the build's slices.
+
+An R beat or B whose ID is not outstanding when it is taken is dropped. RREADY
+and BREADY behave as for any other response, so the beat or response is
+accepted, but it reaches no MSHR or write slot. The beats of an outstanding
+read are counted by the port, and the first is passed to the slice as the
+first beat and the second as the last, whatever RLAST says. A beat whose RLAST
+differs from that count (set on the first beat or clear on the second) is
+passed on all the same. A third beat of a read finds its ID no longer
+outstanding and is dropped.
+
+Each dropped response and each RLAST that differs from the count is an error
+of kind MEM_RESP (sections 8.2 and 8.4). A memory port reports it in the
+cycle after the beat or response is taken. The operation whose response was
+dropped never completes, and its MSHR or write slot stays busy until the
+block is reset, so software treats MEM_RESP as fatal and resets the block.
 
 5 Ordering
 ==========
@@ -1108,11 +1123,15 @@ serialized after the visit brought it back.
 8 Counters, error log, poison table and interrupt
 =================================================
 
-The counters, the error log and IRQ_STATUS take their events from the slices.
-A slice reports the counts of a line request in the cycle of its
-serialization record, and reports its errors on its event interface
-(mnd_evt_if), reached at ``mnd_llc.slice_evt[s]`` for slice s, where field
-``err`` holds the record for the log and ``err_sum`` all errors of the cycle.
+The counters, the error log and IRQ_STATUS take their events from the slices
+and the memory ports. A slice reports the counts of a line request in the
+cycle of its serialization record, and reports its errors on its event
+interface (mnd_evt_if), reached at ``mnd_llc.slice_evt[s]`` for slice s, where
+field ``err`` holds the record for the log and ``err_sum`` all errors of the
+cycle. Memory port p reports its MEM_RESP errors at ``mnd_llc.mem_err[p]``
+(mnd_mem_err_t), where ``valid`` marks an error, ``several`` marks a dropped
+B and an R error in the same cycle, and ``slice`` holds ID bits [8:6] of the
+R beat, or of the B when no R error occurred in the cycle.
 An event reported in cycle t is seen by a read of a counter, the error log or
 IRQ_STATUS whose setup phase is in cycle t + 2 or later, and not by one whose
 setup phase is earlier. IRQ_STATUS drives irq without a further register, so
@@ -1156,10 +1175,11 @@ until they saturate.
 -------------
 
 The error log holds the first error reported after it was last cleared. If
-several slices report in one cycle, the lowest slice index is held. Which of
-several errors of one slice in one cycle is held is not specified. Any further
-error sets OVERFLOW, including the others of the cycle in which the held error
-arrived. Writing 1 to ERRLOG_STATUS.VALID clears VALID and OVERFLOW, after
+several slices report in one cycle, the lowest slice index is held. A slice's
+error is held ahead of a memory port's, and of several memory ports the
+lowest index is held. Which of several errors of one slice in one cycle is
+held is not specified. Any further error sets OVERFLOW, including the others
+of the cycle in which the held error arrived. Writing 1 to ERRLOG_STATUS.VALID clears VALID and OVERFLOW, after
 which the next error is held. An error reaches the log in cycle t + 1 when it
 is reported in cycle t. An error that reaches the log in the access phase of
 the clear is held after it, with OVERFLOW set if others arrived with it, and
@@ -1181,11 +1201,13 @@ Kind   Name                 Event
 9      WB_RESP              Memory SLVERR or DECERR on a write-back or
                             no-allocate write
 10     MERGE_LOST           Memory error on a fill-error write
+11     MEM_RESP             Memory response dropped, or RLAST that differs
+                            from the beat count (section 4.4)
 =====  ===================  ==================================================
 
-SLICE is the slice that reported the error, and PART is the partition
-recorded with it (section 8.1). The other fields depend on where the error
-was found, as listed below.
+For kinds 1 to 10, SLICE is the slice that reported the error, and PART is
+the partition recorded with it (section 8.1). The other fields depend on
+where the error was found, as listed below.
 
 ==================  ==========================================================
 Found in            ADDR, SET and WAY
@@ -1202,7 +1224,12 @@ Tag or state row    Kinds 2 and 5. The line and set of the operation that read
 Write to memory     Kinds 6, 7, 9 and 10. For a write-back, the line with the
                     set and way it left. For a no-allocate or fill-error
                     write, the MSHR's line and set, and WAY is not defined.
+Memory port         Kind 11. SLICE holds ID bits [8:6] of the response, which
+                    can name a slice that the build does not have. PART,
+                    ADDR, SET and WAY are not defined.
 ==================  ==========================================================
+
+Kind 11 is not counted in the partition counters.
 
 8.3 Poison table
 ----------------
@@ -1273,6 +1300,7 @@ LOST_DATA      Error kinds WB_RESP and MERGE_LOST
 POISON_FULL    Error kind POISON_FULL, and each cycle in which a poison
                table is full
 MAINT_DONE     Completion of an operation started through MAINT_CTRL
+MEM_RESP       Error kind MEM_RESP
 =============  ===============================================================
 
 POISON_FULL is set again in each cycle in which a poison table is full, so a
@@ -1432,6 +1460,12 @@ errors are counted (section 8.1).
    * - Memory SLVERR or DECERR on a write-back or no-allocate write
      - The data is lost. The write's B was already OKAY.
      - LOST_DATA
+   * - Memory R or B with no operation outstanding under its ID, or RLAST
+       that differs from the beat count
+     - The response is dropped, or the beat is passed with LAST from the
+       count (section 4.4). An operation whose response was dropped never
+       completes.
+     - MEM_RESP
    * - Non-secure APB write, write to a read-only register, or access to an
        unmapped or misaligned address
      - PSLVERR, no effect, read data zero
@@ -1572,7 +1606,8 @@ Offset  Register        Bits   Field        Acc   Reset           SR   SW
 0x0020  IRQ_STATUS      1      LOST_DATA    W1C   0               no   yes
 0x0020  IRQ_STATUS      2      POISON_FULL  W1C   0               no   yes
 0x0020  IRQ_STATUS      3      MAINT_DONE   W1C   0               no   yes
-0x0024  IRQ_ENABLE      3:0    ENABLE       RW    0               no   yes
+0x0020  IRQ_STATUS      4      MEM_RESP     W1C   0               no   yes
+0x0024  IRQ_ENABLE      4:0    ENABLE       RW    0               no   yes
 0x0030  MAINT_CTRL      1:0    OP           RW    0               no   yes
 0x0030  MAINT_CTRL      3:2    KIND         RW    0               no   yes
 0x0030  MAINT_CTRL      31     START/BUSY   CMD   0               no   yes
