@@ -296,6 +296,9 @@ module mnd_mem_port
   assign b_error  = b_fire & ~b_known;
 
   // Flag update
+  // Each flag steps on its own value whenever a response names it, so the
+  // update does not wait for the lookup. A flag that is not outstanding
+  // stays clear.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_open_q   <= '0;
@@ -307,15 +310,15 @@ module mnd_mem_port
           if (ar_fire && read_start[slice][entry]) begin
             read_open_q[slice][entry]   <= 1'b1;
             read_second_q[slice][entry] <= 1'b0;
-          end else if (r_pass && read_match[slice][entry]) begin
-            read_open_q[slice][entry]   <= ~r_second;
-            read_second_q[slice][entry] <= ~r_second;
+          end else if (r_fire && !r_pad && read_match[slice][entry]) begin
+            read_open_q[slice][entry]   <= read_open_q[slice][entry] & ~read_second_q[slice][entry];
+            read_second_q[slice][entry] <= read_open_q[slice][entry] & ~read_second_q[slice][entry];
           end
         end
         for (int unsigned slot = 0; slot < WRITE_SLOTS; slot++) begin
           if (aw_fire && write_start[slice][slot]) begin
             write_open_q[slice][slot] <= 1'b1;
-          end else if (b_pass && write_match[slice][slot]) begin
+          end else if (b_fire && write_match[slice][slot]) begin
             write_open_q[slice][slot] <= 1'b0;
           end
         end
