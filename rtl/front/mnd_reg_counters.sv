@@ -15,12 +15,12 @@ module mnd_reg_counters
     mnd_reg_write_if.target reg_write,
 
     // Slice events
-    input mnd_count_evt_t [NUM_SLICES-1:0] count_evt,
-    input mnd_err_evt_t   [NUM_SLICES-1:0] err_evt,
-    input mnd_err_sum_t   [NUM_SLICES-1:0] err_sum,
-    input logic           [NUM_SLICES-1:0] slice_poison_full,
+    input mnd_count_evt_t [   NUM_SLICES-1:0] count_evt,
+    input mnd_err_evt_t   [   NUM_SLICES-1:0] err_evt,
+    input mnd_err_sum_t   [   NUM_SLICES-1:0] err_sum,
+    input logic           [   NUM_SLICES-1:0] slice_poison_full,
     input mnd_mem_err_t   [NUM_MEM_PORTS-1:0] mem_err,
-    input logic                            maint_done_irq,
+    input logic                               maint_done_irq,
 
     // Counter selected by the APB address of the setup phase
     input  logic         [APB_ADDR_W-1:0] read_addr,
@@ -53,9 +53,9 @@ module mnd_reg_counters
   // ==========================================================================
 
   mnd_count_evt_t [NUM_SLICES-1:0] count_evt_q;
-  mnd_err_evt_t   [NUM_SLICES-1:0] err_evt_q;
-  mnd_err_sum_t   [NUM_SLICES-1:0] err_sum_q;
-  mnd_mem_err_t   [NUM_MEM_PORTS-1:0] mem_err_q;
+  mnd_err_evt_t [NUM_SLICES-1:0] err_evt_q;
+  mnd_err_sum_t [NUM_SLICES-1:0] err_sum_q;
+  mnd_mem_err_t [NUM_MEM_PORTS-1:0] mem_err_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -161,16 +161,16 @@ module mnd_reg_counters
   // The log holds the first record of the lowest slice, or when no slice
   // reports, that of the lowest memory port. A second source, or a source
   // that reported several errors in the cycle, sets the overflow.
-  logic                 err_any;
-  logic [  SLICE_W-1:0] err_first_slice;
-  logic                 err_several;
-  logic [ERR_KINDS-1:0] err_kinds;
-  logic                 mem_any;
-  logic [  SLICE_W-1:0] mem_first_slice;
-  mnd_err_evt_t         log_record;
-  logic [  SLICE_W-1:0] log_slice;
-  logic                 log_any;
-  logic [    IRQ_W-1:0] irq_set;
+  logic                         err_any;
+  logic         [  SLICE_W-1:0] err_first_slice;
+  logic                         err_several;
+  logic         [ERR_KINDS-1:0] err_kinds;
+  logic                         mem_any;
+  logic         [  SLICE_W-1:0] mem_first_slice;
+  mnd_err_evt_t                 log_record;
+  logic         [  SLICE_W-1:0] log_slice;
+  logic                         log_any;
+  logic         [    IRQ_W-1:0] irq_set;
 
   always_comb begin
     err_first_slice = '0;

@@ -311,7 +311,7 @@ module mnd_mem_port
             read_open_q[slice][entry]   <= 1'b1;
             read_second_q[slice][entry] <= 1'b0;
           end else if (r_fire && !r_pad && read_match[slice][entry]) begin
-            read_open_q[slice][entry]   <= read_open_q[slice][entry] & ~read_second_q[slice][entry];
+            read_open_q[slice][entry] <= read_open_q[slice][entry] & ~read_second_q[slice][entry];
             read_second_q[slice][entry] <= read_open_q[slice][entry] & ~read_second_q[slice][entry];
           end
         end

@@ -35,37 +35,37 @@ module tb_mnd_mem_port;
       .port_mem (port_mem)
   );
 
-  int unsigned source_request_percent;
-  int unsigned source_ready_percent;
-  bit          source_enable;
-  int unsigned memory_ready_percent;
-  int unsigned memory_response_percent;
-  int unsigned memory_min_latency;
-  int unsigned memory_max_latency;
+  int unsigned              source_request_percent;
+  int unsigned              source_ready_percent;
+  bit                       source_enable;
+  int unsigned              memory_ready_percent;
+  int unsigned              memory_response_percent;
+  int unsigned              memory_min_latency;
+  int unsigned              memory_max_latency;
 
-  int unsigned reads_done              [   NUM_SLICES];
-  int unsigned writes_done             [   NUM_SLICES];
-  int unsigned outstanding             [   NUM_SLICES];
-  int unsigned memory_interleave       [NUM_MEM_PORTS];
+  int unsigned              reads_done              [   NUM_SLICES];
+  int unsigned              writes_done             [   NUM_SLICES];
+  int unsigned              outstanding             [   NUM_SLICES];
+  int unsigned              memory_interleave       [NUM_MEM_PORTS];
 
   // ==========================================================================
   // Response check counts and fault knobs
   // ==========================================================================
-  int unsigned       stray_permille;
-  int unsigned       flip_percent;
-  int unsigned       fault_reads;
-  int unsigned       third_percent;
-  bit                quiet;
-  int unsigned       reports         [NUM_MEM_PORTS];
-  int unsigned       expected_reports[NUM_MEM_PORTS];
-  int unsigned       stray_reads     [NUM_MEM_PORTS];
-  int unsigned       padded_reads    [NUM_MEM_PORTS];
-  int unsigned       stray_writes    [NUM_MEM_PORTS];
-  int unsigned       last_early      [NUM_MEM_PORTS];
-  int unsigned       last_missing    [NUM_MEM_PORTS];
-  int unsigned       third_beats     [NUM_MEM_PORTS];
-  logic [M_ID_W-1:0] closed_read     [NUM_MEM_PORTS];
-  bit                closed_now      [NUM_MEM_PORTS];
+  int unsigned              stray_permille;
+  int unsigned              flip_percent;
+  int unsigned              fault_reads;
+  int unsigned              third_percent;
+  bit                       quiet;
+  int unsigned              reports                 [NUM_MEM_PORTS];
+  int unsigned              expected_reports        [NUM_MEM_PORTS];
+  int unsigned              stray_reads             [NUM_MEM_PORTS];
+  int unsigned              padded_reads            [NUM_MEM_PORTS];
+  int unsigned              stray_writes            [NUM_MEM_PORTS];
+  int unsigned              last_early              [NUM_MEM_PORTS];
+  int unsigned              last_missing            [NUM_MEM_PORTS];
+  int unsigned              third_beats             [NUM_MEM_PORTS];
+  logic        [M_ID_W-1:0] closed_read             [NUM_MEM_PORTS];
+  bit                       closed_now              [NUM_MEM_PORTS];
 
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_source
     mnd_mem_port_source #(
@@ -191,20 +191,20 @@ module tb_mnd_mem_port;
     // addresses and responses at the pins. A response taken for an
     // outstanding ID is in the port's register in the next cycle, with LAST
     // from the beat count. Any other is dropped and reported.
-    bit                 ref_read_open  [1<<M_ID_W];
-    bit                 ref_read_second[1<<M_ID_W];
-    bit                 ref_write_open [1<<M_ID_W];
-    logic               r_check_q;
-    logic               r_pass_q;
-    logic [M_ID_W-1:0]  r_id_q;
-    logic [DATA_W-1:0]  r_data_q;
-    logic [       1:0]  r_resp_q;
-    logic               r_last_q;
-    logic               b_check_q;
-    logic               b_pass_q;
-    logic [M_ID_W-1:0]  b_id_q;
-    logic [       1:0]  b_resp_q;
-    mnd_mem_err_t       err_expected_q;
+    bit                        ref_read_open  [1<<M_ID_W];
+    bit                        ref_read_second[1<<M_ID_W];
+    bit                        ref_write_open [1<<M_ID_W];
+    logic                      r_check_q;
+    logic                      r_pass_q;
+    logic         [M_ID_W-1:0] r_id_q;
+    logic         [DATA_W-1:0] r_data_q;
+    logic         [       1:0] r_resp_q;
+    logic                      r_last_q;
+    logic                      b_check_q;
+    logic                      b_pass_q;
+    logic         [M_ID_W-1:0] b_id_q;
+    logic         [       1:0] b_resp_q;
+    mnd_mem_err_t              err_expected_q;
 
     always @(posedge clk) begin
       if (!rst_n) begin
@@ -217,46 +217,67 @@ module tb_mnd_mem_port;
         b_check_q      <= 1'b0;
         err_expected_q <= '0;
       end else begin
-        logic         r_fire;
-        logic         b_fire;
-        logic         r_error;
-        logic         b_error;
-        logic [M_ID_W-1:0] rid;
-        logic [M_ID_W-1:0] bid;
-        mnd_mem_err_t err_expected;
+        logic                      r_fire;
+        logic                      b_fire;
+        logic                      r_error;
+        logic                      b_error;
+        logic         [M_ID_W-1:0] rid;
+        logic         [M_ID_W-1:0] bid;
+        mnd_mem_err_t              err_expected;
 
         // Responses taken in the last cycle
         if (r_check_q) begin
           if (port_mem[port].r_valid !== r_pass_q) begin
-            check_fail($sformatf("port %0d: read beat of ID %h passed %b, expected %b", port,
-                                 r_id_q, port_mem[port].r_valid, r_pass_q));
+            check_fail($sformatf(
+                       "port %0d: read beat of ID %h passed %b, expected %b",
+                       port,
+                       r_id_q,
+                       port_mem[port].r_valid,
+                       r_pass_q
+                       ));
           end else if (r_pass_q && (port_mem[port].r_slice != r_id_q[M_ID_W-1-:SLICE_W] ||
                                     port_mem[port].r.id != r_id_q[MSHR_W-1:0] ||
                                     port_mem[port].r.data != r_data_q ||
                                     port_mem[port].r.resp != r_resp_q ||
                                     port_mem[port].r.last != r_last_q)) begin
-            check_fail($sformatf("port %0d: read beat of ID %h passed with other fields (last %b, expected %b)",
-                                 port, r_id_q, port_mem[port].r.last, r_last_q));
+            check_fail($sformatf(
+                       "port %0d: read beat of ID %h passed with other fields (last %b, expected %b)",
+                       port,
+                       r_id_q,
+                       port_mem[port].r.last,
+                       r_last_q
+                       ));
           end
         end
         if (b_check_q) begin
           if (port_mem[port].b_valid !== b_pass_q) begin
-            check_fail($sformatf("port %0d: write response of ID %h passed %b, expected %b", port,
-                                 b_id_q, port_mem[port].b_valid, b_pass_q));
+            check_fail($sformatf(
+                       "port %0d: write response of ID %h passed %b, expected %b",
+                       port,
+                       b_id_q,
+                       port_mem[port].b_valid,
+                       b_pass_q
+                       ));
           end else if (b_pass_q && (port_mem[port].b_slice != b_id_q[M_ID_W-1-:SLICE_W] ||
                                     port_mem[port].b.id != b_id_q[WSLOT_W-1:0] ||
                                     port_mem[port].b.resp != b_resp_q)) begin
-            check_fail($sformatf("port %0d: write response of ID %h passed with other fields",
-                                 port, b_id_q));
+            check_fail($sformatf(
+                       "port %0d: write response of ID %h passed with other fields", port, b_id_q));
           end
         end
         if (g_port[port].u_memory.err.valid !== err_expected_q.valid ||
             (err_expected_q.valid && (g_port[port].u_memory.err.several !== err_expected_q.several ||
                                       g_port[port].u_memory.err.slice !== err_expected_q.slice))) begin
-          check_fail($sformatf("port %0d: error report %b/%b/%0d, expected %b/%b/%0d", port,
-                               g_port[port].u_memory.err.valid, g_port[port].u_memory.err.several,
-                               g_port[port].u_memory.err.slice, err_expected_q.valid,
-                               err_expected_q.several, err_expected_q.slice));
+          check_fail($sformatf(
+                     "port %0d: error report %b/%b/%0d, expected %b/%b/%0d",
+                     port,
+                     g_port[port].u_memory.err.valid,
+                     g_port[port].u_memory.err.several,
+                     g_port[port].u_memory.err.slice,
+                     err_expected_q.valid,
+                     err_expected_q.several,
+                     err_expected_q.slice
+                     ));
         end
         if (g_port[port].u_memory.err.valid === 1'b1) begin
           reports[port] += g_port[port].u_memory.err.several ? 2 : 1;
@@ -332,7 +353,9 @@ module tb_mnd_mem_port;
       do begin
         id = M_ID_W'($urandom);
         if (!quiet) begin
-          case ($urandom_range(read ? 1 : 0))
+          case ($urandom_range(
+              read ? 1 : 0
+          ))
             0: id[M_ID_W-1-:SLICE_W] = SLICE_W'($urandom_range(MAX_SLICES - 1, NUM_SLICES));
             default: id[MSHR_W] = 1'b1;
           endcase
@@ -519,19 +542,19 @@ module tb_mnd_mem_port;
     source_enable   = 1'b1;
     wait_cycles(4000);
     drain();
-    read_errors_on = 1'b0;
+    read_errors_on  = 1'b0;
     write_errors_on = 1'b0;
 
     // Stray R and B on every ID with no traffic, then the same faults with
     // RLAST inverted on some beats and a third beat after some reads, under
     // traffic, and clean traffic after them
-    quiet          = 1'b1;
-    stray_permille = 200;
+    quiet           = 1'b1;
+    stray_permille  = 200;
     wait_cycles(600);
     stray_permille = 0;
     wait_cycles(10);
-    quiet         = 1'b0;
-    source_enable = 1'b1;
+    quiet          = 1'b0;
+    source_enable  = 1'b1;
     stray_permille = 20;
     third_percent  = 20;
     set_flip_percent(5);
@@ -552,8 +575,9 @@ module tb_mnd_mem_port;
     foreach (reads_done[slice]) total_reads += reads_done[slice];
     foreach (writes_done[slice]) total_writes += writes_done[slice];
     foreach (memory_interleave[port]) total_interleaves += memory_interleave[port];
-    $display("reads %0d, writes %0d, interleaved read beats %0d, latency checks %0d (%0d at two cycles)",
-             total_reads, total_writes, total_interleaves, latency_checks, latency_exact);
+    $display(
+        "reads %0d, writes %0d, interleaved read beats %0d, latency checks %0d (%0d at two cycles)",
+        total_reads, total_writes, total_interleaves, latency_checks, latency_exact);
     $display("cycles with RREADY low while the slices take data %0d", ready_drops);
     if (total_reads < 5000 || total_writes < 5000) begin
       check_fail("too little traffic completed");
@@ -568,15 +592,21 @@ module tb_mnd_mem_port;
       check_fail("read address latency never checked at its least");
     end
     if (total_reads < fault_reads + 500) begin
-      check_fail($sformatf("%0d reads after the faults, expected 500 or more", total_reads - fault_reads));
+      check_fail($sformatf(
+                 "%0d reads after the faults, expected 500 or more", total_reads - fault_reads));
     end
     foreach (reports[port]) begin
-      $display("port %0d: stray R %0d (%0d with the pad bit), stray B %0d, RLAST early %0d, missing %0d, third beats %0d, reports %0d",
-               port, stray_reads[port], padded_reads[port], stray_writes[port], last_early[port],
-               last_missing[port], third_beats[port], reports[port]);
+      $display(
+          "port %0d: stray R %0d (%0d with the pad bit), stray B %0d, RLAST early %0d, missing %0d, third beats %0d, reports %0d",
+          port, stray_reads[port], padded_reads[port], stray_writes[port], last_early[port],
+          last_missing[port], third_beats[port], reports[port]);
       if (reports[port] != expected_reports[port]) begin
-        check_fail($sformatf("port %0d: %0d errors reported, %0d expected", port, reports[port],
-                             expected_reports[port]));
+        check_fail($sformatf(
+                   "port %0d: %0d errors reported, %0d expected",
+                   port,
+                   reports[port],
+                   expected_reports[port]
+                   ));
       end
       if (stray_reads[port] == 0 || padded_reads[port] == 0 || stray_writes[port] == 0 ||
           last_early[port] == 0 || last_missing[port] == 0 || third_beats[port] == 0) begin

@@ -178,42 +178,42 @@ module tb_regfile
   // Device under test
   // ==========================================================================
 
-  logic           [APB_ADDR_W-1:0]                                      paddr;
-  logic                                                                 psel;
-  logic                                                                 penable;
-  logic                                                                 pwrite;
-  logic           [APB_DATA_W-1:0]                                      pwdata;
-  logic           [           3:0]                                      pstrb;
-  logic           [           2:0]                                      pprot;
-  logic           [APB_DATA_W-1:0]                                      prdata;
-  logic                                                                 pready;
-  logic                                                                 pslverr;
+  logic           [   APB_ADDR_W-1:0]                                      paddr;
+  logic                                                                    psel;
+  logic                                                                    penable;
+  logic                                                                    pwrite;
+  logic           [   APB_DATA_W-1:0]                                      pwdata;
+  logic           [              3:0]                                      pstrb;
+  logic           [              2:0]                                      pprot;
+  logic           [   APB_DATA_W-1:0]                                      prdata;
+  logic                                                                    pready;
+  logic                                                                    pslverr;
 
-  mnd_count_evt_t [NUM_SLICES-1:0]                                      count_evt;
-  mnd_err_evt_t   [NUM_SLICES-1:0]                                      err_evt;
-  mnd_err_sum_t   [NUM_SLICES-1:0]                                      err_sum;
-  logic           [NUM_SLICES-1:0]                                      slice_init_done;
-  logic           [NUM_SLICES-1:0]                                      slice_poison_full;
-  logic           [NUM_SLICES-1:0][POISON_ENTRIES-1:0]                  poison_valid;
-  logic           [NUM_SLICES-1:0][POISON_ENTRIES-1:0][LINE_ADDR_W-1:0] poison_line;
-  logic           [ NUM_PORTS-1:0]                                      old_gen_busy;
-  mnd_mem_err_t   [NUM_MEM_PORTS-1:0]                                   mem_err;
+  mnd_count_evt_t [   NUM_SLICES-1:0]                                      count_evt;
+  mnd_err_evt_t   [   NUM_SLICES-1:0]                                      err_evt;
+  mnd_err_sum_t   [   NUM_SLICES-1:0]                                      err_sum;
+  logic           [   NUM_SLICES-1:0]                                      slice_init_done;
+  logic           [   NUM_SLICES-1:0]                                      slice_poison_full;
+  logic           [   NUM_SLICES-1:0][POISON_ENTRIES-1:0]                  poison_valid;
+  logic           [   NUM_SLICES-1:0][POISON_ENTRIES-1:0][LINE_ADDR_W-1:0] poison_line;
+  logic           [    NUM_PORTS-1:0]                                      old_gen_busy;
+  mnd_mem_err_t   [NUM_MEM_PORTS-1:0]                                      mem_err;
 
-  logic                                                                 maint_start;
-  mnd_maint_cmd_t                                                       maint_cmd;
-  logic           [   SLICE_W-1:0]                                      maint_slice;
-  logic                                                                 maint_busy;
-  logic                                                                 maint_done;
+  logic                                                                    maint_start;
+  mnd_maint_cmd_t                                                          maint_cmd;
+  logic           [      SLICE_W-1:0]                                      maint_slice;
+  logic                                                                    maint_busy;
+  logic                                                                    maint_done;
 
-  logic                                                                 remap_clean_start;
-  logic           [ ADDR_W-12-1:0]                                      remap_old_base;
-  logic           [ ADDR_W-12-1:0]                                      remap_old_limit;
-  logic                                                                 remap_old_enable;
-  logic           [ ADDR_W-12-1:0]                                      remap_new_base;
-  logic           [ ADDR_W-12-1:0]                                      remap_new_limit;
-  logic                                                                 remap_new_enable;
-  logic                                                                 remap_clean_done;
-  logic                                                                 irq;
+  logic                                                                    remap_clean_start;
+  logic           [    ADDR_W-12-1:0]                                      remap_old_base;
+  logic           [    ADDR_W-12-1:0]                                      remap_old_limit;
+  logic                                                                    remap_old_enable;
+  logic           [    ADDR_W-12-1:0]                                      remap_new_base;
+  logic           [    ADDR_W-12-1:0]                                      remap_new_limit;
+  logic                                                                    remap_new_enable;
+  logic                                                                    remap_clean_done;
+  logic                                                                    irq;
 
   mnd_cfg_if cfg_bus ();
 
@@ -284,26 +284,26 @@ module tb_regfile
 
   // Manual events come from the test steps, random ones from the generator
   // below, which also supplies the noise driven while rst_n is low.
-  mnd_count_evt_t [NUM_SLICES-1:0] count_manual;
-  mnd_err_evt_t   [NUM_SLICES-1:0] err_manual;
-  mnd_count_evt_t [NUM_SLICES-1:0] count_random;
-  mnd_err_evt_t   [NUM_SLICES-1:0] err_random;
+  mnd_count_evt_t [   NUM_SLICES-1:0] count_manual;
+  mnd_err_evt_t   [   NUM_SLICES-1:0] err_manual;
+  mnd_count_evt_t [   NUM_SLICES-1:0] count_random;
+  mnd_err_evt_t   [   NUM_SLICES-1:0] err_random;
   mnd_mem_err_t   [NUM_MEM_PORTS-1:0] mem_err_manual;
   mnd_mem_err_t   [NUM_MEM_PORTS-1:0] mem_err_random;
-  logic                            random_events;
-  int unsigned                     random_error_percent;
-  logic                            reset_noise;
-  logic           [ NUM_PORTS-1:0] noise_busy;
-  logic                            noise_maint_busy;
-  logic                            noise_maint_done;
-  logic                            noise_clean_done;
+  logic                               random_events;
+  int unsigned                        random_error_percent;
+  logic                               reset_noise;
+  logic           [    NUM_PORTS-1:0] noise_busy;
+  logic                               noise_maint_busy;
+  logic                               noise_maint_done;
+  logic                               noise_clean_done;
 
   // Each slice reports up to ERR_SOURCES records a cycle. Source 0 is the
   // one the steps drive; the others stay idle unless a step or the random
   // generator fills them.
-  mnd_err_evt_t                    err_extra_manual     [NUM_SLICES][ERR_SOURCES-1];
-  mnd_err_evt_t                    err_extra_random     [NUM_SLICES][ERR_SOURCES-1];
-  mnd_err_evt_t                    err_source           [NUM_SLICES][  ERR_SOURCES];
+  mnd_err_evt_t                       err_extra_manual     [NUM_SLICES][ERR_SOURCES-1];
+  mnd_err_evt_t                       err_extra_random     [NUM_SLICES][ERR_SOURCES-1];
+  mnd_err_evt_t                       err_source           [NUM_SLICES][  ERR_SOURCES];
 
   assign count_evt = random_events ? count_random : count_manual;
   assign mem_err   = random_events ? mem_err_random : mem_err_manual;
@@ -1513,12 +1513,12 @@ module tb_regfile
           if (model_err_valid) begin
             model_err_overflow = 1'b1;
           end else begin
-            model_err_valid  = 1'b1;
-            model_err_ever   = 1'b1;
+            model_err_valid = 1'b1;
+            model_err_ever = 1'b1;
             model_err_record = '0;
             model_err_record.valid = 1'b1;
-            model_err_record.kind  = ERR_MEM_RESP;
-            model_err_slice  = mem_err[port].slice;
+            model_err_record.kind = ERR_MEM_RESP;
+            model_err_slice = mem_err[port].slice;
           end
         end
       end
