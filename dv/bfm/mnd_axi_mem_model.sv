@@ -66,6 +66,7 @@ module mnd_axi_mem_model
     longint                 ready_cycle;
     longint                 accept_cycle;
     int                     beat;
+    mnd_mem_inject          last_fault;
   endclass
 
   class write_job;
@@ -95,8 +96,6 @@ module mnd_axi_mem_model
   b_job_t       b_jobs        [          $];
   int unsigned  writes_open   [line_addr_t];
   int unsigned  reads_open    [line_addr_t];
-  int unsigned  read_ids_open [int];
-  int unsigned  write_ids_open[int];
   int unsigned  next_serial;
   int unsigned  r_serial;
   int           r_chosen;
@@ -107,6 +106,17 @@ module mnd_axi_mem_model
   int unsigned  b_gaps;
   b_job_t       b_current;
   longint       cycle;
+
+  // Injected responses on the R and B channels
+  mnd_mem_inject r_stray;
+  int            r_stray_beat;
+  logic          r_stray_out;
+  mnd_mem_inject b_stray;
+  logic          b_stray_out;
+  // Kind of the injected response whose last handshake was at the edge
+  // before, for the cover points, or -1
+  int            r_inject_accepted;
+  int            b_inject_accepted;
 
   initial begin
     state       = get_memory(PORT_INDEX);
@@ -207,11 +217,12 @@ module mnd_axi_mem_model
     line_addr_t line = line_of(araddr);
     check_request("read", arid, araddr, int'(arlen), int'(arsize), int'(arburst), arlock, arcache,
                   arprot, arqos);
-    if (STRICT && read_ids_open.exists(arid) && read_ids_open[arid] != 0) begin
+    if (STRICT && state.read_ids_open.exists(arid) && state.read_ids_open[arid] != 0) begin
       tb_error($sformatf("memory port %0d: read ID %0h reused while outstanding", PORT_INDEX, arid
                ));
     end
-    read_ids_open[arid] = read_ids_open.exists(arid) ? read_ids_open[arid] + 1 : 1;
+    state.read_ids_open[arid] =
+        state.read_ids_open.exists(arid) ? state.read_ids_open[arid] + 1 : 1;
     reads_open[line]    = reads_open.exists(line) ? reads_open[line] + 1 : 1;
     job.serial          = next_serial++;
     job.id              = arid;
@@ -222,6 +233,13 @@ module mnd_axi_mem_model
     job.accept_cycle    = cycle;
     job.ready_cycle     = cycle + pick_latency() - 1;
     job.beat            = 0;
+    job.last_fault      = null;
+    if (state.last_inject.exists(line)) begin
+      job.last_fault = state.last_inject[line];
+      job.last_fault.id = int'(arid);
+      job.last_fault.sent = 1'b1;
+      state.last_inject.delete(line);
+    end
     read_jobs.push_back(job);
     state.reads++;
     state.outstanding_reads++;
@@ -273,7 +291,13 @@ module mnd_axi_mem_model
     end
     rid   <= read_jobs[chosen].id;
     rlast <= (read_jobs[chosen].beat == read_jobs[chosen].len);
+    if (read_jobs[chosen].last_fault != null) begin
+      if (read_jobs[chosen].last_fault.kind == INJECT_EARLY_LAST)
+        rlast <= (read_jobs[chosen].beat == 0);
+      else rlast <= 1'b0;
+    end
     r_serial = read_jobs[chosen].serial;
+    r_stray_out <= 1'b0;
     if (state.read_error.exists(line)) begin
       rresp <= state.read_error[line];
       rdata <= {(DATA_W / 32) {32'hDEAD_BEEF}};
@@ -284,20 +308,116 @@ module mnd_axi_mem_model
     rvalid <= 1'b1;
   endtask
 
+  // ==========================================================================
+  // Injected responses
+  // ==========================================================================
+
+  function automatic bit read_open_elsewhere(int id);
+    for (int m = 0; m < NUM_MEM_PORTS; m++) begin
+      if (m != PORT_INDEX && get_memory(m).read_open(id)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit write_open_elsewhere(int id);
+    for (int m = 0; m < NUM_MEM_PORTS; m++) begin
+      if (m != PORT_INDEX && get_memory(m).write_open(id)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // ID of a stray response, never one outstanding on this port. The IDs
+  // outstanding here are fixed from now until the stray's last handshake,
+  // because the channel's AR or AW is held off meanwhile.
+  function automatic int stray_id(mnd_mem_inject record, bit write);
+    int candidates[$];
+    int slots = write ? (1 << MEM_ID_W) : state.id_mshrs;
+    for (int slice = 0; slice < int'(state.id_slices); slice++) begin
+      if (record.slice_wanted >= 0 && slice != record.slice_wanted) continue;
+      for (int slot = 0; slot < slots; slot++) begin
+        int id = (slice << MEM_ID_W) | slot;
+        bit here = write ? state.write_open(id) : state.read_open(id);
+        bit elsewhere = write ? write_open_elsewhere(id) : read_open_elsewhere(id);
+        case (record.choice)
+          STRAY_OTHER_PORT: if (!here && elsewhere) candidates.push_back(id);
+          STRAY_ALIAS: begin
+            int alias_id = id | (1 << MSHR_W);
+            if (!write && here && !state.read_open(alias_id)) candidates.push_back(alias_id);
+          end
+          default: if (!here && !elsewhere) candidates.push_back(id);
+        endcase
+      end
+    end
+    // A choice that finds no ID falls back to an idle one
+    if (candidates.size() == 0 && record.choice != STRAY_IDLE) begin
+      record.choice = STRAY_IDLE;
+      return stray_id(record, write);
+    end
+    if (candidates.size() == 0) return -1;
+    return candidates[$urandom_range(candidates.size() - 1)];
+  endfunction
+
+  function automatic bit start_stray_read();
+    bit busy_burst = 1'b0;
+    if (state.r_inject.size() == 0 || state.stall) return 1'b0;
+    if (!state.interleave) foreach (read_jobs[i]) if (read_jobs[i].beat != 0) busy_burst = 1'b1;
+    if (busy_burst) return 1'b0;
+    r_stray = state.r_inject[0];
+    r_stray.id = stray_id(r_stray, 1'b0);
+    if (r_stray.id < 0) begin
+      r_stray = null;
+      return 1'b0;
+    end
+    void'(state.r_inject.pop_front());
+    r_stray.aliased    = state.read_open(r_stray.id & ~(1 << MSHR_W));
+    r_stray.other_port = read_open_elsewhere(r_stray.id);
+    r_stray.sent       = 1'b1;
+    r_stray_beat       = 0;
+    return 1'b1;
+  endfunction
+
+  task automatic drive_stray_beat();
+    rid         <= ID_W'(r_stray.id);
+    rlast       <= (r_stray_beat == 1);
+    rresp       <= RESP_OKAY;
+    for (int word = 0; word < DATA_W / 32; word++) rdata[word*32+:32] <= $urandom();
+    rvalid      <= 1'b1;
+    r_stray_out <= 1'b1;
+  endtask
+
+  function automatic int finish_inject(mnd_mem_inject record);
+    record.done       = 1'b1;
+    record.done_cycle = cycle;
+    state.injected.push_back(record);
+    return int'(record.kind);
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       arready <= 1'b0;
       rvalid  <= 1'b0;
       rlast   <= 1'b0;
+      r_stray_out <= 1'b0;
+      r_inject_accepted <= -1;
+      r_stray = null;
       read_jobs.delete();
-      read_ids_open.delete();
+      state.read_ids_open.delete();
+      state.r_inject.delete();
+      state.last_inject.delete();
       reads_open.delete();
       state.outstanding_reads = 0;
     end else begin
       if (arvalid && arready) accept_read();
 
       // Beat accepted
-      if (rvalid && rready) begin
+      r_inject_accepted <= -1;
+      if (rvalid && rready && r_stray_out) begin
+        r_stray_beat++;
+        if (r_stray_beat == 2) begin
+          r_inject_accepted <= finish_inject(r_stray);
+          r_stray = null;
+        end
+      end else if (rvalid && rready) begin
         for (int i = 0; i < read_jobs.size(); i++) begin
           if (read_jobs[i].serial == r_serial) begin
             read_jobs[i].beat++;
@@ -306,7 +426,9 @@ module mnd_axi_mem_model
               state.beat_hold.delete(line_of(read_jobs[i].addr));
             end
             if (read_jobs[i].beat > read_jobs[i].len) begin
-              read_ids_open[read_jobs[i].id]--;
+              if (read_jobs[i].last_fault != null)
+                r_inject_accepted <= finish_inject(read_jobs[i].last_fault);
+              state.read_ids_open[read_jobs[i].id]--;
               reads_open[line_of(read_jobs[i].addr)]--;
               read_jobs.delete(i);
               state.outstanding_reads--;
@@ -316,14 +438,20 @@ module mnd_axi_mem_model
         end
       end
 
-      // Next beat: the oldest job of each ID is eligible, and beats of
-      // different IDs interleave when enabled
+      // Next beat: an injected pair goes out whole first, then the oldest
+      // job of each ID is eligible, and beats of different IDs interleave
+      // when enabled
       if (!rvalid || rready) begin
-        r_chosen = choose_read_job();
-        if (r_chosen >= 0) drive_read_beat(r_chosen);
-        else rvalid <= 1'b0;
+        if (r_stray == null) void'(start_stray_read());
+        if (r_stray != null) begin
+          drive_stray_beat();
+        end else begin
+          r_chosen = choose_read_job();
+          if (r_chosen >= 0) drive_read_beat(r_chosen);
+          else rvalid <= 1'b0;
+        end
       end
-      arready <= next_ready(ar_blocked, arvalid, arready);
+      arready <= next_ready(ar_blocked, arvalid, arready) && r_stray == null;
     end
   end
 
@@ -368,7 +496,7 @@ module mnd_axi_mem_model
     line_addr_t line = line_of(awaddr);
     check_request("write", awid, awaddr, int'(awlen), int'(awsize), int'(awburst), awlock, awcache,
                   awprot, awqos);
-    if (STRICT && write_ids_open.exists(awid) && write_ids_open[awid] != 0) begin
+    if (STRICT && state.write_ids_open.exists(awid) && state.write_ids_open[awid] != 0) begin
       tb_error($sformatf("memory port %0d: write ID %0h reused while outstanding", PORT_INDEX, awid
                ));
     end
@@ -382,7 +510,8 @@ module mnd_axi_mem_model
                line
                ));
     end
-    write_ids_open[awid] = write_ids_open.exists(awid) ? write_ids_open[awid] + 1 : 1;
+    state.write_ids_open[awid] =
+        state.write_ids_open.exists(awid) ? state.write_ids_open[awid] + 1 : 1;
     writes_open[line]    = writes_open.exists(line) ? writes_open[line] + 1 : 1;
     job.serial           = next_serial++;
     job.id               = awid;
@@ -440,17 +569,38 @@ module mnd_axi_mem_model
     write_jobs.delete(pick);
   endfunction
 
+  function automatic bit start_stray_write();
+    if (state.b_inject.size() == 0 || state.stall) return 1'b0;
+    b_stray = state.b_inject[0];
+    if (b_stray.kind == INJECT_STRAY_WRITE) begin
+      b_stray.id = stray_id(b_stray, 1'b1);
+      if (b_stray.id < 0) begin
+        b_stray = null;
+        return 1'b0;
+      end
+      b_stray.other_port = write_open_elsewhere(b_stray.id);
+    end
+    void'(state.b_inject.pop_front());
+    b_stray.sent = 1'b1;
+    return 1'b1;
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       awready <= 1'b0;
       wready  <= 1'b0;
       bvalid  <= 1'b0;
+      b_stray_out <= 1'b0;
+      b_inject_accepted <= -1;
+      b_stray = null;
       write_jobs.delete();
       early_data.delete();
       early_strobes.delete();
       b_jobs.delete();
       writes_open.delete();
-      write_ids_open.delete();
+      state.write_ids_open.delete();
+      state.b_inject.delete();
+      state.repeat_inject.delete();
       state.outstanding_writes = 0;
     end else begin
       // Address
@@ -461,25 +611,42 @@ module mnd_axi_mem_model
 
       if (!state.stall) commit_write();
 
-      // Response
-      if (bvalid && bready) begin
+      // Response. A repeat of a B goes out next, with the ID that B freed.
+      b_inject_accepted <= -1;
+      if (bvalid && bready && b_stray_out) begin
+        b_inject_accepted <= finish_inject(b_stray);
+        b_stray = null;
+      end else if (bvalid && bready) begin
         state.b_sent_seen[b_current.line] = state.b_sent_seen.exists(b_current.line) ?
             state.b_sent_seen[b_current.line] + 1 : 1;
         writes_open[b_current.line]--;
-        write_ids_open[b_current.id]--;
+        state.write_ids_open[b_current.id]--;
         state.outstanding_writes--;
-      end
-      if (!bvalid || bready) begin
-        if (b_jobs.size() != 0 && response_slot(b_gaps, state.b_gap_percent)) begin
-          b_current = b_jobs.pop_front();
-          bid    <= b_current.id;
-          bresp  <= b_current.resp;
-          bvalid <= 1'b1;
-        end else begin
-          bvalid <= 1'b0;
+        if (state.repeat_inject.size() != 0 && !state.write_open(int'(b_current.id))) begin
+          state.repeat_inject[0].id = int'(b_current.id);
+          state.b_inject.push_front(state.repeat_inject.pop_front());
         end
       end
-      awready <= next_ready(aw_blocked, awvalid, awready);
+      if (!bvalid || bready) begin
+        if (b_stray == null) void'(start_stray_write());
+        if (b_stray != null) begin
+          bid         <= ID_W'(b_stray.id);
+          bresp       <= RESP_OKAY;
+          bvalid      <= 1'b1;
+          b_stray_out <= 1'b1;
+        end else if (b_jobs.size() != 0 && response_slot(b_gaps, state.b_gap_percent)) begin
+          b_current = b_jobs.pop_front();
+          bid         <= b_current.id;
+          bresp       <= b_current.resp;
+          bvalid      <= 1'b1;
+          b_stray_out <= 1'b0;
+        end else begin
+          bvalid      <= 1'b0;
+          b_stray_out <= 1'b0;
+        end
+      end
+      awready <= next_ready(aw_blocked, awvalid, awready) && b_stray == null &&
+          state.b_inject.size() == 0;
       wready  <= next_ready(w_blocked, wvalid, wready) && !state.w_hold;
     end
   end

@@ -315,6 +315,65 @@ package mnd_tb_pkg;
   endclass
 
   // ==========================================================================
+  // Memory responses injected against the response check
+  // ==========================================================================
+
+  // Kinds of response the memory makes up or spoils on purpose
+  typedef enum int {
+    INJECT_STRAY_READ,
+    INJECT_STRAY_WRITE,
+    INJECT_REPEAT_WRITE,
+    INJECT_EARLY_LAST,
+    INJECT_MISSING_LAST
+  } inject_e;
+
+  // How a stray response picks its ID: one with nothing outstanding on any
+  // memory port, one outstanding on another memory port only, or a read ID
+  // with MSHR bit 5 set over the low bits of a read outstanding on this port
+  typedef enum int {
+    STRAY_IDLE,
+    STRAY_OTHER_PORT,
+    STRAY_ALIAS
+  } stray_e;
+
+  class mnd_mem_inject;
+    inject_e     kind;
+    stray_e      choice;
+    int          slice_wanted;
+    line_addr_t  line;
+    int          id;
+    bit          aliased;
+    bit          other_port;
+    bit          sent;
+    bit          done;
+    longint      done_cycle;
+
+    function new(inject_e kind_value, stray_e choice_value = STRAY_IDLE, int slice_value = -1);
+      kind         = kind_value;
+      choice       = choice_value;
+      slice_wanted = slice_value;
+      line         = '0;
+      id           = -1;
+      aliased      = 1'b0;
+      other_port   = 1'b0;
+      sent         = 1'b0;
+      done         = 1'b0;
+      done_cycle   = -1;
+    endfunction
+
+    // Slice named by the ID's slice bits
+    function int slice();
+      return id < 0 ? -1 : (id >> MEM_ID_W);
+    endfunction
+
+    function string describe();
+      return $sformatf("%s id %03h (slice %0d)%s%s", kind.name(), id, slice(),
+                       aliased ? " aliasing a read in flight" : "",
+                       other_port ? " outstanding on another memory port" : "");
+    endfunction
+  endclass
+
+  // ==========================================================================
   // Memory model state: one image and one set of knobs per memory port
   // ==========================================================================
 
@@ -364,8 +423,60 @@ package mnd_tb_pkg;
     int unsigned outstanding_writes               = 0;
     int unsigned ordering_errors                  = 0;
 
+    // IDs outstanding on this port, kept by the model
+    int unsigned read_ids_open     [int];
+    int unsigned write_ids_open    [int];
+
+    // Injected responses waiting, spoiled reads by line, and every injection
+    // in the order of its last handshake
+    mnd_mem_inject r_inject        [$];
+    mnd_mem_inject b_inject        [$];
+    mnd_mem_inject last_inject     [line_addr_t];
+    mnd_mem_inject repeat_inject   [$];
+    mnd_mem_inject injected        [$];
+    int unsigned   id_slices                      = 1;
+    int unsigned   id_mshrs                       = 1;
+
     function new(int port_index);
       port = port_index;
+    endfunction
+
+    function bit read_open(int id);
+      return read_ids_open.exists(id) && read_ids_open[id] != 0;
+    endfunction
+
+    function bit write_open(int id);
+      return write_ids_open.exists(id) && write_ids_open[id] != 0;
+    endfunction
+
+    // A stray R beat pair or B; the ID is picked when the response goes out
+    function mnd_mem_inject inject_stray(bit write, stray_e choice = STRAY_IDLE,
+                                         int slice = -1);
+      mnd_mem_inject record = new(write ? INJECT_STRAY_WRITE : INJECT_STRAY_READ, choice, slice);
+      if (write) b_inject.push_back(record);
+      else r_inject.push_back(record);
+      return record;
+    endfunction
+
+    // A second B for the ID of the next B that the block accepts
+    function mnd_mem_inject inject_repeat_b();
+      mnd_mem_inject record = new(INJECT_REPEAT_WRITE);
+      repeat_inject.push_back(record);
+      return record;
+    endfunction
+
+    // The next read of the line gets RLAST on its first beat and not on its
+    // second (early), or on neither beat (missing)
+    function mnd_mem_inject inject_last(line_addr_t line, bit early);
+      mnd_mem_inject record = new(early ? INJECT_EARLY_LAST : INJECT_MISSING_LAST);
+      record.line = line;
+      last_inject[line] = record;
+      return record;
+    endfunction
+
+    function bit inject_idle();
+      return r_inject.size() == 0 && b_inject.size() == 0 && repeat_inject.size() == 0 &&
+          last_inject.num() == 0;
     endfunction
 
     function line_data_t peek(line_addr_t line);
