@@ -4,9 +4,11 @@
 
 module tb_cover
   import mnd_pkg::*;
+  import mnd_tb_pkg::*;
 #(
-    parameter int NUM_PORTS  = DEF_PORTS,
-    parameter int NUM_SLICES = DEF_SLICES
+    parameter int NUM_PORTS     = DEF_PORTS,
+    parameter int NUM_SLICES    = DEF_SLICES,
+    parameter int NUM_MEM_PORTS = DEF_MEM_PORTS
 ) (
     input logic                                clk,
     input logic                                rst_n,
@@ -32,7 +34,9 @@ module tb_cover
     input logic                                decide_mshr   [NUM_SLICES],
     input mnd_count_evt_t                      count_event   [NUM_SLICES],
     input mnd_err_evt_t                        error_event   [NUM_SLICES],
-    input mnd_err_sum_t                        error_summary [NUM_SLICES]
+    input mnd_err_sum_t                        error_summary [NUM_SLICES],
+    input int                                  r_injected    [NUM_MEM_PORTS],
+    input int                                  b_injected    [NUM_MEM_PORTS]
 );
 
   // ==========================================================================
@@ -205,6 +209,56 @@ module tb_cover
         $error("slice %0d: summary kinds %04h without an error record", s,
                error_summary[s].kinds);
       end
+    end
+  end
+
+  // ==========================================================================
+  // Responses injected by the memory models
+  // ==========================================================================
+
+  // Each kind of spoiled or made-up memory response, sampled at its last
+  // handshake with the block, and the MEM_RESP error kind reported for them
+  localparam int unsigned MEM_RESP_KIND = 11;
+
+  int inject_kind;
+  bit mem_resp_seen;
+
+  covergroup cg_mem_inject;
+    option.per_instance = 0;
+    kind: coverpoint inject_kind {
+      bins stray_read = {INJECT_STRAY_READ};
+      bins stray_write = {INJECT_STRAY_WRITE};
+      bins repeat_write = {INJECT_REPEAT_WRITE};
+      bins early_last = {INJECT_EARLY_LAST};
+      bins missing_last = {INJECT_MISSING_LAST};
+    }
+  endgroup
+
+  covergroup cg_mem_resp;
+    option.per_instance = 0;
+    reported: coverpoint mem_resp_seen {bins seen = {1'b1};}
+  endgroup
+
+  cg_mem_inject mem_inject_cg = new();
+  cg_mem_resp   mem_resp_cg = new();
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int m = 0; m < NUM_MEM_PORTS; m++) begin
+        if (r_injected[m] >= 0) begin
+          inject_kind = r_injected[m];
+          mem_inject_cg.sample();
+        end
+        if (b_injected[m] >= 0) begin
+          inject_kind = b_injected[m];
+          mem_inject_cg.sample();
+        end
+      end
+      mem_resp_seen = 1'b0;
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        if (((error_summary[s].kinds >> MEM_RESP_KIND) & 1) != 0) mem_resp_seen = 1'b1;
+      end
+      if (mem_resp_seen) mem_resp_cg.sample();
     end
   end
 

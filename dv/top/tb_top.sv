@@ -349,6 +349,18 @@ module tb_top
       .pslverr(pslverr)
   );
 
+  // Beats the memory models make up, which the reference model skips, and
+  // the injected responses for the cover points
+  logic mem_r_stray      [NUM_MEM_PORTS];
+  int   mem_r_injected   [NUM_MEM_PORTS];
+  int   mem_b_injected   [NUM_MEM_PORTS];
+
+  for (genvar m = 0; m < NUM_MEM_PORTS; m++) begin : inject_tap_gen
+    assign mem_r_stray[m]    = memory_gen[m].u_memory.r_stray_out;
+    assign mem_r_injected[m] = memory_gen[m].u_memory.r_inject_accepted;
+    assign mem_b_injected[m] = memory_gen[m].u_memory.b_inject_accepted;
+  end
+
   // ==========================================================================
   // Serialization taps
   // ==========================================================================
@@ -421,8 +433,9 @@ module tb_top
   end
 
   tb_cover #(
-      .NUM_PORTS (NUM_PORTS),
-      .NUM_SLICES(NUM_SLICES)
+      .NUM_PORTS    (NUM_PORTS),
+      .NUM_SLICES   (NUM_SLICES),
+      .NUM_MEM_PORTS(NUM_MEM_PORTS)
   ) u_cover (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -448,7 +461,9 @@ module tb_top
       .decide_mshr  (decide_mshr),
       .count_event  (count_event),
       .error_event  (error_event),
-      .error_summary(error_summary)
+      .error_summary(error_summary),
+      .r_injected   (mem_r_injected),
+      .b_injected   (mem_b_injected)
   );
 
   // ==========================================================================
@@ -505,7 +520,7 @@ module tb_top
         if (s_bvalid[p] === 1'b1 && !s_bready[p]) model.backpressure[p]++;
       end
       for (int m = 0; m < NUM_MEM_PORTS; m++) begin
-        if (m_rvalid[m] === 1'b1 && m_rready[m] === 1'b1) begin
+        if (m_rvalid[m] === 1'b1 && m_rready[m] === 1'b1 && !mem_r_stray[m]) begin
           model.memory_read_beat(m, m_rid[m], mnd_resp_e'(m_rresp[m]), cycle);
         end
         if (m_arvalid[m] === 1'b1 && m_arready[m]) begin
@@ -826,6 +841,7 @@ module tb_top
   `include "tests/mnd_test_ecc_race.svh"
   `include "tests/mnd_test_ecc_counts.svh"
   `include "tests/mnd_test_ecc_mshr.svh"
+  `include "tests/mnd_test_mem_resp.svh"
   `include "tests/mnd_test_port_order.svh"
   `include "tests/mnd_test_alloc.svh"
   `include "tests/mnd_test_alloc_corner.svh"
@@ -853,6 +869,8 @@ module tb_top
       "ecc_refetch_evict", "ecc_refetch_owner":
       test_ecc_refetch_owner(test_name == "ecc_refetch_owner");
       "ecc_mshr_fill":        test_ecc_mshr_fill();
+      "mem_resp_stray":       test_mem_resp_stray();
+      "mem_resp_last":        test_mem_resp_last();
 `endif
 `ifdef MND_TESTS_BASE
       "random":               test_random();
@@ -934,6 +952,8 @@ module tb_top
       "ecc_victim_buffer":    test_ecc_victim_buffer();
       "remap_poison":         test_remap_poison();
       "remap_poison_clean":   test_remap_poison_clean();
+      "mem_resp_stray":       test_mem_resp_stray();
+      "mem_resp_last":        test_mem_resp_last();
 `endif
 `ifdef MND_TESTS_ECC_RACE
       "ecc_refetch_race":     test_ecc_refetch_race();

@@ -1,0 +1,303 @@
+// ============================================================================
+// mnd_test_mem_resp.svh : memory responses that name no outstanding operation
+// ============================================================================
+
+// Error kind and IRQ_STATUS bit of the memory response check
+localparam int unsigned MEM_RESP_KIND = 11;
+localparam int unsigned IRQ_MEM_RESP = 32'h10;
+
+// ============================================================================
+// Setup and checks
+// ============================================================================
+
+task automatic mem_resp_setup();
+  int known;
+  int unsigned header_bit;
+  standard_setup();
+  set_memories(10, 60, 85, 10);
+  for (int m = 0; m < NUM_MEM_PORTS; m++) begin
+    mnd_mem_state memory = get_memory(m);
+    memory.id_slices = NUM_SLICES;
+    memory.id_mshrs  = NUM_MSHRS;
+  end
+  header_bit = mnd_reg_value("MND_IRQ_MEM_RESP", known);
+  if (known != 0) begin
+    require(header_bit == IRQ_MEM_RESP, $sformatf(
+            "register header gives IRQ_STATUS.MEM_RESP as %08h, specified %08h", header_bit,
+            IRQ_MEM_RESP));
+  end
+  apb_write(regs("MND_IRQ_ENABLE"), IRQ_MEM_RESP);
+  mem_resp_clear();
+endtask
+
+task automatic mem_resp_clear();
+  apb_write(regs("MND_ERRLOG_STATUS"), regs("MND_ERRLOG_VALID"));
+  apb_write(regs("MND_IRQ_STATUS"), regs("MND_IRQ_ERR_UNCORR") | regs("MND_IRQ_LOST_DATA") |
+            regs("MND_IRQ_POISON_FULL") | IRQ_MEM_RESP);
+endtask
+
+task automatic wait_inject(mnd_mem_inject record, string where);
+  longint start = cycle;
+  while (!record.done) begin
+    @(posedge clk);
+    if (cycle - start > 20000) begin
+      tb_error($sformatf("%s: injected %s not taken by the block after %0d cycles", where,
+                         record.kind.name(), cycle - start));
+      return;
+    end
+  end
+endtask
+
+// Neither the log nor IRQ_STATUS nor irq shows an error
+task automatic check_no_mem_resp(string where);
+  int unsigned status;
+  apb_read(regs("MND_ERRLOG_STATUS"), status);
+  require((status & regs("MND_ERRLOG_VALID")) == 0, $sformatf(
+          "%s: error log valid (kind %0d slice %0d) with no response injected", where,
+          log_field(status, "KIND"), log_field(status, "SLICE")));
+  apb_read(regs("MND_IRQ_STATUS"), status);
+  require((status & IRQ_MEM_RESP) == 0, $sformatf(
+          "%s: IRQ_STATUS %02h has MEM_RESP with no response injected", where, status));
+  require(irq === 1'b0, $sformatf("%s: irq=%b with no response injected", where, irq));
+endtask
+
+// The log holds MEM_RESP of the given slice, OVERFLOW follows the number of
+// events, MEM_RESP alone is set in IRQ_STATUS, and no counter moved. Both are
+// cleared afterwards, and irq must follow.
+task automatic check_mem_resp(string where, int slice, int events_min, int events_max,
+                              bit enabled);
+  int unsigned status;
+  int unsigned value;
+  bit overflow;
+  repeat (24) @(posedge clk);
+  apb_read(regs("MND_ERRLOG_STATUS"), status);
+  overflow = (status & regs("MND_ERRLOG_OVERFLOW")) != 0;
+  if ((status & regs("MND_ERRLOG_VALID")) == 0) begin
+    tb_error($sformatf("%s: error log empty, expected MEM_RESP of slice %0d", where, slice));
+  end else begin
+    require(log_field(status, "KIND") == MEM_RESP_KIND && log_field(status, "SLICE") == slice,
+            $sformatf("%s: error log holds kind %0d slice %0d, expected kind %0d slice %0d",
+                      where, log_field(status, "KIND"), log_field(status, "SLICE"),
+                      MEM_RESP_KIND, slice));
+    require(events_min <= 1 || overflow, $sformatf(
+            "%s: error log OVERFLOW clear after %0d MEM_RESP events", where, events_min));
+    require(events_max != 1 || !overflow, $sformatf(
+            "%s: error log OVERFLOW set after one MEM_RESP event", where));
+  end
+  apb_read(regs("MND_IRQ_STATUS"), status);
+  require((status & IRQ_MEM_RESP) != 0, $sformatf(
+          "%s: IRQ_STATUS %02h without MEM_RESP", where, status));
+  require((status & (regs("MND_IRQ_ERR_UNCORR") | regs("MND_IRQ_LOST_DATA") |
+                     regs("MND_IRQ_POISON_FULL"))) == 0, $sformatf(
+          "%s: IRQ_STATUS %02h has an error bit besides MEM_RESP", where, status));
+  require(irq === enabled, $sformatf(
+          "%s: irq=%b with IRQ_STATUS %02h and IRQ_ENABLE.MEM_RESP=%0b", where, irq, status,
+          enabled));
+  for (int p = 0; p < NUM_PARTS; p++) begin
+    apb_read(mnd_cnt_reg(p, regs("MND_CNT_ERR_CORR")), value);
+    require(value == 0, $sformatf("%s: partition %0d ERR_CORR %0d", where, p, value));
+    apb_read(mnd_cnt_reg(p, regs("MND_CNT_ERR_UNCORR")), value);
+    require(value == 0, $sformatf("%s: partition %0d ERR_UNCORR %0d", where, p, value));
+  end
+  mem_resp_clear();
+  repeat (4) @(posedge clk);
+  check_no_mem_resp({where, " after the clear"});
+endtask
+
+// ============================================================================
+// Stray and repeated responses under traffic
+// ============================================================================
+
+// One injection on one memory port, checked in the log, IRQ_STATUS and irq
+task automatic stray_round(int round);
+  int            port = $urandom_range(NUM_MEM_PORTS - 1);
+  mnd_mem_state  memory = get_memory(port);
+  int            slice = $urandom_range(NUM_SLICES - 1);
+  bit            enabled = (round % 4) != 3;
+  string         where;
+  mnd_mem_inject record;
+  apb_write(regs("MND_IRQ_ENABLE"), enabled ? IRQ_MEM_RESP : 0);
+  case (round % 6)
+    0: record = memory.inject_stray(1'b0, STRAY_IDLE, slice);
+    1: record = memory.inject_stray(1'b1, STRAY_IDLE, slice);
+    2: record = memory.inject_repeat_b();
+    3: record = memory.inject_stray(1'b0, STRAY_ALIAS);
+    4: record = memory.inject_stray(1'b0, STRAY_OTHER_PORT);
+    default: record = memory.inject_stray(1'b1, STRAY_OTHER_PORT);
+  endcase
+  wait_inject(record, $sformatf("stray round %0d", round));
+  where = $sformatf("stray round %0d, memory port %0d, %s", round, port, record.describe());
+  if (!record.done) return;
+  check_mem_resp(where, record.slice(), 1, record.kind == INJECT_STRAY_READ ? 2 : 1, enabled);
+endtask
+
+// Two strays one after the other: the first is held and OVERFLOW is set
+task automatic stray_pair_round(int round);
+  int            first_port = $urandom_range(NUM_MEM_PORTS - 1);
+  int            second_port = $urandom_range(NUM_MEM_PORTS - 1);
+  int            first_slice = $urandom_range(NUM_SLICES - 1);
+  int            second_slice = (first_slice + 1) % NUM_SLICES;
+  mnd_mem_inject first;
+  mnd_mem_inject second;
+  string         where = $sformatf("stray pair round %0d", round);
+  apb_write(regs("MND_IRQ_ENABLE"), IRQ_MEM_RESP);
+  first = get_memory(first_port).inject_stray(1'b1, STRAY_IDLE, first_slice);
+  wait_inject(first, where);
+  repeat (8) @(posedge clk);
+  second = get_memory(second_port).inject_stray(1'b0, STRAY_IDLE, second_slice);
+  wait_inject(second, where);
+  if (!first.done || !second.done) return;
+  check_mem_resp({where, ", ", first.describe(), " then ", second.describe()}, first.slice(), 2,
+                 3, 1'b1);
+endtask
+
+// A stray B on every memory port at once, each for its own slice. Of the
+// strays taken in the first cycle the log holds the lowest slice.
+task automatic stray_all_ports_round(int round);
+  mnd_mem_inject records[$];
+  longint        first_cycle = -1;
+  int            held = -1;
+  int            base = $urandom_range(NUM_SLICES - 1);
+  string         where = $sformatf("stray round %0d on every memory port", round);
+  apb_write(regs("MND_IRQ_ENABLE"), IRQ_MEM_RESP);
+  for (int m = 0; m < NUM_MEM_PORTS; m++) begin
+    records.push_back(get_memory(m).inject_stray(1'b1, STRAY_IDLE, (base + NUM_SLICES - m) %
+                                                 NUM_SLICES));
+  end
+  foreach (records[i]) wait_inject(records[i], where);
+  foreach (records[i]) begin
+    if (!records[i].done) return;
+    if (first_cycle < 0 || records[i].done_cycle < first_cycle) first_cycle = records[i].done_cycle;
+  end
+  foreach (records[i]) begin
+    if (records[i].done_cycle == first_cycle && (held < 0 || records[i].slice() < held))
+      held = records[i].slice();
+  end
+  foreach (records[i]) where = {where, ", ", records[i].describe(), $sformatf(
+                                " at cycle %0d", records[i].done_cycle)};
+  check_mem_resp(where, held, records.size(), records.size(), 1'b1);
+endtask
+
+task automatic stray_rounds(int rounds);
+  int unsigned status;
+  repeat (200) @(posedge clk);
+  check_no_mem_resp("traffic before the first injection");
+  for (int round = 0; round < rounds; round++) begin
+    if (round % 8 == 6) stray_pair_round(round);
+    else if (round % 8 == 7) stray_all_ports_round(round);
+    else stray_round(round);
+    repeat ($urandom_range(60, 10)) @(posedge clk);
+  end
+endtask
+
+// Stray R beat pairs, stray B responses and repeated B responses on every
+// memory port while all four requester ports run their traffic profiles.
+// Each injection must be logged as MEM_RESP with the slice of its ID, set
+// IRQ_STATUS.MEM_RESP and irq when enabled, and leave the traffic alone: the
+// reference model checks every read, and every line is read back at the end.
+task automatic test_mem_resp_stray();
+  mnd_traffic traffic;
+  int rounds = 24;
+  int kinds[inject_e];
+  void'($value$plusargs("ROUNDS=%d", rounds));
+  mem_resp_setup();
+  set_requesters(85, 10, 3);
+  traffic = make_footprint(32, 8);
+  stop_traffic = 1'b0;
+  fork
+    begin
+      fork
+        run_profile(PROFILE_ISP, traffic, 1 << 20, 12, 6);
+        run_profile(PROFILE_NPU, traffic, 1 << 20, 12, 6);
+        run_profile(PROFILE_CPU, traffic, 1 << 20, 12, 6);
+        run_profile(PROFILE_BULK, traffic, 1 << 20, 12, 6);
+      join
+    end
+    begin
+      stray_rounds(rounds);
+      stop_traffic = 1'b1;
+    end
+  join
+  stop_traffic = 1'b0;
+  wait_all_idle();
+  set_requesters(100, 0, 0);
+  readback_sweep();
+  repeat (100) @(posedge clk);
+  check_no_mem_resp("after the read-back");
+
+  for (int m = 0; m < NUM_MEM_PORTS; m++) begin
+    mnd_mem_state memory = get_memory(m);
+    require(memory.inject_idle(), $sformatf(
+            "memory port %0d: injections left waiting at the end", m));
+    foreach (memory.injected[i]) begin
+      inject_e kind = memory.injected[i].kind;
+      kinds[kind] = kinds.exists(kind) ? kinds[kind] + 1 : 1;
+    end
+  end
+  foreach (kinds[kind]) $display("injected %0d %s", kinds[kind], kind.name());
+  require(kinds.exists(INJECT_STRAY_READ) && kinds.exists(INJECT_STRAY_WRITE) &&
+              kinds.exists(INJECT_REPEAT_WRITE),
+          "mem_resp_stray: not every kind of stray response was injected");
+  require(model.reads_completed != 0, "mem_resp_stray: no read completed");
+endtask
+
+// ============================================================================
+// Reads with a wrong RLAST
+// ============================================================================
+
+// Read misses whose fill gets RLAST on its first beat and not on its second,
+// or on neither. The block places beats by its own count, so the read returns
+// the line's data, and each mismatch is a MEM_RESP event of the line's slice.
+// Some reads are wider than a beat, and some lines take a store that merges
+// into the fill. Each line is read once more after the fill.
+task automatic test_mem_resp_last();
+  int rounds = 16;
+  void'($value$plusargs("ROUNDS=%d", rounds));
+  mem_resp_setup();
+  check_no_mem_resp("after setup");
+  for (int round = 0; round < rounds; round++) begin
+    line_addr_t    line = fresh_line();
+    addr_t         base = addr_of(line);
+    mnd_mem_state  memory = get_memory(model.memory_port_of(line));
+    bit            early = (round % 2) == 0;
+    bit            enabled = (round % 4) != 1;
+    int            port = round % NUM_PORTS;
+    int            slice = model.slice_of(line);
+    mnd_mem_inject record = memory.inject_last(line, early);
+    mnd_axi_txn    read;
+    mnd_axi_txn    again;
+    string         where;
+    apb_write(regs("MND_IRQ_ENABLE"), enabled ? IRQ_MEM_RESP : 0);
+    case (round % 3)
+      0: read = make_line_read(base, 1, 0);
+      1: read = make_txn(1'b0, base, 3, 4, BURST_INCR, 1, 0);
+      default: begin
+        memory.latency_min = 120;
+        memory.latency_max = 120;
+        read = make_line_read(base, 1, 0);
+        send(other_port(port + 1), make_store(base + addr_t'($urandom_range(7) * 8), 3, 2, 0));
+        repeat (6) @(posedge clk);
+      end
+    endcase
+    send(port, read);
+    wait_txn(read);
+    wait_inject(record, $sformatf("last round %0d", round));
+    wait_all_idle();
+    memory.latency_min = 10;
+    memory.latency_max = 60;
+    where = $sformatf("last round %0d, line %09h, %s", round, line, record.describe());
+    for (int n = 0; n < read.beats(); n++) begin
+      require(read.rresp[n] == RESP_OKAY, $sformatf(
+              "%s: read beat %0d RRESP %0d", where, n, read.rresp[n]));
+    end
+    require(record.slice() == slice, $sformatf(
+            "%s: fill read of a line of slice %0d went out with ID %03h", where, slice,
+            record.id));
+    check_mem_resp(where, slice, early ? 2 : 1, early ? 2 : 1, enabled);
+    again = make_line_read(base, 2, 0);
+    send(other_port(port + 2), again);
+    wait_txn(again);
+    wait_all_idle();
+    check_no_mem_resp({where, " after a second read"});
+  end
+endtask
