@@ -332,13 +332,20 @@ module mnd_axi_mem_model
   function automatic int stray_id(mnd_mem_inject record, bit write);
     int candidates[$];
     int slots = write ? (1 << MEM_ID_W) : state.id_mshrs;
+    if (record.choice == STRAY_ABSENT_SLICE) begin
+      for (int slice = int'(state.id_slices); slice < MAX_SLICES; slice++) begin
+        for (int slot = 0; slot < slots; slot++) candidates.push_back((slice << MEM_ID_W) | slot);
+      end
+    end
     for (int slice = 0; slice < int'(state.id_slices); slice++) begin
       if (record.slice_wanted >= 0 && slice != record.slice_wanted) continue;
       for (int slot = 0; slot < slots; slot++) begin
         int id = (slice << MEM_ID_W) | slot;
         bit here = write ? state.write_open(id) : state.read_open(id);
         bit elsewhere = write ? write_open_elsewhere(id) : read_open_elsewhere(id);
+        bit other_channel = write ? state.read_open(id) : state.write_open(id);
         case (record.choice)
+          STRAY_OTHER_CHANNEL: if (!here && other_channel) candidates.push_back(id);
           STRAY_OTHER_PORT: if (!here && elsewhere) candidates.push_back(id);
           STRAY_ALIAS: begin
             int alias_id = id | (1 << MSHR_W);
@@ -363,7 +370,7 @@ module mnd_axi_mem_model
     if (!state.interleave) foreach (read_jobs[i]) if (read_jobs[i].beat != 0) busy_burst = 1'b1;
     if (busy_burst) return 1'b0;
     r_stray = state.r_inject[0];
-    r_stray.id = stray_id(r_stray, 1'b0);
+    if (r_stray.kind == INJECT_STRAY_READ) r_stray.id = stray_id(r_stray, 1'b0);
     if (r_stray.id < 0) begin
       r_stray = null;
       return 1'b0;
@@ -376,9 +383,10 @@ module mnd_axi_mem_model
     return 1'b1;
   endfunction
 
+  // A stray pair has RLAST on its second beat, and an extra beat has it set
   task automatic drive_stray_beat();
     rid         <= ID_W'(r_stray.id);
-    rlast       <= (r_stray_beat == 1);
+    rlast       <= (r_stray_beat == 1) || r_stray.kind == INJECT_EXTRA_BEAT;
     rresp       <= RESP_OKAY;
     for (int word = 0; word < DATA_W / 32; word++) rdata[word*32+:32] <= $urandom();
     rvalid      <= 1'b1;
@@ -403,6 +411,7 @@ module mnd_axi_mem_model
       read_jobs.delete();
       state.read_ids_open.delete();
       state.r_inject.delete();
+      state.extra_inject.delete();
       state.last_inject.delete();
       reads_open.delete();
       state.outstanding_reads = 0;
@@ -413,7 +422,7 @@ module mnd_axi_mem_model
       r_inject_accepted <= -1;
       if (rvalid && rready && r_stray_out) begin
         r_stray_beat++;
-        if (r_stray_beat == 2) begin
+        if (r_stray_beat == (r_stray.kind == INJECT_EXTRA_BEAT ? 1 : 2)) begin
           r_inject_accepted <= finish_inject(r_stray);
           r_stray = null;
         end
@@ -429,6 +438,10 @@ module mnd_axi_mem_model
               if (read_jobs[i].last_fault != null)
                 r_inject_accepted <= finish_inject(read_jobs[i].last_fault);
               state.read_ids_open[read_jobs[i].id]--;
+              if (state.extra_inject.size() != 0 && !state.read_open(int'(read_jobs[i].id))) begin
+                state.extra_inject[0].id = int'(read_jobs[i].id);
+                state.r_inject.push_front(state.extra_inject.pop_front());
+              end
               reads_open[line_of(read_jobs[i].addr)]--;
               read_jobs.delete(i);
               state.outstanding_reads--;
@@ -451,7 +464,8 @@ module mnd_axi_mem_model
           else rvalid <= 1'b0;
         end
       end
-      arready <= next_ready(ar_blocked, arvalid, arready) && r_stray == null;
+      arready <= next_ready(ar_blocked, arvalid, arready) && r_stray == null &&
+          state.r_inject.size() == 0;
     end
   end
 

@@ -323,17 +323,22 @@ package mnd_tb_pkg;
     INJECT_STRAY_READ,
     INJECT_STRAY_WRITE,
     INJECT_REPEAT_WRITE,
+    INJECT_EXTRA_BEAT,
     INJECT_EARLY_LAST,
     INJECT_MISSING_LAST
   } inject_e;
 
   // How a stray response picks its ID: one with nothing outstanding on any
-  // memory port, one outstanding on another memory port only, or a read ID
-  // with MSHR bit 5 set over the low bits of a read outstanding on this port
+  // memory port, one outstanding on another memory port only, a read ID
+  // with MSHR bit 5 set over the low bits of a read outstanding on this port,
+  // one whose slice bits name a slice that the build does not have, or one
+  // outstanding on this port on the other channel only (a read ID for a B)
   typedef enum int {
     STRAY_IDLE,
     STRAY_OTHER_PORT,
-    STRAY_ALIAS
+    STRAY_ALIAS,
+    STRAY_ABSENT_SLICE,
+    STRAY_OTHER_CHANNEL
   } stray_e;
 
   class mnd_mem_inject;
@@ -433,6 +438,7 @@ package mnd_tb_pkg;
     mnd_mem_inject b_inject        [$];
     mnd_mem_inject last_inject     [line_addr_t];
     mnd_mem_inject repeat_inject   [$];
+    mnd_mem_inject extra_inject    [$];
     mnd_mem_inject injected        [$];
     int unsigned   id_slices                      = 1;
     int unsigned   id_mshrs                       = 1;
@@ -465,6 +471,13 @@ package mnd_tb_pkg;
       return record;
     endfunction
 
+    // A third R beat for the ID of the next read that completes
+    function mnd_mem_inject inject_extra_beat();
+      mnd_mem_inject record = new(INJECT_EXTRA_BEAT);
+      extra_inject.push_back(record);
+      return record;
+    endfunction
+
     // The next read of the line gets RLAST on its first beat and not on its
     // second (early), or on neither beat (missing)
     function mnd_mem_inject inject_last(line_addr_t line, bit early);
@@ -476,7 +489,7 @@ package mnd_tb_pkg;
 
     function bit inject_idle();
       return r_inject.size() == 0 && b_inject.size() == 0 && repeat_inject.size() == 0 &&
-          last_inject.num() == 0;
+          extra_inject.size() == 0 && last_inject.num() == 0;
     endfunction
 
     function line_data_t peek(line_addr_t line);
