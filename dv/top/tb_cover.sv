@@ -36,7 +36,8 @@ module tb_cover
     input mnd_err_evt_t                        error_event   [NUM_SLICES],
     input mnd_err_sum_t                        error_summary [NUM_SLICES],
     input int                                  r_injected    [NUM_MEM_PORTS],
-    input int                                  b_injected    [NUM_MEM_PORTS]
+    input int                                  b_injected    [NUM_MEM_PORTS],
+    input logic                                mem_resp      [NUM_MEM_PORTS]
 );
 
   // ==========================================================================
@@ -217,9 +218,7 @@ module tb_cover
   // ==========================================================================
 
   // Each kind of spoiled or made-up memory response, sampled at its last
-  // handshake with the block, and the MEM_RESP error kind reported for them
-  localparam int unsigned MEM_RESP_KIND = 11;
-
+  // handshake with the block, and the MEM_RESP reports of the memory ports
   int inject_kind;
   bit mem_resp_seen;
 
@@ -229,6 +228,7 @@ module tb_cover
       bins stray_read = {INJECT_STRAY_READ};
       bins stray_write = {INJECT_STRAY_WRITE};
       bins repeat_write = {INJECT_REPEAT_WRITE};
+      bins extra_beat = {INJECT_EXTRA_BEAT};
       bins early_last = {INJECT_EARLY_LAST};
       bins missing_last = {INJECT_MISSING_LAST};
     }
@@ -255,9 +255,7 @@ module tb_cover
         end
       end
       mem_resp_seen = 1'b0;
-      for (int s = 0; s < NUM_SLICES; s++) begin
-        if (((error_summary[s].kinds >> MEM_RESP_KIND) & 1) != 0) mem_resp_seen = 1'b1;
-      end
+      for (int m = 0; m < NUM_MEM_PORTS; m++) if (mem_resp[m] === 1'b1) mem_resp_seen = 1'b1;
       if (mem_resp_seen) mem_resp_cg.sample();
     end
   end

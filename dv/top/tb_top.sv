@@ -354,11 +354,17 @@ module tb_top
   logic mem_r_stray      [NUM_MEM_PORTS];
   int   mem_r_injected   [NUM_MEM_PORTS];
   int   mem_b_injected   [NUM_MEM_PORTS];
+  logic mem_resp_report  [NUM_MEM_PORTS];
 
   for (genvar m = 0; m < NUM_MEM_PORTS; m++) begin : inject_tap_gen
     assign mem_r_stray[m]    = memory_gen[m].u_memory.r_stray_out;
     assign mem_r_injected[m] = memory_gen[m].u_memory.r_inject_accepted;
     assign mem_b_injected[m] = memory_gen[m].u_memory.b_inject_accepted;
+`ifdef MND_NETLIST
+    assign mem_resp_report[m] = 1'b0;
+`else
+    assign mem_resp_report[m] = dut.mem_err[m].valid;
+`endif
   end
 
   // ==========================================================================
@@ -463,7 +469,8 @@ module tb_top
       .error_event  (error_event),
       .error_summary(error_summary),
       .r_injected   (mem_r_injected),
-      .b_injected   (mem_b_injected)
+      .b_injected   (mem_b_injected),
+      .mem_resp     (mem_resp_report)
   );
 
   // ==========================================================================

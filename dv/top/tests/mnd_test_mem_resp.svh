@@ -21,11 +21,13 @@ task automatic mem_resp_setup();
     memory.id_mshrs  = NUM_MSHRS;
   end
   header_bit = mnd_reg_value("MND_IRQ_MEM_RESP", known);
-  if (known != 0) begin
-    require(header_bit == IRQ_MEM_RESP, $sformatf(
-            "register header gives IRQ_STATUS.MEM_RESP as %08h, specified %08h", header_bit,
-            IRQ_MEM_RESP));
-  end
+  require(known != 0 && header_bit == IRQ_MEM_RESP, $sformatf(
+          "register header gives IRQ_STATUS.MEM_RESP as %08h (known %0d), specified %08h",
+          header_bit, known, IRQ_MEM_RESP));
+  header_bit = mnd_reg_value("MND_ERR_MEM_RESP", known);
+  require(known != 0 && header_bit == MEM_RESP_KIND, $sformatf(
+          "register header gives error kind MEM_RESP as %0d (known %0d), specified %0d",
+          header_bit, known, MEM_RESP_KIND));
   apb_write(regs("MND_IRQ_ENABLE"), IRQ_MEM_RESP);
   mem_resp_clear();
 endtask
@@ -108,8 +110,15 @@ endtask
 // Stray and repeated responses under traffic
 // ============================================================================
 
+// A line that memory port serves and nobody has touched
+function automatic line_addr_t fresh_line_on(int port);
+  line_addr_t line = fresh_line();
+  while (model.memory_port_of(line) != port) line = fresh_line();
+  return line;
+endfunction
+
 // One injection on one memory port, checked in the log, IRQ_STATUS and irq
-task automatic stray_round(int round);
+task automatic stray_round(int round, int choice);
   int            port = $urandom_range(NUM_MEM_PORTS - 1);
   mnd_mem_state  memory = get_memory(port);
   int            slice = $urandom_range(NUM_SLICES - 1);
@@ -117,13 +126,27 @@ task automatic stray_round(int round);
   string         where;
   mnd_mem_inject record;
   apb_write(regs("MND_IRQ_ENABLE"), enabled ? IRQ_MEM_RESP : 0);
-  case (round % 6)
+  // A write that bypasses the cache, or a read miss, makes sure that a B or
+  // a read comes on this port for the repeated response
+  case (choice)
     0: record = memory.inject_stray(1'b0, STRAY_IDLE, slice);
     1: record = memory.inject_stray(1'b1, STRAY_IDLE, slice);
-    2: record = memory.inject_repeat_b();
-    3: record = memory.inject_stray(1'b0, STRAY_ALIAS);
-    4: record = memory.inject_stray(1'b0, STRAY_OTHER_PORT);
-    default: record = memory.inject_stray(1'b1, STRAY_OTHER_PORT);
+    2: begin
+      record = memory.inject_repeat_b();
+      send(role_port(PROFILE_BULK), make_line_write(addr_of(fresh_line_on(port)), 48,
+                                                    NO_ALLOC_PART));
+    end
+    3: begin
+      record = memory.inject_extra_beat();
+      send(role_port(PROFILE_CPU), make_line_read(addr_of(fresh_line_on(port)), 48, 0));
+    end
+    4: record = memory.inject_stray(1'b0, STRAY_ALIAS);
+    5: record = memory.inject_stray(1'b0, STRAY_OTHER_PORT);
+    6: record = memory.inject_stray(1'b1, STRAY_OTHER_PORT);
+    7: record = memory.inject_stray(1'b0, STRAY_ABSENT_SLICE);
+    8: record = memory.inject_stray(1'b1, STRAY_ABSENT_SLICE);
+    9: record = memory.inject_stray(1'b0, STRAY_OTHER_CHANNEL);
+    default: record = memory.inject_stray(1'b1, STRAY_OTHER_CHANNEL);
   endcase
   wait_inject(record, $sformatf("stray round %0d", round));
   where = $sformatf("stray round %0d, memory port %0d, %s", round, port, record.describe());
@@ -151,8 +174,9 @@ task automatic stray_pair_round(int round);
                  3, 1'b1);
 endtask
 
-// A stray B on every memory port at once, each for its own slice. Of the
-// strays taken in the first cycle the log holds the lowest slice.
+// A stray B on every memory port at once, each for its own slice, in the
+// reverse order of the ports. Of the strays taken in the first cycle the log
+// holds the one of the lowest memory port.
 task automatic stray_all_ports_round(int round);
   mnd_mem_inject records[$];
   longint        first_cycle = -1;
@@ -170,34 +194,43 @@ task automatic stray_all_ports_round(int round);
     if (first_cycle < 0 || records[i].done_cycle < first_cycle) first_cycle = records[i].done_cycle;
   end
   foreach (records[i]) begin
-    if (records[i].done_cycle == first_cycle && (held < 0 || records[i].slice() < held))
-      held = records[i].slice();
+    if (records[i].done_cycle == first_cycle && held < 0) held = records[i].slice();
   end
   foreach (records[i]) where = {where, ", ", records[i].describe(), $sformatf(
                                 " at cycle %0d", records[i].done_cycle)};
   check_mem_resp(where, held, records.size(), records.size(), 1'b1);
 endtask
 
+// Every sixth round injects two strays or one on each memory port, and the
+// others take the single injections in turn
+localparam int STRAY_CHOICES = 11;
+
 task automatic stray_rounds(int rounds);
-  int unsigned status;
+  int choice = 0;
   repeat (200) @(posedge clk);
   check_no_mem_resp("traffic before the first injection");
   for (int round = 0; round < rounds; round++) begin
-    if (round % 8 == 6) stray_pair_round(round);
-    else if (round % 8 == 7) stray_all_ports_round(round);
-    else stray_round(round);
+    if (round % 12 == 5) begin
+      stray_pair_round(round);
+    end else if (round % 12 == 11) begin
+      stray_all_ports_round(round);
+    end else begin
+      stray_round(round, choice);
+      choice = (choice + 1) % STRAY_CHOICES;
+    end
     repeat ($urandom_range(60, 10)) @(posedge clk);
   end
 endtask
 
-// Stray R beat pairs, stray B responses and repeated B responses on every
-// memory port while all four requester ports run their traffic profiles.
+// Stray R beat pairs, stray B responses, repeated B responses and third R
+// beats on every memory port while all four requester ports run their
+// traffic profiles.
 // Each injection must be logged as MEM_RESP with the slice of its ID, set
 // IRQ_STATUS.MEM_RESP and irq when enabled, and leave the traffic alone: the
 // reference model checks every read, and every line is read back at the end.
 task automatic test_mem_resp_stray();
   mnd_traffic traffic;
-  int rounds = 24;
+  int rounds = 28;
   int kinds[inject_e];
   void'($value$plusargs("ROUNDS=%d", rounds));
   mem_resp_setup();
@@ -236,7 +269,7 @@ task automatic test_mem_resp_stray();
   end
   foreach (kinds[kind]) $display("injected %0d %s", kinds[kind], kind.name());
   require(kinds.exists(INJECT_STRAY_READ) && kinds.exists(INJECT_STRAY_WRITE) &&
-              kinds.exists(INJECT_REPEAT_WRITE),
+              kinds.exists(INJECT_REPEAT_WRITE) && kinds.exists(INJECT_EXTRA_BEAT),
           "mem_resp_stray: not every kind of stray response was injected");
   require(model.reads_completed != 0, "mem_resp_stray: no read completed");
 endtask
