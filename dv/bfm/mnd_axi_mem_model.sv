@@ -67,6 +67,7 @@ module mnd_axi_mem_model
     longint                 accept_cycle;
     int                     beat;
     mnd_mem_inject          last_fault;
+    mnd_mem_inject          wrong_id;
   endclass
 
   class write_job;
@@ -111,6 +112,9 @@ module mnd_axi_mem_model
   mnd_mem_inject r_stray;
   int            r_stray_beat;
   logic          r_stray_out;
+  // The beat on R names no operation, so the reference model skips it
+  logic          r_unowned;
+  int unsigned   wrong_id_open;
   mnd_mem_inject b_stray;
   logic          b_stray_out;
   // Kind of the injected response whose last handshake was at the edge
@@ -240,6 +244,12 @@ module mnd_axi_mem_model
       job.last_fault.sent = 1'b1;
       state.last_inject.delete(line);
     end
+    job.wrong_id = null;
+    if (state.wrong_id_inject.exists(line)) begin
+      job.wrong_id = state.wrong_id_inject[line];
+      job.wrong_id.owner_id = int'(arid);
+      state.wrong_id_inject.delete(line);
+    end
     read_jobs.push_back(job);
     state.reads++;
     state.outstanding_reads++;
@@ -298,6 +308,18 @@ module mnd_axi_mem_model
     end
     r_serial = read_jobs[chosen].serial;
     r_stray_out <= 1'b0;
+    r_unowned   <= 1'b0;
+    // The wrong ID is picked at the first beat, and AR waits until the
+    // second is taken
+    if (read_jobs[chosen].wrong_id != null) begin
+      if (read_jobs[chosen].beat == 0) begin
+        read_jobs[chosen].wrong_id.id   = stray_id(read_jobs[chosen].wrong_id, 1'b0);
+        read_jobs[chosen].wrong_id.sent = 1'b1;
+        wrong_id_open++;
+      end
+      rid       <= ID_W'(read_jobs[chosen].wrong_id.id);
+      r_unowned <= 1'b1;
+    end
     if (state.read_error.exists(line)) begin
       rresp <= state.read_error[line];
       rdata <= {(DATA_W / 32) {32'hDEAD_BEEF}};
@@ -332,6 +354,18 @@ module mnd_axi_mem_model
   function automatic int stray_id(mnd_mem_inject record, bit write);
     int candidates[$];
     int slots = write ? (1 << MEM_ID_W) : state.id_mshrs;
+    // An address that waits now keeps waiting, since VALID stays high and
+    // READY is held low from this edge; up to 2000 edges are tried for one
+    if (record.choice == STRAY_PENDING) begin
+      logic valid = write ? awvalid : arvalid;
+      logic ready = write ? awready : arready;
+      int   id = write ? int'(awid) : int'(arid);
+      if (valid && !ready && !(write ? state.write_open(id) : state.read_open(id))) begin
+        record.pending = 1'b1;
+        return id;
+      end
+      if (++record.tries < 2000) return -1;
+    end
     if (record.choice == STRAY_ABSENT_SLICE) begin
       for (int slice = int'(state.id_slices); slice < MAX_SLICES; slice++) begin
         for (int slot = 0; slot < slots; slot++) candidates.push_back((slice << MEM_ID_W) | slot);
@@ -370,7 +404,12 @@ module mnd_axi_mem_model
     if (!state.interleave) foreach (read_jobs[i]) if (read_jobs[i].beat != 0) busy_burst = 1'b1;
     if (busy_burst) return 1'b0;
     r_stray = state.r_inject[0];
-    if (r_stray.kind == INJECT_STRAY_READ) r_stray.id = stray_id(r_stray, 1'b0);
+    if (r_stray.kind == INJECT_STRAY_READ && r_stray.choice != STRAY_GIVEN)
+      r_stray.id = stray_id(r_stray, 1'b0);
+    if (r_stray.id >= 0 && state.read_open(r_stray.id)) begin
+      tb_error($sformatf("memory port %0d: stray read ID %03h is outstanding", PORT_INDEX,
+                         r_stray.id));
+    end
     if (r_stray.id < 0) begin
       r_stray = null;
       return 1'b0;
@@ -391,6 +430,7 @@ module mnd_axi_mem_model
     for (int word = 0; word < DATA_W / 32; word++) rdata[word*32+:32] <= $urandom();
     rvalid      <= 1'b1;
     r_stray_out <= 1'b1;
+    r_unowned   <= 1'b1;
   endtask
 
   function automatic int finish_inject(mnd_mem_inject record);
@@ -406,6 +446,8 @@ module mnd_axi_mem_model
       rvalid  <= 1'b0;
       rlast   <= 1'b0;
       r_stray_out <= 1'b0;
+      r_unowned <= 1'b0;
+      wrong_id_open = 0;
       r_inject_accepted <= -1;
       r_stray = null;
       read_jobs.delete();
@@ -413,6 +455,7 @@ module mnd_axi_mem_model
       state.r_inject.delete();
       state.extra_inject.delete();
       state.last_inject.delete();
+      state.wrong_id_inject.delete();
       reads_open.delete();
       state.outstanding_reads = 0;
     end else begin
@@ -437,6 +480,10 @@ module mnd_axi_mem_model
             if (read_jobs[i].beat > read_jobs[i].len) begin
               if (read_jobs[i].last_fault != null)
                 r_inject_accepted <= finish_inject(read_jobs[i].last_fault);
+              if (read_jobs[i].wrong_id != null) begin
+                r_inject_accepted <= finish_inject(read_jobs[i].wrong_id);
+                wrong_id_open--;
+              end
               state.read_ids_open[read_jobs[i].id]--;
               if (state.extra_inject.size() != 0 && !state.read_open(int'(read_jobs[i].id))) begin
                 state.extra_inject[0].id = int'(read_jobs[i].id);
@@ -465,7 +512,7 @@ module mnd_axi_mem_model
         end
       end
       arready <= next_ready(ar_blocked, arvalid, arready) && r_stray == null &&
-          state.r_inject.size() == 0;
+          state.r_inject.size() == 0 && wrong_id_open == 0;
     end
   end
 
@@ -586,7 +633,7 @@ module mnd_axi_mem_model
   function automatic bit start_stray_write();
     if (state.b_inject.size() == 0 || state.stall) return 1'b0;
     b_stray = state.b_inject[0];
-    if (b_stray.kind == INJECT_STRAY_WRITE) begin
+    if (b_stray.kind == INJECT_STRAY_WRITE && b_stray.choice != STRAY_GIVEN) begin
       b_stray.id = stray_id(b_stray, 1'b1);
       if (b_stray.id < 0) begin
         b_stray = null;

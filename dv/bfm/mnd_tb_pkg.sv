@@ -325,20 +325,24 @@ package mnd_tb_pkg;
     INJECT_REPEAT_WRITE,
     INJECT_EXTRA_BEAT,
     INJECT_EARLY_LAST,
-    INJECT_MISSING_LAST
+    INJECT_MISSING_LAST,
+    INJECT_WRONG_ID
   } inject_e;
 
   // How a stray response picks its ID: one with nothing outstanding on any
   // memory port, one outstanding on another memory port only, a read ID
   // with MSHR bit 5 set over the low bits of a read outstanding on this port,
   // one whose slice bits name a slice that the build does not have, or one
-  // outstanding on this port on the other channel only (a read ID for a B)
+  // outstanding on this port on the other channel only (a read ID for a B),
+  // the ID of an AR or AW that waits for its handshake, or one the test gives
   typedef enum int {
     STRAY_IDLE,
     STRAY_OTHER_PORT,
     STRAY_ALIAS,
     STRAY_ABSENT_SLICE,
-    STRAY_OTHER_CHANNEL
+    STRAY_OTHER_CHANNEL,
+    STRAY_PENDING,
+    STRAY_GIVEN
   } stray_e;
 
   class mnd_mem_inject;
@@ -347,8 +351,11 @@ package mnd_tb_pkg;
     int          slice_wanted;
     line_addr_t  line;
     int          id;
+    int          owner_id;
     bit          aliased;
     bit          other_port;
+    bit          pending;
+    int unsigned tries;
     bit          sent;
     bit          done;
     longint      done_cycle;
@@ -359,8 +366,11 @@ package mnd_tb_pkg;
       slice_wanted = slice_value;
       line         = '0;
       id           = -1;
+      owner_id     = -1;
       aliased      = 1'b0;
       other_port   = 1'b0;
+      pending      = 1'b0;
+      tries        = 0;
       sent         = 1'b0;
       done         = 1'b0;
       done_cycle   = -1;
@@ -372,9 +382,10 @@ package mnd_tb_pkg;
     endfunction
 
     function string describe();
-      return $sformatf("%s id %03h (slice %0d)%s%s", kind.name(), id, slice(),
+      return $sformatf("%s id %03h (slice %0d)%s%s%s", kind.name(), id, slice(),
                        aliased ? " aliasing a read in flight" : "",
-                       other_port ? " outstanding on another memory port" : "");
+                       other_port ? " outstanding on another memory port" : "",
+                       pending ? " of an address waiting for its handshake" : "");
     endfunction
   endclass
 
@@ -437,6 +448,7 @@ package mnd_tb_pkg;
     mnd_mem_inject r_inject        [$];
     mnd_mem_inject b_inject        [$];
     mnd_mem_inject last_inject     [line_addr_t];
+    mnd_mem_inject wrong_id_inject [line_addr_t];
     mnd_mem_inject repeat_inject   [$];
     mnd_mem_inject extra_inject    [$];
     mnd_mem_inject injected        [$];
@@ -457,8 +469,9 @@ package mnd_tb_pkg;
 
     // A stray R beat pair or B; the ID is picked when the response goes out
     function mnd_mem_inject inject_stray(bit write, stray_e choice = STRAY_IDLE,
-                                         int slice = -1);
+                                         int slice = -1, int id = -1);
       mnd_mem_inject record = new(write ? INJECT_STRAY_WRITE : INJECT_STRAY_READ, choice, slice);
+      if (choice == STRAY_GIVEN) record.id = id;
       if (write) b_inject.push_back(record);
       else r_inject.push_back(record);
       return record;
@@ -487,9 +500,19 @@ package mnd_tb_pkg;
       return record;
     endfunction
 
+    // The next read of the line is answered under an ID with nothing
+    // outstanding, of the given slice if one is given, so the read itself
+    // never gets its data
+    function mnd_mem_inject inject_wrong_id(line_addr_t line, int slice = -1);
+      mnd_mem_inject record = new(INJECT_WRONG_ID, STRAY_IDLE, slice);
+      record.line = line;
+      wrong_id_inject[line] = record;
+      return record;
+    endfunction
+
     function bit inject_idle();
       return r_inject.size() == 0 && b_inject.size() == 0 && repeat_inject.size() == 0 &&
-          extra_inject.size() == 0 && last_inject.num() == 0;
+          extra_inject.size() == 0 && last_inject.num() == 0 && wrong_id_inject.num() == 0;
     endfunction
 
     function line_data_t peek(line_addr_t line);
