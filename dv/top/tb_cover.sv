@@ -231,6 +231,7 @@ module tb_cover
       bins extra_beat = {INJECT_EXTRA_BEAT};
       bins early_last = {INJECT_EARLY_LAST};
       bins missing_last = {INJECT_MISSING_LAST};
+      bins wrong_id = {INJECT_WRONG_ID};
     }
   endgroup
 

@@ -357,7 +357,7 @@ module tb_top
   logic mem_resp_report  [NUM_MEM_PORTS];
 
   for (genvar m = 0; m < NUM_MEM_PORTS; m++) begin : inject_tap_gen
-    assign mem_r_stray[m]    = memory_gen[m].u_memory.r_stray_out;
+    assign mem_r_stray[m]    = memory_gen[m].u_memory.r_unowned;
     assign mem_r_injected[m] = memory_gen[m].u_memory.r_inject_accepted;
     assign mem_b_injected[m] = memory_gen[m].u_memory.b_inject_accepted;
 `ifdef MND_NETLIST
@@ -878,6 +878,7 @@ module tb_top
       "ecc_mshr_fill":        test_ecc_mshr_fill();
       "mem_resp_stray":       test_mem_resp_stray();
       "mem_resp_last":        test_mem_resp_last();
+      "mem_resp_reset":       test_mem_resp_reset();
 `endif
 `ifdef MND_TESTS_BASE
       "random":               test_random();
@@ -961,6 +962,7 @@ module tb_top
       "remap_poison_clean":   test_remap_poison_clean();
       "mem_resp_stray":       test_mem_resp_stray();
       "mem_resp_last":        test_mem_resp_last();
+      "mem_resp_reset":       test_mem_resp_reset();
 `endif
 `ifdef MND_TESTS_ECC_RACE
       "ecc_refetch_race":     test_ecc_refetch_race();

@@ -127,7 +127,8 @@ task automatic stray_round(int round, int choice);
   mnd_mem_inject record;
   apb_write(regs("MND_IRQ_ENABLE"), enabled ? IRQ_MEM_RESP : 0);
   // A write that bypasses the cache, or a read miss, makes sure that a B or
-  // a read comes on this port for the repeated response
+  // a read comes on this port for a repeated response, or that an address
+  // waits there for a stray of its ID while the stray holds AR or AW
   case (choice)
     0: record = memory.inject_stray(1'b0, STRAY_IDLE, slice);
     1: record = memory.inject_stray(1'b1, STRAY_IDLE, slice);
@@ -146,12 +147,23 @@ task automatic stray_round(int round, int choice);
     7: record = memory.inject_stray(1'b0, STRAY_ABSENT_SLICE);
     8: record = memory.inject_stray(1'b1, STRAY_ABSENT_SLICE);
     9: record = memory.inject_stray(1'b0, STRAY_OTHER_CHANNEL);
-    default: record = memory.inject_stray(1'b1, STRAY_OTHER_CHANNEL);
+    10: record = memory.inject_stray(1'b1, STRAY_OTHER_CHANNEL);
+    11: begin
+      record = memory.inject_stray(1'b0, STRAY_PENDING);
+      send(role_port(PROFILE_CPU), make_line_read(addr_of(fresh_line_on(port)), 48, 0));
+    end
+    default: begin
+      record = memory.inject_stray(1'b1, STRAY_PENDING);
+      send(role_port(PROFILE_BULK), make_line_write(addr_of(fresh_line_on(port)), 48,
+                                                    NO_ALLOC_PART));
+    end
   endcase
   wait_inject(record, $sformatf("stray round %0d", round));
   where = $sformatf("stray round %0d, memory port %0d, %s", round, port, record.describe());
   if (!record.done) return;
-  check_mem_resp(where, record.slice(), 1, record.kind == INJECT_STRAY_READ ? 2 : 1, enabled);
+  // Each dropped R beat is an event of its own, so a stray pair is two
+  check_mem_resp(where, record.slice(), record.kind == INJECT_STRAY_READ ? 2 : 1,
+                 record.kind == INJECT_STRAY_READ ? 2 : 1, enabled);
 endtask
 
 // Two strays one after the other: the first is held and OVERFLOW is set
@@ -170,7 +182,7 @@ task automatic stray_pair_round(int round);
   second = get_memory(second_port).inject_stray(1'b0, STRAY_IDLE, second_slice);
   wait_inject(second, where);
   if (!first.done || !second.done) return;
-  check_mem_resp({where, ", ", first.describe(), " then ", second.describe()}, first.slice(), 2,
+  check_mem_resp({where, ", ", first.describe(), " then ", second.describe()}, first.slice(), 3,
                  3, 1'b1);
 endtask
 
@@ -203,7 +215,7 @@ endtask
 
 // Every sixth round injects two strays or one on each memory port, and the
 // others take the single injections in turn
-localparam int STRAY_CHOICES = 11;
+localparam int STRAY_CHOICES = 13;
 
 task automatic stray_rounds(int rounds);
   int choice = 0;
@@ -230,8 +242,9 @@ endtask
 // reference model checks every read, and every line is read back at the end.
 task automatic test_mem_resp_stray();
   mnd_traffic traffic;
-  int rounds = 28;
+  int rounds = 32;
   int kinds[inject_e];
+  int pending[inject_e];
   void'($value$plusargs("ROUNDS=%d", rounds));
   mem_resp_setup();
   set_requesters(85, 10, 3);
@@ -265,12 +278,19 @@ task automatic test_mem_resp_stray();
     foreach (memory.injected[i]) begin
       inject_e kind = memory.injected[i].kind;
       kinds[kind] = kinds.exists(kind) ? kinds[kind] + 1 : 1;
+      if (memory.injected[i].pending) pending[kind] = pending.exists(kind) ? pending[kind] + 1 : 1;
     end
   end
-  foreach (kinds[kind]) $display("injected %0d %s", kinds[kind], kind.name());
+  foreach (kinds[kind]) begin
+    $display("injected %0d %s, %0d of them for an address waiting for its handshake", kinds[kind],
+             kind.name(), pending.exists(kind) ? pending[kind] : 0);
+  end
   require(kinds.exists(INJECT_STRAY_READ) && kinds.exists(INJECT_STRAY_WRITE) &&
               kinds.exists(INJECT_REPEAT_WRITE) && kinds.exists(INJECT_EXTRA_BEAT),
           "mem_resp_stray: not every kind of stray response was injected");
+  require(rounds < 2 * STRAY_CHOICES || (pending.exists(INJECT_STRAY_READ) &&
+                                         pending.exists(INJECT_STRAY_WRITE)),
+          "mem_resp_stray: no stray took the ID of an address waiting for its handshake");
   require(model.reads_completed != 0, "mem_resp_stray: no read completed");
 endtask
 
@@ -333,4 +353,72 @@ task automatic test_mem_resp_last();
     wait_all_idle();
     check_no_mem_resp({where, " after a second read"});
   end
+endtask
+
+// ============================================================================
+// A read whose response is lost, and reset
+// ============================================================================
+
+// A read miss is answered under another slice's idle ID, so both beats are
+// dropped and the read waits while traffic goes on. A reset in mid-traffic
+// ends it, clears the log, and leaves no ID outstanding: a stray under the
+// read's own ID is then dropped and reported, and traffic and a read-back
+// of every line run as before.
+task automatic test_mem_resp_reset();
+  mnd_traffic    traffic = make_footprint(32, 8);
+  line_addr_t    line = fresh_line();
+  int            port = model.memory_port_of(line);
+  mnd_mem_state  memory = get_memory(port);
+  int            slice = (model.slice_of(line) + 1) % NUM_SLICES;
+  mnd_mem_inject record;
+  mnd_axi_txn    read;
+  int unsigned   completed;
+  string         where;
+  mem_resp_setup();
+  drops_allowed = 1'b1;
+  set_requesters(85, 10, 3);
+
+  record = memory.inject_wrong_id(line, slice);
+  read = make_line_read(addr_of(line), 50, 0);
+  send(role_port(PROFILE_CPU), read);
+  wait_inject(record, "wrong ID");
+  where = $sformatf("read of line %09h with ID %03h answered as %s", line, record.owner_id,
+                    record.describe());
+  check_mem_resp(where, slice, 2, 2, 1'b1);
+
+  stop_traffic = 1'b0;
+  fork
+    run_mix(traffic, 100000, 12, 4);
+  join_none
+  completed = model.reads_completed;
+  repeat (3000) @(posedge clk);
+  require(!read.done, $sformatf("%s: the read completed", where));
+  require(model.reads_completed > completed + 100, $sformatf(
+          "%s: %0d reads completed in 3000 cycles of traffic", where,
+          model.reads_completed - completed));
+
+  stop_traffic = 1'b1;
+  @(posedge clk);
+  rst_n <= 1'b0;
+  @(posedge clk);
+  model.reset();
+  repeat (6) @(posedge clk);
+  rst_n <= 1'b1;
+  @(posedge clk);
+  model.resync_from_memories();
+  wait fork;
+  require(read.aborted, $sformatf("%s: the read was not ended by the reset", where));
+  standard_setup();
+  check_no_mem_resp("after the reset");
+  mem_resp_setup();
+
+  record = memory.inject_stray(1'b0, STRAY_GIVEN, -1, record.owner_id);
+  wait_inject(record, "stray after the reset");
+  check_mem_resp({"after the reset, ", record.describe()}, record.slice(), 2, 2, 1'b1);
+
+  stop_traffic = 1'b0;
+  run_mix(traffic, 150, 12, 4);
+  set_requesters(100, 0, 0);
+  readback_sweep();
+  check_no_mem_resp("after the read-back");
 endtask
