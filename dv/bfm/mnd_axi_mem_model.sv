@@ -400,7 +400,7 @@ module mnd_axi_mem_model
 
   function automatic bit start_stray_read();
     bit busy_burst = 1'b0;
-    if (state.r_inject.size() == 0 || state.stall) return 1'b0;
+    if (state.r_inject.size() == 0 || state.stall || state.inject_hold) return 1'b0;
     if (!state.interleave) foreach (read_jobs[i]) if (read_jobs[i].beat != 0) busy_burst = 1'b1;
     if (busy_burst) return 1'b0;
     r_stray = state.r_inject[0];
@@ -422,10 +422,10 @@ module mnd_axi_mem_model
     return 1'b1;
   endfunction
 
-  // A stray pair has RLAST on its second beat, and an extra beat has it set
+  // RLAST is set on the last beat of the stray
   task automatic drive_stray_beat();
     rid         <= ID_W'(r_stray.id);
-    rlast       <= (r_stray_beat == 1) || r_stray.kind == INJECT_EXTRA_BEAT;
+    rlast       <= (r_stray_beat == r_stray.beats - 1);
     rresp       <= RESP_OKAY;
     for (int word = 0; word < DATA_W / 32; word++) rdata[word*32+:32] <= $urandom();
     rvalid      <= 1'b1;
@@ -465,7 +465,7 @@ module mnd_axi_mem_model
       r_inject_accepted <= -1;
       if (rvalid && rready && r_stray_out) begin
         r_stray_beat++;
-        if (r_stray_beat == (r_stray.kind == INJECT_EXTRA_BEAT ? 1 : 2)) begin
+        if (r_stray_beat == r_stray.beats) begin
           r_inject_accepted <= finish_inject(r_stray);
           r_stray = null;
         end
@@ -631,7 +631,7 @@ module mnd_axi_mem_model
   endfunction
 
   function automatic bit start_stray_write();
-    if (state.b_inject.size() == 0 || state.stall) return 1'b0;
+    if (state.b_inject.size() == 0 || state.stall || state.inject_hold) return 1'b0;
     b_stray = state.b_inject[0];
     if (b_stray.kind == INJECT_STRAY_WRITE && b_stray.choice != STRAY_GIVEN) begin
       b_stray.id = stray_id(b_stray, 1'b1);

@@ -356,6 +356,7 @@ package mnd_tb_pkg;
     bit          other_port;
     bit          pending;
     int unsigned tries;
+    int          beats;
     bit          sent;
     bit          done;
     longint      done_cycle;
@@ -371,6 +372,7 @@ package mnd_tb_pkg;
       other_port   = 1'b0;
       pending      = 1'b0;
       tries        = 0;
+      beats        = kind_value == INJECT_EXTRA_BEAT ? 1 : 2;
       sent         = 1'b0;
       done         = 1'b0;
       done_cycle   = -1;
@@ -454,6 +456,8 @@ package mnd_tb_pkg;
     mnd_mem_inject injected        [$];
     int unsigned   id_slices                      = 1;
     int unsigned   id_mshrs                       = 1;
+    // Injections wait while set, so several can start at one edge
+    bit            inject_hold                    = 1'b0;
 
     function new(int port_index);
       port = port_index;

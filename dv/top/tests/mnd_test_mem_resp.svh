@@ -6,6 +6,9 @@
 localparam int unsigned MEM_RESP_KIND = 11;
 localparam int unsigned IRQ_MEM_RESP = 32'h10;
 
+// Rounds whose stray R beat and B were taken in one cycle
+int unsigned both_channels_together = 0;
+
 // ============================================================================
 // Setup and checks
 // ============================================================================
@@ -186,6 +189,35 @@ task automatic stray_pair_round(int round);
                  3, 1'b1);
 endtask
 
+// A single stray R beat and a stray B of another slice start together on
+// one memory port. Taken in one cycle, the R beat's slice is held, and
+// otherwise the earlier one's.
+task automatic stray_both_channels_round(int round);
+  int            port = $urandom_range(NUM_MEM_PORTS - 1);
+  mnd_mem_state  memory = get_memory(port);
+  int            read_slice = $urandom_range(NUM_SLICES - 1);
+  int            write_slice = (read_slice + 1) % NUM_SLICES;
+  mnd_mem_inject read;
+  mnd_mem_inject write;
+  int            held;
+  string         where;
+  apb_write(regs("MND_IRQ_ENABLE"), IRQ_MEM_RESP);
+  memory.inject_hold = 1'b1;
+  read = memory.inject_stray(1'b0, STRAY_IDLE, read_slice);
+  read.beats = 1;
+  write = memory.inject_stray(1'b1, STRAY_IDLE, write_slice);
+  repeat (2) @(posedge clk);
+  memory.inject_hold = 1'b0;
+  wait_inject(read, "stray R and B");
+  wait_inject(write, "stray R and B");
+  if (!read.done || !write.done) return;
+  held = write.done_cycle < read.done_cycle ? write.slice() : read.slice();
+  where = $sformatf("stray round %0d on memory port %0d, %s at cycle %0d, %s at cycle %0d", round,
+                    port, read.describe(), read.done_cycle, write.describe(), write.done_cycle);
+  if (read.done_cycle == write.done_cycle) both_channels_together++;
+  check_mem_resp(where, held, 2, 2, 1'b1);
+endtask
+
 // A stray B on every memory port at once, each for its own slice, in the
 // reverse order of the ports. Of the strays taken in the first cycle the log
 // holds the one of the lowest memory port.
@@ -213,8 +245,9 @@ task automatic stray_all_ports_round(int round);
   check_mem_resp(where, held, records.size(), records.size(), 1'b1);
 endtask
 
-// Every sixth round injects two strays or one on each memory port, and the
-// others take the single injections in turn
+// Every fourth round injects two strays one after the other, an R beat
+// and a B together, or one on each memory port, and the others take the
+// single injections in turn
 localparam int STRAY_CHOICES = 13;
 
 task automatic stray_rounds(int rounds);
@@ -224,6 +257,8 @@ task automatic stray_rounds(int rounds);
   for (int round = 0; round < rounds; round++) begin
     if (round % 12 == 5) begin
       stray_pair_round(round);
+    end else if (round % 12 == 8) begin
+      stray_both_channels_round(round);
     end else if (round % 12 == 11) begin
       stray_all_ports_round(round);
     end else begin
@@ -242,13 +277,13 @@ endtask
 // reference model checks every read, and every line is read back at the end.
 task automatic test_mem_resp_stray();
   mnd_traffic traffic;
-  int rounds = 32;
+  int rounds = 36;
   int kinds[inject_e];
   int pending[inject_e];
   void'($value$plusargs("ROUNDS=%d", rounds));
   mem_resp_setup();
   set_requesters(85, 10, 3);
-  traffic = make_footprint(32, 8);
+  traffic = make_footprint(32, 6);
   stop_traffic = 1'b0;
   fork
     begin
@@ -292,6 +327,8 @@ task automatic test_mem_resp_stray();
                                          pending.exists(INJECT_STRAY_WRITE)),
           "mem_resp_stray: no stray took the ID of an address waiting for its handshake");
   require(model.reads_completed != 0, "mem_resp_stray: no read completed");
+  $display("stray R beat and B taken in one cycle on one memory port in %0d rounds",
+           both_channels_together);
 endtask
 
 // ============================================================================
