@@ -354,16 +354,18 @@ module tb_top
   logic mem_r_stray      [NUM_MEM_PORTS];
   int   mem_r_injected   [NUM_MEM_PORTS];
   int   mem_b_injected   [NUM_MEM_PORTS];
-  logic mem_resp_report  [NUM_MEM_PORTS];
+  logic         mem_resp_report[NUM_MEM_PORTS];
+  mnd_mem_err_t mem_err_tap    [NUM_MEM_PORTS];
 
   for (genvar m = 0; m < NUM_MEM_PORTS; m++) begin : inject_tap_gen
-    assign mem_r_stray[m]    = memory_gen[m].u_memory.r_unowned;
-    assign mem_r_injected[m] = memory_gen[m].u_memory.r_inject_accepted;
-    assign mem_b_injected[m] = memory_gen[m].u_memory.b_inject_accepted;
+    assign mem_r_stray[m]     = memory_gen[m].u_memory.r_unowned;
+    assign mem_r_injected[m]  = memory_gen[m].u_memory.r_inject_accepted;
+    assign mem_b_injected[m]  = memory_gen[m].u_memory.b_inject_accepted;
+    assign mem_resp_report[m] = mem_err_tap[m].valid;
 `ifdef MND_NETLIST
-    assign mem_resp_report[m] = 1'b0;
+    assign mem_err_tap[m]     = '0;
 `else
-    assign mem_resp_report[m] = dut.mem_err[m].valid;
+    assign mem_err_tap[m]     = dut.mem_err[m];
 `endif
   end
 

@@ -9,6 +9,29 @@ localparam int unsigned IRQ_MEM_RESP = 32'h10;
 // Rounds whose stray R beat and B were taken in one cycle
 int unsigned both_channels_together = 0;
 
+// Reports of the memory ports at mnd_llc.mem_err, and irq of recent cycles
+typedef struct {
+  longint cycle;
+  int     slice;
+  bit     several;
+} mem_report_t;
+
+mem_report_t mem_reports[NUM_MEM_PORTS][$];
+logic        irq_history[longint];
+
+always @(posedge clk) begin
+  if (rst_n) begin
+    for (int m = 0; m < NUM_MEM_PORTS; m++) begin
+      if (mem_err_tap[m].valid === 1'b1) begin
+        mem_reports[m].push_back('{cycle, int'(mem_err_tap[m].slice), mem_err_tap[m].several});
+        if (mem_reports[m].size() > 64) void'(mem_reports[m].pop_front());
+      end
+    end
+    irq_history[cycle] = irq;
+    if (irq_history.exists(cycle - 4096)) irq_history.delete(cycle - 4096);
+  end
+end
+
 // ============================================================================
 // Setup and checks
 // ============================================================================
@@ -109,6 +132,36 @@ task automatic check_mem_resp(string where, int slice, int events_min, int event
   check_no_mem_resp({where, " after the clear"});
 endtask
 
+// A memory port reports in the cycle after the response is taken, with ID
+// bits [8:6] of the response, or of the R beat when a dropped B comes in the
+// same cycle (several). With the bit enabled and IRQ_STATUS clear before,
+// irq rises two cycles after the report.
+task automatic check_report(mnd_mem_inject record, int port, int slice, bit several,
+                            bit irq_timed, string where);
+  longint report_cycle = record.done_cycle + 1;
+  bit     found = 1'b0;
+`ifndef MND_NETLIST
+  foreach (mem_reports[port][i]) begin
+    if (mem_reports[port][i].cycle == report_cycle) begin
+      found = 1'b1;
+      require(mem_reports[port][i].slice == slice && mem_reports[port][i].several == several,
+              $sformatf("%s: memory port %0d reported slice %0d several %0b in cycle %0d, expected slice %0d several %0b",
+                        where, port, mem_reports[port][i].slice, mem_reports[port][i].several,
+                        report_cycle, slice, several));
+    end
+  end
+  require(found, $sformatf("%s: memory port %0d made no report in cycle %0d, after the response in cycle %0d",
+                           where, port, report_cycle, record.done_cycle));
+  if (irq_timed) begin
+    require(irq_history.exists(report_cycle + 2) && irq_history[report_cycle + 1] === 1'b0 &&
+                irq_history[report_cycle + 2] === 1'b1,
+            $sformatf("%s: irq %b, %b in cycles %0d and %0d after the report in cycle %0d", where,
+                      irq_history[report_cycle + 1], irq_history[report_cycle + 2],
+                      report_cycle + 1, report_cycle + 2, report_cycle));
+  end
+`endif
+endtask
+
 // ============================================================================
 // Stray and repeated responses under traffic
 // ============================================================================
@@ -164,6 +217,9 @@ task automatic stray_round(int round, int choice);
   wait_inject(record, $sformatf("stray round %0d", round));
   where = $sformatf("stray round %0d, memory port %0d, %s", round, port, record.describe());
   if (!record.done) return;
+  repeat (4) @(posedge clk);
+  check_report(record, port, record.slice(), 1'b0,
+               enabled && record.kind != INJECT_STRAY_READ, where);
   // Each dropped R beat is an event of its own, so a stray pair is two
   check_mem_resp(where, record.slice(), record.kind == INJECT_STRAY_READ ? 2 : 1,
                  record.kind == INJECT_STRAY_READ ? 2 : 1, enabled);
@@ -214,7 +270,14 @@ task automatic stray_both_channels_round(int round);
   held = write.done_cycle < read.done_cycle ? write.slice() : read.slice();
   where = $sformatf("stray round %0d on memory port %0d, %s at cycle %0d, %s at cycle %0d", round,
                     port, read.describe(), read.done_cycle, write.describe(), write.done_cycle);
-  if (read.done_cycle == write.done_cycle) both_channels_together++;
+  repeat (4) @(posedge clk);
+  if (read.done_cycle == write.done_cycle) begin
+    both_channels_together++;
+    check_report(read, port, read.slice(), 1'b1, 1'b0, where);
+  end else begin
+    check_report(read, port, read.slice(), 1'b0, 1'b0, where);
+    check_report(write, port, write.slice(), 1'b0, 1'b0, where);
+  end
   check_mem_resp(where, held, 2, 2, 1'b1);
 endtask
 
@@ -383,6 +446,7 @@ task automatic test_mem_resp_last();
     require(record.slice() == slice, $sformatf(
             "%s: fill read of a line of slice %0d went out with ID %03h", where, slice,
             record.id));
+    check_report(record, model.memory_port_of(line), slice, 1'b0, enabled && !early, where);
     check_mem_resp(where, slice, early ? 2 : 1, early ? 2 : 1, enabled);
     again = make_line_read(base, 2, 0);
     send(other_port(port + 2), again);
