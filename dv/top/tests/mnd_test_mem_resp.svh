@@ -179,6 +179,7 @@ task automatic stray_round(int round, int choice);
   mnd_mem_state  memory = get_memory(port);
   int            slice = $urandom_range(NUM_SLICES - 1);
   bit            enabled = (round % 4) != 3;
+  int            events;
   string         where;
   mnd_mem_inject record;
   apb_write(regs("MND_IRQ_ENABLE"), enabled ? IRQ_MEM_RESP : 0);
@@ -204,6 +205,11 @@ task automatic stray_round(int round, int choice);
     8: record = memory.inject_stray(1'b1, STRAY_ABSENT_SLICE);
     9: record = memory.inject_stray(1'b0, STRAY_OTHER_CHANNEL);
     10: record = memory.inject_stray(1'b1, STRAY_OTHER_CHANNEL);
+    13, 14: begin
+      line_addr_t line = fresh_line_on(port);
+      record = memory.inject_last(line, choice == 13);
+      send(role_port(PROFILE_CPU), make_line_read(addr_of(line), 48, 0));
+    end
     11: begin
       record = memory.inject_stray(1'b0, STRAY_PENDING);
       send(role_port(PROFILE_CPU), make_line_read(addr_of(fresh_line_on(port)), 48, 0));
@@ -217,12 +223,12 @@ task automatic stray_round(int round, int choice);
   wait_inject(record, $sformatf("stray round %0d", round));
   where = $sformatf("stray round %0d, memory port %0d, %s", round, port, record.describe());
   if (!record.done) return;
+  // Each dropped R beat is an event of its own, so a stray pair is two, and
+  // so is a fill with RLAST on its first beat only
+  events = record.kind inside {INJECT_STRAY_READ, INJECT_EARLY_LAST} ? 2 : 1;
   repeat (4) @(posedge clk);
-  check_report(record, port, record.slice(), 1'b0,
-               enabled && record.kind != INJECT_STRAY_READ, where);
-  // Each dropped R beat is an event of its own, so a stray pair is two
-  check_mem_resp(where, record.slice(), record.kind == INJECT_STRAY_READ ? 2 : 1,
-                 record.kind == INJECT_STRAY_READ ? 2 : 1, enabled);
+  check_report(record, port, record.slice(), 1'b0, enabled && events == 1, where);
+  check_mem_resp(where, record.slice(), events, events, enabled);
 endtask
 
 // Two strays one after the other: the first is held and OVERFLOW is set
@@ -311,7 +317,7 @@ endtask
 // Every fourth round injects two strays one after the other, an R beat
 // and a B together, or one on each memory port, and the others take the
 // single injections in turn
-localparam int STRAY_CHOICES = 13;
+localparam int STRAY_CHOICES = 15;
 
 task automatic stray_rounds(int rounds);
   int choice = 0;
@@ -332,9 +338,9 @@ task automatic stray_rounds(int rounds);
   end
 endtask
 
-// Stray R beat pairs, stray B responses, repeated B responses and third R
-// beats on every memory port while all four requester ports run their
-// traffic profiles.
+// Stray R beat pairs, stray B responses, repeated B responses, third R
+// beats and fills with a wrong RLAST on every memory port while all four
+// requester ports run their traffic profiles.
 // Each injection must be logged as MEM_RESP with the slice of its ID, set
 // IRQ_STATUS.MEM_RESP and irq when enabled, and leave the traffic alone: the
 // reference model checks every read, and every line is read back at the end.
@@ -386,9 +392,13 @@ task automatic test_mem_resp_stray();
   require(kinds.exists(INJECT_STRAY_READ) && kinds.exists(INJECT_STRAY_WRITE) &&
               kinds.exists(INJECT_REPEAT_WRITE) && kinds.exists(INJECT_EXTRA_BEAT),
           "mem_resp_stray: not every kind of stray response was injected");
-  require(rounds < 2 * STRAY_CHOICES || (pending.exists(INJECT_STRAY_READ) &&
-                                         pending.exists(INJECT_STRAY_WRITE)),
-          "mem_resp_stray: no stray took the ID of an address waiting for its handshake");
+  // A run of fewer rounds, as in the coverage runs, skips the later choices
+  if (rounds >= 2 * STRAY_CHOICES) begin
+    require(kinds.exists(INJECT_EARLY_LAST) && kinds.exists(INJECT_MISSING_LAST),
+            "mem_resp_stray: no fill with a wrong RLAST was injected");
+    require(pending.exists(INJECT_STRAY_READ) && pending.exists(INJECT_STRAY_WRITE),
+            "mem_resp_stray: no stray took the ID of an address waiting for its handshake");
+  end
   require(model.reads_completed != 0, "mem_resp_stray: no read completed");
   $display("stray R beat and B taken in one cycle on one memory port in %0d rounds",
            both_channels_together);
