@@ -1061,7 +1061,11 @@ an outstanding read takes LAST from the port's own count, and a beat whose
 RLAST differs from that count is passed on. Each dropped response and each
 RLAST mismatch is reported to the register file as error kind MEM_RESP,
 which sets IRQ_STATUS.MEM_RESP. The operation whose response was lost waits
-until the block is reset, so software treats the interrupt as fatal. The
+until the block is reset, so software treats the interrupt as fatal. A
+response whose ID is outstanding is taken as that operation's, so a late
+duplicate that arrives after its ID was issued again is not caught before it
+completes the newer operation. IDs with the bit between slice and MSHR set, or
+with a slice index that the build lacks, match no flag. The
 flags are looked up in the cycle the response is accepted, from the ID at
 the pins, so the check adds no cycle to a fill or a write-back.
 

@@ -479,6 +479,13 @@ cycle after the beat or response is taken. The operation whose response was
 dropped never completes, and its MSHR or write slot stays busy until the
 block is reset, so software treats MEM_RESP as fatal and resets the block.
 
+The check cannot tell a late duplicate from the response of a newer operation
+that has taken the same ID. A response whose ID is outstanding is taken as
+that operation's, so a duplicate beat or B that arrives after its ID was
+issued again completes the newer operation with the older one's data or
+status, and the newer operation's own response is then dropped and reported.
+AXI gives the block no means to tell the two apart.
+
 5 Ordering
 ==========
 
