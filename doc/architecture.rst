@@ -1341,10 +1341,10 @@ Block inputs (requester, memory, APB)       0.2     0.25      The SoC's budget f
                                                               port gates
 Block outputs (requester, memory, APB,      0.75    0.8       The same
 irq)
-Router request to the slice, router read    0.2     0.25      The slice's empty-queue
-data and write acknowledgement to the                         bypass and the port adapter's
-port adapter                                                  reorder bypass on the hit path
-                                                              (section 2.1)
+Router request (valid and fields, not its   0.2     0.25      The slice's empty-queue
+write data) to the slice, router read data                    bypass and the port adapter's
+and write acknowledgement to the port                         reorder bypass on the hit path
+adapter                                                       (section 2.1)
 Slice read data and write acknowledgement   0.4     0.45      Response queue bypass of the
 to the router                                                 data array's output register,
                                                               on the hit path

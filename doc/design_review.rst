@@ -31,7 +31,8 @@ line is written into the array ahead of the fill-done fix-up and the entry
 frees at the fix-up's S5, and from a top-level race test run beside it. Row 59
 is a fault found by a top-level test of the region remap, and rows 60 to 63
 come from the review of its fix, in which a remap over a poisoned line is
-refused.
+refused. Rows 64 to 72 come from the review of the port timing split at the
+unit boundaries and of the memory ports' response check.
 
 2 Findings
 ==========
@@ -682,3 +683,74 @@ and the test or run that covers it.
      - Not changed. The specification tells software to check the poison
        table registers before START.
      - top_remap_poison
+   * - 64
+     - Every boundary split the cycle exactly between sender and receiver,
+       so the wire between two units, the clock skew between them and any
+       uncertainty had no budget, and no run times those wires.
+     - Timing
+     - The receiver takes each signal a twentieth of the cycle (130 ps)
+       after the sender must deliver it (section 9.5).
+     - make synth, make pnr
+   * - 65
+     - The top's port gates and the wire to the block's pins sat between a
+       unit output due at four fifths of the cycle and a block pin due at
+       the same time, with no budget.
+     - Timing
+     - The units' ports at the block's pins are timed at a quarter (inputs)
+       and three quarters (outputs), the block's pins at a fifth and four
+       fifths.
+     - make synth, make pnr, make equiv-top
+   * - 66
+     - For hold the sender was held to 20 ps past its clock while the
+       receiver counted on 50 ps, so the two ends did not meet.
+     - Timing
+     - The sender keeps its outputs 70 ps past its clock and the receiver
+       counts on 50 ps. The chip's clock tree must match the units' trees
+       within 20 ps at the fast corner, as section 9.5 states.
+     - make pnr (hold at BC)
+   * - 67
+     - The port timing table of the plan and the constraints disagreed: the
+       router's rows were missing, and the block's outputs had the wrong
+       share.
+     - Documentation
+     - Section 9.5 lists every row of the constraints with both ends.
+     - make synth and make pnr, which read the rows
+   * - 68
+     - A row of the constraints whose port name matched nothing was passed
+       over while another name of the row matched, so a renamed port fell
+       back to the default split at one end only.
+     - Timing
+     - Each name of a row must match a port of its direction, or the
+       constraints stop with an error.
+     - make synth, make pnr
+   * - 69
+     - The memory ports' error report to the register file had no boundary
+       in the plan's table.
+     - Documentation
+     - Section 2.1 lists it. The report leaves the memory port's register.
+     - top_mem_resp_stray (report in the cycle after the response)
+   * - 70
+     - The response check was not in the specification: no error kind, no
+       interrupt bit, no log fields, no timing, no path from the memory
+       ports to the register file.
+     - Missing function
+     - Error kind MEM_RESP, IRQ_STATUS.MEM_RESP, the log fields and the
+       report cycle are specified (``doc/interface.rst`` sections 4.4, 8.2
+       and 8.4), and each memory port reports through the top to the
+       register file.
+     - top_mem_resp_stray, top_mem_resp_last, regfile_full
+   * - 71
+     - A duplicate response that arrives after its ID was issued again
+       passes the check and completes the newer operation with the older
+       line's data, and the newer response is dropped only afterwards.
+     - Data corruption (memory protocol fault)
+     - Not changed, since AXI gives no means to tell the two apart. The
+       specification states it and README lists it.
+     - top_mem_resp_stray (strays to idle IDs are dropped)
+   * - 72
+     - The plan did not say whether IDs with unused bits set (bit 5 of a
+       read, a slice the build lacks) have a flag.
+     - Documentation
+     - Such IDs match no flag and are dropped (section 6.1 of the plan,
+       section 4.4 of the specification).
+     - top_mem_resp_stray, top_mem_resp_stray_layout, mem_port
