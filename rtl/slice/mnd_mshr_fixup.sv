@@ -31,13 +31,24 @@ module mnd_mshr_fixup
     output logic [NUM_MSHRS-1:0] inject_event
 );
 
-  logic        [NUM_MSHRS-1:0] inject_onehot;
-  logic        [  INDEX_W-1:0] inject_entry;
-  logic                        inject_any;
-  logic                        inject_held;
-  logic                        inject_load;
-  logic                        inject_valid_q;
-  mnd_inject_t                 inject_op_q;
+  typedef struct packed {
+    logic                     fill_error;
+    logic                     has_write;
+    logic [LINE_ADDR_W-1:0]   line;
+    logic [SET_W-1:0]         set;
+    logic [WAY_W-1:0]         way;
+    logic [PART_W-1:0]        part;
+    logic [MERGE_COUNT_W-1:0] merged_reads;
+  } entry_fields_t;
+
+  logic          [NUM_MSHRS-1:0] inject_onehot;
+  logic          [  INDEX_W-1:0] inject_entry;
+  logic                          inject_any;
+  logic                          inject_held;
+  logic                          inject_load;
+  logic                          inject_valid_q;
+  entry_fields_t                 inject_fields;
+  mnd_inject_t                   inject_op_q;
 
   // Round robin, so that a steady stream of fills in low entries cannot
   // keep a high entry's fix-up waiting
@@ -69,20 +80,42 @@ module mnd_mshr_fixup
     end
   end
 
+  // The grant selects the entry's fields by AND-OR, which keeps the binary
+  // index off the path from the arbiter's register to inject_op_q.
+  entry_fields_t entry_fields[NUM_MSHRS];
+
+  for (genvar entry = 0; entry < NUM_MSHRS; entry++) begin : g_fields
+    assign entry_fields[entry].fill_error   = fill_error[entry];
+    assign entry_fields[entry].has_write    = has_write[entry];
+    assign entry_fields[entry].line         = entry_line[entry];
+    assign entry_fields[entry].set          = entry_set[entry];
+    assign entry_fields[entry].way          = entry_way[entry];
+    assign entry_fields[entry].part         = entry_part[entry];
+    assign entry_fields[entry].merged_reads = merged_reads[entry];
+  end
+
+  always_comb begin
+    inject_fields = '0;
+    for (int unsigned entry = 0; entry < NUM_MSHRS; entry++) begin
+      inject_fields = inject_fields |
+          ({$bits(entry_fields_t) {inject_onehot[entry]}} & entry_fields[entry]);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (inject_load) begin
       inject_op_q <= mnd_inject_t'{
           op: OP_FIXUP,
-          fixup: fill_error[inject_entry] ? FIXUP_FILL_ERROR : FIXUP_FILL_DONE,
+          fixup: inject_fields.fill_error ? FIXUP_FILL_ERROR : FIXUP_FILL_DONE,
           maint_op: MAINT_CLEAN,
-          line: entry_line[inject_entry],
-          set: entry_set[inject_entry],
-          way: entry_way[inject_entry],
+          line: inject_fields.line,
+          set: inject_fields.set,
+          way: inject_fields.way,
           mshr: MSHR_W'(inject_entry),
-          dirty: has_write[inject_entry] & ~fill_error[inject_entry],
-          part: entry_part[inject_entry],
+          dirty: inject_fields.has_write & ~inject_fields.fill_error,
+          part: inject_fields.part,
           sweep_parts: '0,
-          merged_reads: merged_reads[inject_entry]
+          merged_reads: inject_fields.merged_reads
       };
     end
   end
