@@ -329,6 +329,13 @@ module mnd_chk_mshr
   assert property (@(posedge clk) disable iff (reset) alloc |-> entry_free[alloc_entry])
   else $error("MSHR %0d allocated while in use", alloc_entry);
 
+  // The registered pick names the lowest free entry in every cycle
+  a_alloc_lowest_free :
+  assert property (@(posedge clk) disable iff (reset)
+      entry_free != '0 |->
+      entry_free[alloc_entry] && (entry_free & ((NUM_MSHRS'(1) << alloc_entry) - 1'b1)) == '0)
+  else $error("MSHR %0d picked for allocation, not the lowest free entry", alloc_entry);
+
   a_alloc_taken :
   assert property (@(posedge clk) disable iff (reset) alloc |=> !entry_free[$past(alloc_entry)])
   else $error("MSHR allocation did not take the entry");

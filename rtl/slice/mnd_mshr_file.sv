@@ -133,22 +133,19 @@ module mnd_mshr_file
   assign command_entry = INDEX_W'(command.id);
   assign command_onehot = NUM_MSHRS'(1) << command_entry;
 
-  // Free entry for the next allocation
+  // Free entry for the next allocation, the lowest one. It is picked a cycle
+  // early and registered (see Entry updates).
+  logic [NUM_MSHRS-1:0] alloc_onehot_q;
+  logic [  INDEX_W-1:0] alloc_entry_q;
   logic [NUM_MSHRS-1:0] alloc_onehot;
   logic [  INDEX_W-1:0] alloc_entry;
   logic                 free_any;
   logic                 free_two;
 
-  mnd_prio_enc #(
-      .N(NUM_MSHRS)
-  ) u_alloc_pick (
-      .bits  (free),
-      .onehot(alloc_onehot),
-      .index (alloc_entry),
-      .valid (free_any)
-  );
-
-  assign free_two = |(free & ~alloc_onehot);
+  assign alloc_onehot = alloc_onehot_q;
+  assign alloc_entry  = alloc_entry_q;
+  assign free_any     = |free;
+  assign free_two     = |(free & ~alloc_onehot);
 
   // One entry is kept for refetch fix-ups. A refetch holds the in-flight
   // entry, and for a store also a store row, of an operation already
@@ -460,6 +457,38 @@ module mnd_mshr_file
       ((retired | retire_event) & kind_alloc & targets_empty & ~wb.write_busy) |
       (active & kind_bypass_read & closed_q & fill_complete & targets_empty & ~merge_event) |
       (active & kind_bypass_write & send_done_q & ~wb.write_busy);
+
+  // The allocation pick is made from the entries free after this cycle's
+  // events, with the state update's own priority, and registered. This keeps
+  // the entry states off every path that the allocated entry steers, the
+  // write-back unit's entry decode among them.
+  logic [NUM_MSHRS-1:0] free_next;
+  logic [NUM_MSHRS-1:0] alloc_next_onehot;
+  logic [  INDEX_W-1:0] alloc_next_entry;
+
+  assign free_next = ~alloc_event & (free_event | (free & ~retire_event));
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // With no entry free the pick is all zero, as the unregistered pick was.
+  mnd_prio_enc #(
+      .N(NUM_MSHRS)
+  ) u_alloc_pick (
+      .bits  (free_next),
+      .onehot(alloc_next_onehot),
+      .index (alloc_next_entry),
+      .valid ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_onehot_q <= NUM_MSHRS'(1);
+      alloc_entry_q  <= '0;
+    end else begin
+      alloc_onehot_q <= alloc_next_onehot;
+      alloc_entry_q  <= alloc_next_entry;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
