@@ -97,19 +97,19 @@ module mnd_pa_rob
 
   // A finished segment reaches the busy and head flags one cycle late, from
   // a register, which keeps the arriving beat off the flag update. Until
-  // then the flags are read through the pending free and promotion.
-  logic             done_q;
-  logic [ROB_W-1:0] done_slot_q;
-  logic [SLOTS-1:0] free_onehot;
+  // then the flags are read through the pending free and promotion, which
+  // are decoded before their registers so that the slot pick starts from
+  // flops.
+  logic [SLOTS-1:0] free_onehot_q;
+  logic [SLOTS-1:0] promote_match_q;
   logic [SLOTS-1:0] promote_onehot;
   logic [SLOTS-1:0] busy;
   logic [SLOTS-1:0] head;
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_done
-    assign free_onehot[s]    = done_q & (done_slot_q == ROB_W'(s));
-    assign promote_onehot[s] = done_q & busy_q[s] & ~head_q[s] & (prev_q[s] == done_slot_q);
-    assign busy[s]           = busy_q[s] & ~free_onehot[s];
-    assign head[s]           = (head_q[s] | promote_onehot[s]) & ~free_onehot[s];
+    assign promote_onehot[s] = promote_match_q[s] & busy_q[s] & ~head_q[s];
+    assign busy[s]           = busy_q[s] & ~free_onehot_q[s];
+    assign head[s]           = (head_q[s] | promote_onehot[s]) & ~free_onehot_q[s];
   end
 
   // ==========================================================================
@@ -324,17 +324,33 @@ module mnd_pa_rob
     if (!rst_n) begin
       successor_q <= '0;
       seg_moved_q <= 1'b0;
-      done_q      <= 1'b0;
     end else begin
       successor_q <= successor;
       seg_moved_q <= load | (issue & ~seg_valid_q);
-      done_q      <= finish;
     end
   end
 
+  // Pending free and promotion. A slot allocated in this cycle takes the
+  // tail's slot as its predecessor at the same edge.
+  logic [SLOTS-1:0] free_next;
+  logic [SLOTS-1:0] promote_next;
+  logic             tail_finish;
+
+  assign tail_finish = (tail_slot == view_slot);
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_done_next
+    assign free_next[s] = finish & (view_slot == ROB_W'(s));
+    assign promote_next[s] = finish &
+        ((pend_valid_q & pend_onehot_q[s]) ? tail_finish : (prev_q[s] == view_slot));
+  end
+
   always_ff @(posedge clk) begin
-    if (finish) begin
-      done_slot_q <= view_slot;
+    if (!rst_n) begin
+      free_onehot_q   <= '0;
+      promote_match_q <= '0;
+    end else begin
+      free_onehot_q   <= free_next;
+      promote_match_q <= promote_next;
     end
   end
 
@@ -458,7 +474,7 @@ module mnd_pa_rob
         has_next_q[s] <= 1'b0;
         arrived_q[s]  <= '0;
       end else begin
-        if (free_onehot[s]) begin
+        if (free_onehot_q[s]) begin
           busy_q[s] <= 1'b0;
           head_q[s] <= 1'b0;
         end
