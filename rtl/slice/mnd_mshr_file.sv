@@ -133,18 +133,19 @@ module mnd_mshr_file
   assign command_entry = INDEX_W'(command.id);
   assign command_onehot = NUM_MSHRS'(1) << command_entry;
 
-  // Free entry for the next allocation, the lowest one. It is picked a cycle
-  // early and registered (see Entry updates).
-  logic [NUM_MSHRS-1:0] alloc_onehot_q;
+  // Free entry for the next allocation, the lowest one. Its index is picked
+  // a cycle early and registered (see Entry updates), and the one-hot form is
+  // decoded from that register, so the two never disagree. With no entry
+  // free both are zero, as an unregistered pick would give.
   logic [  INDEX_W-1:0] alloc_entry_q;
   logic [NUM_MSHRS-1:0] alloc_onehot;
   logic [  INDEX_W-1:0] alloc_entry;
   logic                 free_any;
   logic                 free_two;
 
-  assign alloc_onehot = alloc_onehot_q;
-  assign alloc_entry  = alloc_entry_q;
   assign free_any     = |free;
+  assign alloc_entry  = alloc_entry_q;
+  assign alloc_onehot = free_any ? (NUM_MSHRS'(1) << alloc_entry_q) : '0;
   assign free_two     = |(free & ~alloc_onehot);
 
   // One entry is kept for refetch fix-ups. A refetch holds the in-flight
@@ -463,18 +464,17 @@ module mnd_mshr_file
   // the entry states off every path that the allocated entry steers, the
   // write-back unit's entry decode among them.
   logic [NUM_MSHRS-1:0] free_next;
-  logic [NUM_MSHRS-1:0] alloc_next_onehot;
   logic [  INDEX_W-1:0] alloc_next_entry;
 
   assign free_next = ~alloc_event & (free_event | (free & ~retire_event));
 
   /* verilator lint_off PINCONNECTEMPTY */
-  // With no entry free the pick is all zero, as the unregistered pick was.
+  // Only the index is kept. With no entry free it is zero.
   mnd_prio_enc #(
       .N(NUM_MSHRS)
   ) u_alloc_pick (
       .bits  (free_next),
-      .onehot(alloc_next_onehot),
+      .onehot(),
       .index (alloc_next_entry),
       .valid ()
   );
@@ -482,11 +482,9 @@ module mnd_mshr_file
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      alloc_onehot_q <= NUM_MSHRS'(1);
-      alloc_entry_q  <= '0;
+      alloc_entry_q <= '0;
     end else begin
-      alloc_onehot_q <= alloc_next_onehot;
-      alloc_entry_q  <= alloc_next_entry;
+      alloc_entry_q <= alloc_next_entry;
     end
   end
 
