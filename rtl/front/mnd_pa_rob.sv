@@ -305,9 +305,12 @@ module mnd_pa_rob
   // the first cycle of a segment the register still describes the one
   // before, so no successor is offered then, and a slot allocated at that
   // edge has no beat yet. The successor then waits for its head flag.
+  // seg_settled_q marks a segment in service past its first cycle. It is
+  // set from the segment that stays in service, neither loaded nor finished,
+  // so the pick sees one flop rather than two.
   logic [SLOTS-1:0] successor;
   logic [SLOTS-1:0] successor_q;
-  logic             seg_moved_q;
+  logic             seg_settled_q;
   logic [SLOTS-1:0] chain;
   logic [SLOTS-1:0] ready_select;
   logic [SLOTS-1:0] select_onehot;
@@ -317,16 +320,16 @@ module mnd_pa_rob
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_chain
     assign successor[s] = ~head[s] & (prev_q[s] == seg_slot_q);
-    assign chain[s] = seg_valid_q & ~seg_moved_q & successor_q[s] & busy[s] & first_arrived[s];
+    assign chain[s] = seg_settled_q & successor_q[s] & busy[s] & first_arrived[s];
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      successor_q <= '0;
-      seg_moved_q <= 1'b0;
+      successor_q   <= '0;
+      seg_settled_q <= 1'b0;
     end else begin
-      successor_q <= successor;
-      seg_moved_q <= load | (issue & ~seg_valid_q);
+      successor_q   <= successor;
+      seg_settled_q <= seg_valid_q & ~load & ~finish;
     end
   end
 
