@@ -237,6 +237,25 @@ foreach line [split [read $path_file] \n] {
   }
 }
 close $path_file
+
+# The layout estimate counts the wires, the clock tree and the buffers that
+# layout puts on nets of high fan-out, which the slack above leaves out. Its
+# paths are listed worst first.
+dict set figures estimate_slack none
+dict set figures estimate_start none
+dict set figures estimate_end none
+set estimate_file [open $out/estimate.txt]
+foreach line [split [read $estimate_file] \n] {
+  if {[regexp {^Path from (\S+) to (\S+): .*slack (\S+)$} $line -> from to value]} {
+    if {[dict get $figures estimate_slack] eq "none" || $value < [dict get $figures estimate_slack]} {
+      dict set figures estimate_slack $value
+      dict set figures estimate_start $from
+      dict set figures estimate_end $to
+    }
+  }
+}
+close $estimate_file
+
 foreach class {register constant box logic} {
   dict set figures outputs_$class $output_count($class)
 }
