@@ -7,9 +7,11 @@
 Each run folder holds summary.txt (one figure per line) and outputs.txt (one
 line per output bit: class, port, start points; the class is register,
 constant, box or logic), both written by the synthesis script. A run fails
-when either file is missing or unreadable, or when its worst slack is missing
-or negative. Output bits with logic after their register are counted, not
-failed: the port delays of the constraints bound them (syn/mnd_llc.sdc).
+when either file is missing or unreadable, or when the slack of the
+synthesizer's layout estimate (wires, clock tree and the buffers of high
+fan-out nets) is missing or negative. The slack before any buffering is
+listed beside it. Output bits with logic after their register are counted,
+not failed: the port delays of the constraints bound them (syn/mnd_llc.sdc).
 """
 
 import argparse
@@ -34,14 +36,16 @@ def check_run(folder):
     if not summary_file.is_file():
         return {}, [], ["no summary.txt (run failed or did not finish)"]
     figures = read_figures(summary_file)
-    for key in ("top", "cells", "worst_slack", "start", "end"):
+    for key in ("top", "cells", "worst_slack", "estimate_slack", "estimate_start", "estimate_end"):
         if figures.get(key, "none") == "none":
             problems.append(f"no {key} in summary.txt")
     try:
-        if float(figures.get("worst_slack", "nan")) < 0.0:
-            problems.append(f"negative worst slack {figures['worst_slack']} ps")
+        if float(figures.get("estimate_slack", "nan")) < 0.0:
+            problems.append(f"negative estimated slack {figures['estimate_slack']} ps")
+        float(figures.get("worst_slack", "nan"))
     except ValueError:
-        problems.append(f"worst slack not a number: {figures.get('worst_slack')}")
+        problems.append("slack not a number: "
+                        f"{figures.get('estimate_slack')} / {figures.get('worst_slack')}")
 
     logic_ports = []
     if not outputs_file.is_file():
@@ -67,26 +71,31 @@ def main():
     args = parser.parse_args()
 
     failed = 0
-    header = f"{'run':<14} {'top':<18} {'cells':>9} {'slack_ps':>9} {'outputs':>20} {'mem_MB':>7}  latest path"
+    header = (f"{'run':<14} {'top':<18} {'cells':>9} {'estimate':>9} {'unbuffered':>10} {'outputs':>20} "
+              f"{'mem_MB':>7}  latest path by the estimate")
     print(header)
     print("-" * len(header))
     notes = []
     for run in args.runs:
         figures, _, problems = check_run(args.build / run)
-        slack = figures.get("worst_slack", "none")
-        try:
-            slack = f"{float(slack):.1f}"
-        except ValueError:
-            pass
+        slacks = []
+        for key in ("estimate_slack", "worst_slack"):
+            slack = figures.get(key, "none")
+            try:
+                slack = f"{float(slack):.1f}"
+            except ValueError:
+                pass
+            slacks.append(slack)
         outputs = "/".join(figures.get(k, "-") for k in
                            ("outputs_register", "outputs_constant", "outputs_box", "outputs_logic"))
-        print(f"{run:<14} {figures.get('top', '-'):<18} {figures.get('cells', '-'):>9} {slack:>9} "
-              f"{outputs:>20} {figures.get('memory_mb', '-'):>7}  "
-              f"{figures.get('start', '-')} -> {figures.get('end', '-')}")
+        print(f"{run:<14} {figures.get('top', '-'):<18} {figures.get('cells', '-'):>9} {slacks[0]:>9} "
+              f"{slacks[1]:>10} {outputs:>20} {figures.get('memory_mb', '-'):>7}  "
+              f"{figures.get('estimate_start', '-')} -> {figures.get('estimate_end', '-')}")
         if problems:
             failed += 1
             notes.extend(f"FAIL   {run}: {problem}" for problem in problems)
     print()
+    print("slack in ps: estimate of the layout, and before any buffering (not checked)")
     print("outputs: registered / constant / from a black box / logic after a register")
     for note in notes:
         print(note)
