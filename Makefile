@@ -201,7 +201,7 @@ synth_params     = effort=$(SYNTH_EFFORT) $(if $(filter top,$(1)),$(full_PARAMS)
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME must name the flow scripts folder"; exit 1; }
 	@rm -rf $(SYNTH_DIR) && mkdir -p $(SYNTH_DIR)
-	@echo "$$(git log -1 --format=%h -- rtl)$$(git diff --quiet HEAD -- rtl || echo -modified)" > $(SYNTH_DIR)/commit
+	@echo "$$(git log -1 --format=%h -- rtl ':!rtl/chk' ':!rtl/lint')$$(git diff --quiet HEAD -- rtl ':!rtl/chk' ':!rtl/lint' || echo -modified)" > $(SYNTH_DIR)/commit
 	-@$(MAKE) --no-print-directory -k -j$(SYNTH_PARALLEL) $(addprefix synth-,$(SYNTH_RUNS))
 	@python3 syn/summary.py --build $(SYNTH_DIR) --runs $(SYNTH_RUNS) | tee $(SYNTH_DIR)/summary.txt; exit $${PIPESTATUS[0]}
 
@@ -254,7 +254,7 @@ $(PNR_DONE): $(BUILD_DIR)/pnr/%/seconds: $(PNR_INPUTS)
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME must name the flow scripts folder"; exit 1; }
 	@rm -rf $(BUILD_DIR)/pnr/$*
 	@mkdir -p $(BUILD_DIR)/pnr/$*/synth
-	@echo "$$(git log -1 --format=%h -- rtl)$$(git diff --quiet HEAD -- rtl || echo -modified)" > $(BUILD_DIR)/pnr/$*/commit
+	@echo "$$(git log -1 --format=%h -- rtl ':!rtl/chk' ':!rtl/lint')$$(git diff --quiet HEAD -- rtl ':!rtl/chk' ':!rtl/lint' || echo -modified)" > $(BUILD_DIR)/pnr/$*/commit
 	@start=$$(date +%s); \
 	$(call synth_run,$($*_TOP),$($*_PARAMS) stages=$(BUILD_DIR)/pnr/$*/synth/stages reference=$(BUILD_DIR)/pnr/$*/synth/$($*_TOP).ref.v,$(layout_LIST),$(SYNTH_SDC),$(BUILD_DIR)/pnr/$*/synth,$(PNR_THREADS)) \
 	  > $(BUILD_DIR)/pnr/$*/synth/synth.log 2>&1 || { echo "FAIL   pnr $* synthesis, see $(BUILD_DIR)/pnr/$*/synth/synth.log"; exit 1; }; \
