@@ -35,6 +35,18 @@ module mnd_chk_maint_engine
       .reset(reset)
   );
 
+  // Rules on one cycle's values also run in the two edges after a reset,
+  // because a wrong reset value can show only there. They compare no value
+  // with an earlier cycle, so a short reset cannot mix the reset state with
+  // the state before it.
+  logic in_reset;
+
+  mnd_chk_reset_seen u_reset_seen (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .reset(in_reset)
+  );
+
   // ==========================================================================
   // Register file side
   // ==========================================================================
@@ -52,7 +64,7 @@ module mnd_chk_maint_engine
   else $error("engine not busy after a start");
 
   a_one_done :
-  assert property (@(posedge clk) disable iff (reset) !(maint_done && remap_clean_done))
+  assert property (@(posedge clk) disable iff (in_reset) !(maint_done && remap_clean_done))
   else $error("software and remap completion in one cycle");
 
   a_done_ends_busy :
@@ -62,7 +74,8 @@ module mnd_chk_maint_engine
   else $error("engine went idle without a completion");
 
   a_done_when_idle :
-  assert property (@(posedge clk) disable iff (reset) maint_done || remap_clean_done |-> !running)
+  assert property (@(posedge clk) disable iff (in_reset)
+      maint_done || remap_clean_done |-> !running)
   else $error("completion while an operation still runs");
 
   // ==========================================================================
@@ -81,12 +94,16 @@ module mnd_chk_maint_engine
     ))
     else $error("command to walker %0d changed while offered", slice);
 
+    a_only_running :
+    assert property (@(posedge clk) disable iff (in_reset) walker_valid[slice] |-> running)
+    else $error("command to walker %0d with no operation in progress", slice);
+
     a_only_concerned :
-    assert property (@(posedge clk) disable iff (reset) walker_valid[slice] |-> concerned[slice])
+    assert property (@(posedge clk) disable iff (in_reset) walker_valid[slice] |-> concerned[slice])
     else $error("command to walker %0d, which the operation does not concern", slice);
 
     a_done_after_send :
-    assert property (@(posedge clk) disable iff (reset)
+    assert property (@(posedge clk) disable iff (in_reset)
         walker_done[slice] |-> sent[slice] && !finished[slice])
     else $error("walker %0d done without a command in progress", slice);
   end

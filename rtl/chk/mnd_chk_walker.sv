@@ -36,11 +36,23 @@ module mnd_chk_walker
       .reset(reset)
   );
 
+  // Rules on one cycle's values also run in the two edges after a reset,
+  // because a wrong reset value can show only there. They compare no value
+  // with an earlier cycle, so a short reset cannot mix the reset state with
+  // the state before it.
+  logic in_reset;
+
+  mnd_chk_reset_seen u_reset_seen (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .reset(in_reset)
+  );
+
   // ==========================================================================
   // Command channel
   // ==========================================================================
   a_ready_only_idle :
-  assert property (@(posedge clk) disable iff (reset) maint_ready == idle)
+  assert property (@(posedge clk) disable iff (in_reset) maint_ready == idle)
   else $error("walker ready while a walk runs");
 
   a_done_pulse :
@@ -48,7 +60,7 @@ module mnd_chk_walker
   else $error("walker done held for more than one cycle");
 
   a_done_ends_walk :
-  assert property (@(posedge clk) disable iff (reset) maint_done |-> idle)
+  assert property (@(posedge clk) disable iff (in_reset) maint_done |-> idle)
   else $error("walker done while still walking");
 
   a_no_done_when_idle_before :
@@ -63,28 +75,29 @@ module mnd_chk_walker
   // Operations
   // ==========================================================================
   a_offer_is_maint :
-  assert property (@(posedge clk) disable iff (reset) offer_valid |-> offer_op == OP_MAINT)
+  assert property (@(posedge clk) disable iff (in_reset) offer_valid |-> offer_op == OP_MAINT)
   else $error("walker offered an operation other than maintenance");
 
   a_no_offer_idle :
-  assert property (@(posedge clk) disable iff (reset) idle |-> !offer_valid)
+  assert property (@(posedge clk) disable iff (in_reset) idle |-> !offer_valid)
   else $error("walker offered an operation with no walk");
 
   a_no_result_idle :
-  assert property (@(posedge clk) disable iff (reset) idle |-> !result_valid)
+  assert property (@(posedge clk) disable iff (in_reset) idle |-> !result_valid)
   else $error("maintenance result with no walk");
 
   a_tokens_bounded :
-  assert property (@(posedge clk) disable iff (reset) 32'(tokens) <= WALK_DEPTH)
+  assert property (@(posedge clk) disable iff (in_reset) 32'(tokens) <= WALK_DEPTH)
   else $error("walker holds %0d operations, more than %0d", tokens, WALK_DEPTH);
 
   a_revisit_room :
-  assert property (@(posedge clk) disable iff (reset)
+  assert property (@(posedge clk) disable iff (in_reset)
       result_valid && result_again |-> !revisit_full)
   else $error("revisit queue full when a set came back");
 
   a_offer_counted :
-  assert property (@(posedge clk) disable iff (reset) offer_valid && offer_ready |-> tokens != '0)
+  assert property (@(posedge clk) disable iff (in_reset)
+      offer_valid && offer_ready |-> tokens != '0)
   else $error("operation accepted with no token held");
 
 endmodule
