@@ -1,5 +1,4 @@
 rtl/chk/mnd_chk_reset_window.sv
-rtl/chk/mnd_chk_reset_seen.sv
 rtl/chk/mnd_chk_valid_ready.sv
 rtl/chk/mnd_chk_fifo.sv
 rtl/chk/mnd_chk_ram_fifo.sv

@@ -42,7 +42,9 @@ module mnd_chk_walker
   // the state before it.
   logic in_reset;
 
-  mnd_chk_reset_seen u_reset_seen (
+  mnd_chk_reset_window #(
+      .EDGES_AFTER(0)
+  ) u_reset_level (
       .clk  (clk),
       .rst_n(rst_n),
       .reset(in_reset)

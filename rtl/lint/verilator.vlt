@@ -15,7 +15,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/mnd_pkg.sv" -match "*'line'*"
 // The serialization record feeds the testbench's reference model only.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/mnd_ser_if.sv"
 
-// The checker's reset-seen flags start at zero by their declarations,
+// The checker reset window's seen flags start at zero by their declarations,
 // because a random start state gives no register that tells whether a reset
 // has arrived. They are simulation checker state, never synthesized.
-lint_off -rule PROCASSINIT -file "*rtl/chk/mnd_chk_reset_seen.sv"
+lint_off -rule PROCASSINIT -file "*rtl/chk/mnd_chk_reset_window.sv"

@@ -63,7 +63,6 @@ rtl/slice/mnd_slice.sv
 rtl/mem/mnd_mem_xbar.sv
 rtl/mem/mnd_mem_port.sv
 rtl/chk/mnd_chk_reset_window.sv
-rtl/chk/mnd_chk_reset_seen.sv
 rtl/chk/mnd_chk_valid_ready.sv
 rtl/chk/mnd_chk_fifo.sv
 rtl/chk/mnd_chk_ram_fifo.sv

@@ -10,7 +10,6 @@ rtl/common/mnd_rr_arb.sv
 rtl/common/mnd_age_matrix.sv
 rtl/slice/mnd_slice_walker.sv
 rtl/chk/mnd_chk_reset_window.sv
-rtl/chk/mnd_chk_reset_seen.sv
 rtl/chk/mnd_chk_valid_ready.sv
 rtl/chk/mnd_chk_fifo.sv
 rtl/chk/mnd_chk_onehot.sv
