@@ -26,6 +26,17 @@ module mnd_chk_fifo #(
       .reset(reset)
   );
 
+  // Reset alone, for the rule at the first edge out of reset
+  logic in_reset;
+
+  mnd_chk_reset_window #(
+      .EDGES_AFTER(0)
+  ) u_reset_level (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .reset(in_reset)
+  );
+
   logic               push;
   logic               pop;
   logic [COUNT_W-1:0] count_up;
@@ -62,7 +73,7 @@ module mnd_chk_fifo #(
 
   // This one runs at the first edge out of reset, which the others skip
   a_count_after_reset :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $rose(rst_n) |-> count == '0)
+  assert property (@(posedge clk) disable iff (in_reset) $rose(rst_n) |-> count == '0)
   else $error("count %0d not zero after reset", count);
 
   a_count_up :

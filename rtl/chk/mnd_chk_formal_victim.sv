@@ -62,6 +62,17 @@ module mnd_chk_formal_victim
       .reset(reset)
   );
 
+  // Reset alone, for the rules on one cycle's values
+  logic in_reset;
+
+  mnd_chk_reset_window #(
+      .EDGES_AFTER(0)
+  ) u_reset_level (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .reset(in_reset)
+  );
+
   // ==========================================================================
   // Ways the request may replace
   // ==========================================================================
@@ -156,7 +167,7 @@ module mnd_chk_formal_victim
 
   for (genvar w = 0; w < NUM_WAYS; w++) begin : g_protection_rules
     a_readers_iff_protected :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (in_reset)
         go |-> next_states[w].prot == (next_states[w].readers != '0))
     else
       $error(
@@ -167,23 +178,23 @@ module mnd_chk_formal_victim
       );
 
     a_protection_ends_by_rule :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (in_reset)
         go && states[w].prot && !next_states[w].prot |-> may_end[w])
     else $error("way %0d lost its protection outside the rules", w);
 
     a_readers_rise_by_stash :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (in_reset)
         go && next_states[w].readers > states[w].readers |-> may_rise[w])
     else $error("way %0d reader count rose without a stash", w);
 
     a_foreign_read_counts :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (in_reset)
         foreign_read[w] && states[w].prot |-> next_states[w].readers == states[w].readers - 1'b1)
     else $error("way %0d read by another partition without decrementing its count", w);
   end
 
   a_cap_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
       stash_go |-> held_after_count <= cap || held_after_count <= held_before_count)
   else
     $error(
@@ -194,7 +205,7 @@ module mnd_chk_formal_victim
     );
 
   c_foreign_read :
-  cover property (@(posedge clk) disable iff (!rst_n) |foreign_read);
+  cover property (@(posedge clk) disable iff (in_reset) |foreign_read);
 
   // ==========================================================================
   // Allocation without a fill
