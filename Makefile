@@ -109,7 +109,8 @@ coverage:
 # mutants proved equal to the RTL, longest first, so make -j starts it at
 # once.  Every proof of formal/ must be listed, so none is left out unnoticed.
 FORMAL_PROOFS  := order drelease dmiss dhit ddone dnofill mshr order_short answers victim \
-                  m081_equiv m081_control m087_equiv m087_control
+                  m081_equiv m081_control m087_equiv m087_control \
+                  window window_cover window_control window_quiet
 FORMAL_TIMEOUT ?= 3600
 FORMAL_FILES   := $(basename $(notdir $(wildcard formal/*.sby)))
 
@@ -139,6 +140,18 @@ FORMAL_SBY_m087_control    := m087_equiv
 FORMAL_TASK_m087_equiv     := proof
 FORMAL_TASK_m087_control   := control
 FORMAL_EXPECT_m087_control := FAIL
+
+# The checker reset window is proved with its controls, so a guard that never
+# opens, or opens without a reset, fails here.
+FORMAL_SBY_window_cover      := window
+FORMAL_SBY_window_control    := window
+FORMAL_SBY_window_quiet      := window
+FORMAL_TASK_window           := proof
+FORMAL_TASK_window_cover     := cover
+FORMAL_TASK_window_control   := control
+FORMAL_TASK_window_quiet     := quiet
+FORMAL_EXPECT_window_control := FAIL
+FORMAL_EXPECT_window_quiet   := FAIL
 
 formal: formal-listed $(addprefix formal-,$(FORMAL_PROOFS))
 

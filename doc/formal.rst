@@ -113,6 +113,27 @@ one or two proofs at a time on a loaded machine.
      - Counterexample expected, found at step 1
      - 17
      - Yes
+   * - window
+     - The checker reset window, after a first reset, is the reset and its
+       two edges, and its level form is the reset alone
+     - Unbounded (induction, depth 8)
+     - 1
+     - Yes
+   * - window_cover
+     - Both forms open two and three cycles after a reset in the first cycle
+     - Cover, depth 8
+     - 1
+     - Yes
+   * - window_control
+     - The window proof without the reset in the first cycle, which must fail
+     - Counterexample expected, found at step 2
+     - 1
+     - Yes
+   * - window_quiet
+     - The window covers with no reset at all, which must stay unreached
+     - Unreached covers expected
+     - 1
+     - Yes
 
 A mutant that survives because it cannot change what the design does is proved
 equal to the RTL by a miter (``formal/m081_equiv.sby``). The unit and its
@@ -146,6 +167,18 @@ drops the fill-request assumption and finds the reset value at step 1. The
 product's 32 entries were not run, because at that depth the line buffer is
 built from register-file macros, which the miter would have to read through
 proof models.
+
+The bound checkers take their reset from ``rtl/chk/mnd_chk_reset_window.sv``,
+which ``formal/window.sby`` proves on its own. The window holds every rule
+off until a first reset has been seen, because a run from a random start
+state can leave the reset stages high at the first edges. After that first
+reset it is exactly the reset and the two edges after it, or the reset alone
+in its level form (``EDGES_AFTER`` of 0) for rules on one cycle's values. The
+harness assumes a reset in the first cycle, as the other harnesses do, and
+the cover task shows both forms open at steps 2 and 3. The control task drops
+the starting reset and must fail, and the quiet task, which never resets,
+must leave both covers unreached. The harnesses of the other proofs do not
+read the bound checkers, so the window changes none of their results.
 
 2 Simulation twins
 ==================
