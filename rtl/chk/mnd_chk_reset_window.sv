@@ -56,4 +56,12 @@ module mnd_chk_reset_window #(
     assign reset = in_reset | (|reset_q);
   end
 
+  // A run that never reset this checker has checked none of its rules, so it
+  // fails rather than pass on silence
+  final begin
+    if (!settled_q) begin
+      $error("%m saw no reset, so its rules never ran");
+    end
+  end
+
 endmodule
