@@ -173,8 +173,9 @@ which ``formal/window.sby`` proves on its own. The window holds every rule
 off until a first reset has been seen, because a run from a random start
 state can leave the reset stages high at the first edges. After that first
 reset it is exactly the reset and the two edges after it, or the reset alone
-in its level form (``EDGES_AFTER`` of 0) for rules on one cycle's values. The
-harness assumes a reset in the first cycle, as the other harnesses do, and
+in its level form (``EDGES_AFTER`` of 0) for rules on one cycle's values. A
+checker that has seen no reset when a run ends fails the run, so the guard
+cannot leave a test unchecked. The harness assumes a reset in the first cycle, as the other harnesses do, and
 the cover task shows both forms open at steps 2 and 3. The control task drops
 the starting reset and must fail, and the quiet task, which never resets,
 must leave both covers unreached. The harnesses of the other proofs do not
