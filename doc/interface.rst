@@ -129,9 +129,9 @@ irq         out        1      Interrupt, level, active high (section 8.4)
 
 The block's inputs are timed as arriving at a fifth of the clock period and
 its outputs as taken at four fifths. The units of the block are timed one by
-one, so the chip's clock tree must bring the clock to the units' trees within
-130 ps of each other for setup and within 20 ps at the fast corner for hold
-(``doc/architecture.rst`` section 9.5).
+one, so the chip must keep the wire delay and the clock skew between two
+units within 130 ps together for setup, and the clock skew within 20 ps at
+the fast corner for hold (``doc/architecture.rst`` section 9.5).
 
 2.2 Requester ports
 -------------------
