@@ -292,4 +292,7 @@ HOME, held to two cores of the build machine (``taskset -c 0,1``, so its
 2,890 s (48.2 minutes) of wall time. It installs its packages, runs lint and
 elab, then ``make test`` (2,753 CPU-seconds), ``make coverage`` (727),
 ``make mutants`` (467 of test runs) and ``make formal-ci``. The four mutant
-rows added after that run took 5 CPU-seconds more.
+rows added after that run took 5 CPU-seconds more. A last ``.ci/run`` on a
+clean clone of the release commit with the README and this chapter, on all
+eight cores, passed in 1,358 s with the same test, coverage and mutant
+counts.
