@@ -34,7 +34,7 @@ def check_run(folder):
     summary_file = folder / "summary.txt"
     outputs_file = folder / "outputs.txt"
     if not summary_file.is_file():
-        return {}, [], ["no summary.txt (run failed or did not finish)"]
+        return {}, ["no summary.txt (run failed or did not finish)"]
     figures = read_figures(summary_file)
     for key in ("top", "cells", "worst_slack", "estimate_slack", "estimate_start", "estimate_end"):
         if figures.get(key, "none") == "none":
@@ -47,7 +47,6 @@ def check_run(folder):
         problems.append("slack not a number: "
                         f"{figures.get('estimate_slack')} / {figures.get('worst_slack')}")
 
-    logic_ports = []
     if not outputs_file.is_file():
         problems.append("no outputs.txt")
     else:
@@ -58,10 +57,7 @@ def check_run(folder):
             if len(words) < 2 or words[0] not in ("register", "constant", "box", "logic"):
                 problems.append(f"unreadable line in outputs.txt: {' '.join(words)}")
                 break
-            if words[0] == "logic":
-                logic_ports.append(words[1])
-    figures["outputs_logic"] = str(len(logic_ports))
-    return figures, logic_ports, problems
+    return figures, problems
 
 
 def main():
@@ -77,7 +73,7 @@ def main():
     print("-" * len(header))
     notes = []
     for run in args.runs:
-        figures, _, problems = check_run(args.build / run)
+        figures, problems = check_run(args.build / run)
         slacks = []
         for key in ("estimate_slack", "worst_slack"):
             slack = figures.get(key, "none")
