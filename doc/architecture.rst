@@ -67,12 +67,13 @@ size.
      - mnd_port_adapter and its mnd_pa\_ submodules
      - 4
      - AXI4 slave, partition lookup and stamp, burst split, write collection,
-       reorder buffer, B tracking, admission generation count
+       reorder buffer, B tracking, admission generation count, stream table
+       and prefetch queue (section 10)
    * - Slice router
      - mnd_slice_router, mnd_router_input, mnd_router_xbar, mnd_router_rsp
      - 1
-     - Region decode and slice hash, request crossbar with credits, response
-       crossbar
+     - Region decode and slice hash, request crossbar with credits and a
+       prefetch class granted last, response crossbar
    * - Slice
      - mnd_slice
      - 8
@@ -81,7 +82,7 @@ size.
      - mnd_slice_sched
      - 8
      - Input queues by class, replay and park queues, injection, aging,
-       response-space reservation
+       response-space reservation, prefetch FIFO
    * - Lookup pipeline
      - mnd_lookup_pipe
      - 8
@@ -158,15 +159,17 @@ names show the direction.
      - Carries
    * - mnd_cfg_if
      - register file to the units
-     - Active partition settings, PART_EN, generation, QoS maps, region
-       table, accept, epoch pulses
+     - Active partition and prefetcher settings, PART_EN, generation, QoS
+       maps, region table, prefetch-disable bits, accept, epoch and
+       settings-change pulses
    * - mnd_req_if
-     - port adapter to router, one per port and class
+     - port adapter to router, one per port and class, and one per port for
+       prefetches
      - Line request (mnd_req_t) with its write data, valid and ready
    * - mnd_slice_req_if
      - router to slice
-     - Line request into a slice input queue, and one credit pulse per class
-       when an entry frees
+     - Line request into a slice input queue or the prefetch FIFO, one credit
+       pulse per class when an entry frees, and one per port for the FIFO
    * - mnd_rdata_if
      - data array and MSHR file to slice response, slice response to router,
        router to port adapter
@@ -196,7 +199,8 @@ names show the direction.
      - Serialization record of each operation leaving S4
    * - mnd_evt_if
      - slice to register file
-     - Counter events, error events, init done, poison table full
+     - Counter events, prefetch events, error events, init done, poison
+       table full, generations of the prefetches held
    * - mnd_maint_if
      - maintenance engine to slice walker
      - Maintenance command, ready and done
@@ -1363,3 +1367,251 @@ two rows pass through a unit between two registers of another, so the
 sender's logic starts from an input that arrives at seven twentieths of the
 cycle. The constraints fail when a listed port name matches no port, so a
 renamed port cannot fall back to the default split at one end only.
+
+10 Stream prefetcher
+====================
+
+Each port adapter finds unit-stride read streams in its own demand traffic
+and issues prefetches of the lines ahead of them. A prefetch is a read lookup
+that brings a line into the cache and answers nothing. It changes timing
+only. No read returns other data, no ordering rule of the interface
+specification changes, no prefetch evicts a line of another partition, and a
+prefetch is dropped wherever it would hold a resource that a demand request
+needs. It is never waited for. The enable and the distance are set per
+partition (interface section 6.9).
+
+10.1 Stream table
+-----------------
+
+Streams are found in the port adapters, because the slice hash spreads
+consecutive lines over the slices and no slice sees a stream. The stream
+table of a port (mnd_pa_stream) has 32 entries. Partition p owns entries 4p
+to 4p + 3 by their index, so one partition's traffic never allocates,
+replaces or trains another partition's entries, and the table carries
+nothing between partitions. An entry holds a valid bit, the last demand line,
+a direction, a step count, the next line to prefetch and the issue limit.
+The four entries of each partition keep their recency order in an age
+matrix.
+
+The table is trained by the port's demand read line requests. Each read line
+request that the router accepts is copied into a training register in the
+cycle after its handshake, so the compares add nothing to the hit path. A
+request trains the table when its stamp has READ_ALLOC set and its
+partition's prefetcher is enabled in the active settings. Only the four
+entries of its partition are compared with its line. A line matches an entry
+when it equals the entry's last line, or when it lies one or two lines beyond
+the last line in the entry's direction. An entry with no direction yet
+matches in both directions. The outcomes are listed below, and when several
+entries match, the lowest index wins.
+
+====================  ========================================================
+Compare               Action
+====================  ========================================================
+No match              The least recently used entry of the partition takes
+                      the line with no direction and a step count of 0
+Same line             The entry becomes the most recently used, nothing else
+                      changes
+One or two ahead      The entry advances to the line. The first step sets the
+                      direction and a count of 1, and the second step
+                      confirms the entry
+====================  ========================================================
+
+Each advance of a confirmed entry sets its issue limit to the demand line plus
+the distance, in the entry's direction, clamped to the last line of the demand
+line's 4 KiB page in that direction. The next-prefetch pointer moves to the
+line after the demand line when it lies at or behind the demand line. The
+entry then has lines to issue while its pointer has not passed its limit. A
+stream that reaches the end of its page stops there and continues into the
+adjacent page only when a demand read advances the entry into that page,
+because the next page may belong to another buffer or another mapping.
+
+10.2 Prefetch queue
+-------------------
+
+Entries with lines to issue take turns round robin, and one line per cycle
+enters the port's prefetch queue of 4 entries. The pointer of the issuing
+entry moves one line on. A line is stamped as it enters the queue, from the
+cfg values of that cycle, as a new transaction is: the partition, its active
+settings, CTRL.PART_EN and the current generation. A stream entry therefore
+never issues under settings older than the active ones. A prefetch carries
+its line, its port, its stream entry and its stamp. It has no reorder-buffer
+slot and gets no response. When the queue is full, the table issues nothing.
+
+The head of the queue goes to the router on the port's prefetch mnd_req_if,
+from a register. Each queue entry compares its line with the last line of its
+stream entry every cycle and registers the result. A prefetch whose line is no
+longer beyond its entry's last line, in the entry's direction, has been
+overtaken by the demand stream and is discarded before it leaves, as is one
+whose stream entry has since been replaced or cleared. Because the compare is
+registered, a prefetch overtaken in the cycle in which it leaves is sent. It
+is then dropped as present or merged into by the demand read, which costs a
+lookup and changes nothing else.
+
+While cfg.accept is low (initialization and a remap's hold), the table is kept
+clear, the queue is emptied and nothing is issued, so no prefetch reaches the
+router while a remap holds the ports. At an epoch boundary at which partition
+p's active settings change (cfg.part_change[p]), the entries of p are cleared
+and p's prefetches in the queue are discarded. A discarded prefetch is not
+counted, because only the router's acceptance counts a prefetch as issued.
+
+10.3 Router
+-----------
+
+Prefetches are a fourth request class. Each port has an input stage for its
+prefetch mnd_req_if, built like the demand stages with region compares, hash
+and a skid register, so a prefetch never waits in a demand stage. The router
+holds one prefetch credit per port for each slice, and the slice returns it on
+slice_req.pf_credit[port] when the port's FIFO entry leaves. One port's
+prefetches therefore never take another port's place.
+
+The crossbar arbiter of a slice grants a prefetch only in a cycle in which no
+demand input stage that targets the slice holds a credit for it, and picks
+round robin among the ports' prefetch stages. The request goes out on the
+slice's mnd_slice_req_if with prefetch set. In the crossbar cycle the region
+pick also selects the region's bit of cfg.pf_disable, which the router
+registers every cycle. A prefetch into a region whose bit is set is removed
+from its input stage in that cycle without a credit and counted as dropped
+(PF_DROP_REGION). A prefetch into no region is never dropped there.
+
+10.4 Slice prefetch FIFO
+------------------------
+
+Each slice holds its prefetches in a FIFO of NUM_PORTS entries
+(mnd_sched_prefetch), one per port's credit, outside the slot pool and its
+age order. A request with prefetch set enters the FIFO and never a class
+queue, and it never takes the empty-queue bypass. The head is offered to S1
+as OP_PREFETCH only in a cycle in which the scheduler's pick finds no other
+eligible operation at any level. A prefetch takes no response space, never
+ages and never enters the replay or park queue. Each entry counts the cycles
+it has waited, and the head is dropped when it has waited PF_FIFO_TIMEOUT
+(64) cycles (PF_DROP_TIMEOUT). Entries keep their arrival order and arrive at
+most one per cycle, so only the head can reach the limit first. A prefetch
+therefore never enters the aging margin or the 64-cycle bound of the bulk
+class.
+
+10.5 Lookup
+-----------
+
+A prefetch passes S1 to S3 as a read. S4 decides it with the compares it
+already makes for every request and adds none of its own. The first rule of
+the list below that applies decides.
+
+==  =========================================================  ===============
+No  Condition in S4                                            Outcome
+==  =========================================================  ===============
+1   Hit in any way, or the line matches an MSHR, an in-flight   Present
+    entry, or a replay or park marker
+2   The line is in the poison table                            PF_DROP_POISON
+3   The stamp has no READ_ALLOC                                PF_DROP_NO_ALLOC
+4   The candidate mask is empty                                PF_DROP_NO_VICTIM
+5   Fewer than pf_min_free MSHRs are free (8 of 32)            PF_DROP_MSHR_FREE
+6   An operation is parked as an MSHR waiter, or the           PF_DROP_MSHR_WAITER
+    operation in S5 parks as one
+7   pf_slice_cap MSHRs hold prefetches (8 of 32)               PF_DROP_SLICE_CAP
+8   pf_part_cap MSHRs hold prefetches of the same partition    PF_DROP_PART_CAP
+    (4 of 32)
+9   Otherwise                                                  Allocated
+==  =========================================================  ===============
+
+The MSHR counts include the S5 command of the same cycle, as the other S4
+answers do. A line whose write-back awaits its B is not searched, because
+its fill already waits at the write-back unit. A prefetch is never a bypass,
+never replays and never parks. A present or dropped prefetch writes no row
+and takes no in-flight entry, so a prefetch hit changes no RRPV, protection,
+reader count or age. An allocated prefetch is a read-allocating miss without
+a target. S5 replaces the victim's tag entry with the new line, fill pending
+and the prefetch's partition as owner, and sends MSHR_ALLOC_FILL with
+prefetch set. A dirty victim is written back as for any miss. Every prefetch
+that leaves S4 is recorded on mnd_ser_if as OP_PREFETCH, with outcome
+SER_MISS_ALLOC when it allocates and SER_OTHER otherwise.
+
+10.6 Fill and usefulness
+------------------------
+
+An MSHR keeps two flags for a prefetch. The hold flag is set at the
+allocation and counts the entry against the caps of section 10.5 until it
+frees. The mark is set at the allocation and cleared by the first demand
+merge. The first demand read that merges into a marked entry counts as
+useful (PF_EVT_USEFUL_MERGE) for the prefetch's partition, reported from the
+read's S5. A demand write that merges clears the mark without counting. The
+fill-done fix-up of an entry whose mark is still set writes the way's state
+with RRPV 3 and prefetched set, so an unused prefetch is the first victim of
+its set. An entry whose mark was cleared fills as any read miss, with RRPV 2.
+
+A demand read hit on a way with prefetched set clears the bit in its row write
+and counts as useful (PF_EVT_USEFUL_HIT) for the line's owner. A demand write
+hit clears it without counting. A fill error leaves the line unallocated, and
+merged reads get the error response as for any miss.
+
+10.7 Generations and drain
+--------------------------
+
+A prefetch belongs to the generation of its stamp and is outstanding from its
+entry into the port's queue until it leaves S5. Each unit drives
+pf_gen_busy[1:0] from a register, bit g set when the unit held a prefetch of
+generation g in the previous cycle: the port adapter in its queue, the router
+in its prefetch input stages, skid registers and crossbar slice registers,
+and each slice in its FIFO and S1 to S4. Every flag shows the registers of the
+same previous cycle, so a prefetch that moves from one unit to the next at an
+edge is counted by exactly one unit in the flags of every cycle.
+
+The register file takes a prefetch of the generation before the current one
+as outstanding for STATUS.DRAIN_BUSY and for the toggle rule. Because the
+flags show the previous cycle, and a prefetch stamped in the cycle before a
+toggle enters its queue at the toggle's edge, the register file trusts the
+prefetch flags only from the second cycle after a toggle. A prefetch that has
+left S5 with an MSHR is an in-flight fill, which the reclaim walk's snapshot
+and the remap's clean step already wait for. Reclaim walks and remaps
+therefore never meet a prefetch admitted under the old settings, and a 1-bit
+generation cannot wrap under one.
+
+10.8 Counters
+-------------
+
+The events of the five prefetch counters come from registers of the units
+below and are summed per partition in the register file, as the other
+counters are.
+
+==============  ==============================================  ============
+Counter         Event                                           Source
+==============  ==============================================  ============
+PF_ISSUED       Prefetch accepted by a router input stage       Router
+PF_PRESENT      Outcome 1 of section 10.5                       Slice S5
+PF_FILLED       Outcome 9 of section 10.5                       Slice S5
+PF_DROPPED      Region drop, FIFO time-out, outcomes 2 to 8     Router, slice
+PF_USEFUL       Demand read hit on a prefetched way, first      Slice S5
+                demand read merged into a marked MSHR
+==============  ==============================================  ============
+
+Every issued prefetch ends in exactly one of PF_PRESENT, PF_FILLED and
+PF_DROPPED, so once the block is idle the issued count equals the sum of the
+other three.
+
+10.9 Budget and isolation
+-------------------------
+
+A confirmed stream issues at most one prefetch per demand line after its
+first distance lines, so prefetch lookups never exceed the stream's demand
+reads plus the distance, and they use only lookup cycles that no other
+operation wants. At most 8 MSHRs per slice hold prefetches, so demand keeps
+24. A distance of 32 lines runs 128 cycles ahead of a stream at 0.25 line per
+cycle, which covers the 76-cycle miss, and 64 cycles ahead at 0.5 line per
+cycle, where the demand read merges into the prefetch's MSHR. A hashed stream
+at 0.25 line per cycle keeps about 23 prefetches in flight over the eight
+slices, about 3 per slice, inside the cap of 4 per partition. A stream in a
+region pinned to one slice needs about 23 in that slice and is held to 4 by
+its partition's cap, so its coverage is reported and has no limit.
+
+No prefetch evicts another partition's line, because it allocates under the
+victim rules of a demand miss and the stream tables are owned per partition.
+The FIFO entries are owned per port and no partition holds more than half of
+a slice's prefetch MSHRs. A prefetch still uses lookup cycles and MSHRs that
+the demand traffic of every partition shares, so the coverage of one
+partition's prefetcher, like its miss latency, falls when another partition
+loads the same slice. The isolation targets therefore bind a partition whose
+prefetcher is off while the thrashing partition's prefetcher is on, and the
+change with both on is measured and reported.
+
+Software sets PF_DISABLE on stash regions. A prefetch of a line ahead of its
+stash would fill the line into the reader's ways, and the stash would then hit
+a line it does not own and leave it unprotected.

@@ -672,8 +672,8 @@ park, in serialization order. Its fields are listed below.
 ===========  ===================================================================
 Field        Content
 ===========  ===================================================================
-op           OP_READ, OP_WRITE, or an injected operation (OP_FIXUP, OP_MAINT,
-             OP_SWEEP, OP_SCRUB)
+op           OP_READ, OP_WRITE, OP_PREFETCH, or an injected operation
+             (OP_FIXUP, OP_MAINT, OP_SWEEP, OP_SCRUB)
 outcome      SER_HIT, SER_MISS_ALLOC, SER_MISS_MERGE, SER_BYPASS, SER_POISONED
              or SER_OTHER. A scrub has SER_HIT when it rewrites its row and
              SER_OTHER when it is a no-op (section 9).
@@ -722,6 +722,15 @@ victim way was invalid or clean, and so does a refetch fix-up. Each such MSHR
 ends with exactly one fill fix-up of its line in the same slice. A fix-up of a
 line that has such an MSHR open is therefore its fill fix-up, and any other
 fix-up is a refetch fix-up.
+
+A prefetch (op OP_PREFETCH, section 6.9) is recorded when it leaves S4,
+which every prefetch does, because it never replays or parks. Its outcome is
+SER_MISS_ALLOC when it allocates an MSHR and a way, and SER_OTHER when it is
+present or dropped. It carries its line, port and partition, the way it
+allocated, and zero in write, full, stash, axi_id, tag and sweep_parts. It
+matches no transaction and changes no data. A SER_MISS_ALLOC prefetch ends
+with one fill fix-up of its line like any allocating miss, and a demand read
+serialized after it may merge into its MSHR (SER_MISS_MERGE with its way).
 
 A maintenance visit (op OP_MAINT, outcome SER_OTHER) has the fields below. The
 set of a maintenance record is always line[log2(NUM_SETS)-1:0]. Fields not
@@ -795,7 +804,8 @@ outstanding. Otherwise the toggle waits until those transactions have
 completed, so at most two generations are outstanding and two quick changes
 never mix them. STATUS.DRAIN_BUSY is high while any port
 has outstanding transactions admitted under a generation other than the
-current one. Work that must follow a change (the reclaim walk of section 6.4,
+current one, or any prefetch stamped under such a generation has not yet
+left S5 (section 6.9). Work that must follow a change (the reclaim walk of section 6.4,
 the clean step of a remap) starts only after GEN has toggled and DRAIN_BUSY is
 low, which means all transactions admitted under the old settings have
 completed.
@@ -999,6 +1009,89 @@ still answers SLVERR. REFUSED is cleared in the cycle after the START write,
 so a read of REMAP_CTRL in that cycle or later returns REFUSED 0 while the
 remap runs. It is set in the cycle in which REMAP_BUSY falls, together with
 the release, so a read that finds BUSY low finds REFUSED valid.
+
+6.9 Prefetching
+---------------
+
+Each requester port watches its own demand reads for unit-stride streams and
+prefetches the lines ahead of them into the cache. A prefetch is a read
+lookup that allocates a line and returns nothing. Prefetching changes timing
+only: every read returns the data it would return without it, every ordering
+rule of section 5 holds, and no prefetch stamped with PART_EN set evicts a
+line of another partition. A prefetch never waits for a resource that a
+demand request needs. It is dropped instead.
+
+A partition's prefetcher is set by its PREFETCH register (section 11.3),
+which is shadowed and committed at the partition's epoch boundary like the
+other settings. DISTANCE is the number of lines a stream is prefetched ahead
+of the newest demand read, from 1 to 32. A DISTANCE of 0 acts as 1 and values
+above 32 act as 32. Each bit of PF_DISABLE (section 11.2) refuses prefetches
+into its region. It is not shadowed, because it moves no line, and it is seen
+by prefetches that reach the router two or more cycles after the access
+phase of its write. A region that holds stash targets has its bit set, so
+that no prefetch fills a line ahead of its stash into the reader's ways.
+Reset clears every ENABLE and every PF_DISABLE bit.
+
+A port's stream table has four entries for each partition, so one
+partition's reads never train, allocate or replace another partition's
+entries. A read line request trains its partition's entries when it is
+stamped with READ_ALLOC and the partition's active ENABLE is set. Writes never
+train. A stream is a sequence of line requests whose lines step by one or two
+lines in one direction, up or down, and it is confirmed on its second step.
+From then on each demand line of the stream issues prefetches of the lines
+up to DISTANCE lines beyond it, each line once, within the demand line's
+4 KiB page. A stream continues into the adjacent page only after a demand read
+of the stream reaches that page. A prefetch is stamped when the port issues
+it, with its partition's active settings, CTRL.PART_EN and the current
+generation, and it is served under that stamp. A prefetch whose line the
+demand stream has overtaken by the time it would leave the port is not
+issued. While a port is held for a remap, and at an epoch boundary of a
+partition whose active settings change, the port forgets the streams
+concerned and the prefetches it has not yet issued.
+
+A prefetch is issued when the router accepts it. Every issued prefetch
+then ends exactly once, in one of the outcomes below, in this order of
+precedence.
+
+==================  ==========================================================
+Outcome             Condition
+==================  ==========================================================
+Dropped (region)    Its line lies in a region whose PF_DISABLE bit is set
+Dropped (wait)      It has waited 64 cycles in its slice without a lookup
+Present             It hits, or its line has a miss or an array access in
+                    progress, or a request of the line waits for replay or is
+                    parked
+Dropped             Its line is poisoned, its stamp has no READ_ALLOC, no way
+                    is a candidate under section 6.4 and 6.5, fewer than 8 of
+                    the slice's MSHRs are free, a request waits for an MSHR,
+                    8 of the slice's MSHRs hold prefetches, or 4 hold
+                    prefetches of its partition
+Filled              Otherwise. It allocates a way and an MSHR as a read miss
+                    of its partition that allocates, and fetches the line
+==================  ==========================================================
+
+A prefetch that is present or dropped changes no state of the line. A filled
+prefetch evicts a victim under the rules of sections 6.4 and 6.5, writes a
+dirty victim back, and inserts its line so that it is the first victim of its
+set until a demand request uses it. A fill error leaves the line unallocated.
+The MSHR limits above are those of the full build, and builds with fewer
+MSHRs scale them (a quarter of the MSHRs and at least 2 free, a quarter held
+by prefetches, an eighth per partition, at least 1 each).
+
+A prefetch is useful when a demand read hits the line it filled before any
+other demand request has used the line, or is the first demand read to merge
+into its MSHR before the fill completes. Each prefetch is useful at most once.
+A demand write that meets the line or merges first makes it used without
+counting. The five prefetch counters of section 11.8 count per partition, as
+stamped: ISSUED, PRESENT, FILLED, DROPPED (every drop of the table above) and
+USEFUL, which is counted for the partition that issued the prefetch. Once the
+block is idle, ISSUED equals PRESENT plus FILLED plus DROPPED for every
+partition.
+
+A prefetch counts for STATUS.DRAIN_BUSY and the generation toggle (section 6.3)
+from the cycle after it is stamped until it has left S5. A prefetch that
+allocated an MSHR is then a fill in flight, which maintenance walks, the
+reclaim walk and the clean step of a remap wait for as for any miss.
 
 7 Maintenance operations
 ========================
@@ -1559,7 +1652,7 @@ first cycle of INIT_DONE, and then completes normally.
 11.1 Access rules
 -----------------
 
-The registers occupy 0x0000 to 0x05FF of the APB4 space, and all transfers
+The registers occupy 0x0000 to 0x06FF of the APB4 space, and all transfers
 complete with zero wait states. An access is secure when PPROT[1] is 0, and
 PPROT[0] and PPROT[2] are ignored. All writes must be secure. A non-secure
 write is refused with PSLVERR and has no effect. Registers marked secure-read
@@ -1635,6 +1728,7 @@ Offset  Register        Bits   Field        Acc   Reset           SR   SW
 0x0048  REMAP_CTRL      3:0    REGION       RW    0               no   yes
 0x0048  REMAP_CTRL      30     REFUSED      RO    0               no   n/a
 0x0048  REMAP_CTRL      31     START/BUSY   CMD   0               no   yes
+0x004C  PF_DISABLE      15:0   REGIONS      RW    0               no   yes
 0x0050  ERRLOG_STATUS   0      VALID        W1C   0               yes  yes
 0x0050  ERRLOG_STATUS   1      OVERFLOW     RO    0               yes  yes
 0x0050  ERRLOG_STATUS   7:4    KIND         RO    0               yes  yes
@@ -1655,6 +1749,9 @@ starts a remap of region 0, so the START write must write byte 0 as well.
 REMAP_CTRL.REFUSED is set when the last remap was not applied because a
 poison table held a line of its ranges (section 6.8), and it reads 0 from
 the START write of the next remap.
+Bit r of PF_DISABLE refuses prefetches into region r (section 6.9). It acts
+on the active entry of the region, at once, and a prefetch into no region is
+never refused by it.
 ERRLOG_STATUS is writable (to clear VALID and OVERFLOW) while its other fields
 are read-only. ERRLOG_ADDR holds the line address of the logged error.
 
@@ -1663,8 +1760,7 @@ are read-only. ERRLOG_ADDR holds the line address of the logged error.
 
 Partition p (0 to 7) has a block of registers at 0x0100 + 0x20 * p, listed
 below with their offsets in the block. The ACTIVE registers show the settings
-in force and have the fields of their shadow registers. Offsets 0x18 and 0x1C
-of each block are unmapped.
+in force and have the fields of their shadow registers.
 
 ======  ===============  =====  ============  ====  ==========  ===  ===
 Offset  Register         Bits   Field         Acc   Reset       SR   SW
@@ -1680,10 +1776,16 @@ Offset  Register         Bits   Field         Acc   Reset       SR   SW
 0x0C    ACTIVE_WAY_MASK  15:0   MASK          RO    0xFFFF      yes  n/a
 0x10    ACTIVE_POLICY    13:0   as POLICY     RO    0x00002003  yes  n/a
 0x14    EPOCH            15:0   COUNT         RO    0           yes  n/a
+0x18    PREFETCH         0      ENABLE        RW    0           yes  yes
+0x18    PREFETCH         13:8   DISTANCE      RW    32          yes  yes
+0x1C    ACTIVE_PREFETCH  13:0   as PREFETCH   RO    0x00002000  yes  n/a
 ======  ===============  =====  ============  ====  ==========  ===  ===
 
-POLICY resets to 0x00002003. EPOCH counts p's boundaries and wraps at 16
-bits.
+POLICY resets to 0x00002003 and PREFETCH to 0x00002000. EPOCH counts p's
+boundaries and wraps at 16 bits. PREFETCH is a shadow register like
+WAY_MASK and POLICY, and a commit that changes only PREFETCH is a change of
+the active settings (section 6.3). ACTIVE_PREFETCH.DISTANCE reads the value
+in force, 1 to 32 (section 6.9).
 
 11.4 QoS maps
 -------------
@@ -1759,6 +1861,23 @@ Offset  Register         Bits   Field         Acc   Reset       SR   SW
 0x0     POISON_LO        0      VALID         RO    0           yes  n/a
 0x0     POISON_LO        31:6   ADDR[31:6]    RO    0           yes  n/a
 0x4     POISON_HI        7:0    ADDR[39:32]   RO    0           yes  n/a
+======  ===============  =====  ============  ====  ==========  ===  ===
+
+11.8 Prefetch counters
+----------------------
+
+Partition p has its prefetch counters at 0x0600 + 0x20 * p, listed below.
+They count as the counters of section 8.1 do. Offsets 0x14 to 0x1C of each
+block are unmapped.
+
+======  ===============  =====  ============  ====  ==========  ===  ===
+Offset  Register         Bits   Field         Acc   Reset       SR   SW
+======  ===============  =====  ============  ====  ==========  ===  ===
+0x00    PF_ISSUED        31:0   COUNT         WC    0           yes  yes
+0x04    PF_PRESENT       31:0   COUNT         WC    0           yes  yes
+0x08    PF_FILLED        31:0   COUNT         WC    0           yes  yes
+0x0C    PF_DROPPED       31:0   COUNT         WC    0           yes  yes
+0x10    PF_USEFUL        31:0   COUNT         WC    0           yes  yes
 ======  ===============  =====  ============  ====  ==========  ===  ===
 
 12 Targets and measurement
@@ -1920,3 +2039,26 @@ ISP's W channel in the window. The rate is measured twice,
 with the stream alone, and with the NPU partition reading each stashed line
 once, in order, shortly behind the ISP, when the slice serializes about one
 operation per cycle.
+
+12.9 Prefetch coverage
+----------------------
+
+One requester port reads a unit-stride stream of whole lines, in ascending
+order, at 0.25 line per cycle, over a footprint that is hashed across the
+slices and not in the cache. Its partition has READ_ALLOC set, ENABLE set and
+a DISTANCE of 32. The stream is read as several streams of consecutive lines,
+each starting at a page boundary. A demand line read is covered when its
+serialization record is SER_HIT, or SER_MISS_MERGE into an MSHR that a
+prefetch allocated. Counting from the fifth line of each stream, at least 90 %
+of the demand line reads must be covered. The test also reports the share
+that hit, and the mean and 99th-percentile read latency (section 12.3's
+measure, per transaction) with ENABLE clear and set, and the same figures for
+a stream over a region pinned to one slice, without a limit.
+
+Every target of sections 12.1 to 12.8 holds with ENABLE set and DISTANCE 32 in
+every partition whose CLASS is not critical. The stash target of section 12.6
+is measured with the stash region's PF_DISABLE bit set. The isolation targets
+of section 12.5 bind a partition whose prefetcher is off while the thrashing
+partition's prefetcher is on. With both on, the test reports the change of
+hit rate and hit latency for a hashed and for a pinned thrashing stream,
+without a limit.
