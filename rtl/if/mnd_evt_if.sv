@@ -13,6 +13,12 @@ interface mnd_evt_if;
 
   logic                                                 init_done;
 
+  // Prefetch outcome leaving S5, prefetch dropped by the FIFO, and the
+  // generations of the prefetches held in the FIFO and S1 to S4
+  mnd_pf_evt_t                                          pf;
+  mnd_pf_evt_t                                          pf_timeout;
+  logic           [1:0]                                 pf_gen_busy;
+
   // Poison table state for STATUS and readback
   logic                                                 poison_full;
   logic           [POISON_ENTRIES-1:0]                  poison_valid;
@@ -23,6 +29,9 @@ interface mnd_evt_if;
       output err,
       output err_sum,
       output init_done,
+      output pf,
+      output pf_timeout,
+      output pf_gen_busy,
       output poison_full,
       output poison_valid,
       output poison_line
@@ -32,6 +41,9 @@ interface mnd_evt_if;
       input err,
       input err_sum,
       input init_done,
+      input pf,
+      input pf_timeout,
+      input pf_gen_busy,
       input poison_full,
       input poison_valid,
       input poison_line

@@ -102,12 +102,21 @@ package mnd_pkg;
   localparam int unsigned TAG_DATA_W    = TAG_W + PART_W + 2;
   localparam int unsigned TAG_CHECK_W   = 7;
   localparam int unsigned TAG_ENTRY_W   = TAG_DATA_W + TAG_CHECK_W;
-  localparam int unsigned STATE_DATA_W  = RRPV_W + 2 + READERS_W + AGE_W;
+  localparam int unsigned STATE_DATA_W  = RRPV_W + 3 + READERS_W + AGE_W;
   localparam int unsigned STATE_CHECK_W = 5;
   localparam int unsigned STATE_ENTRY_W = STATE_DATA_W + STATE_CHECK_W;
 
   // Poison table per slice
   localparam int unsigned POISON_ENTRIES = 4;
+
+  // Stream prefetcher: stream table and queue per port, FIFO per slice
+  localparam int unsigned PF_ENTRIES_PER_PART = 4;
+  localparam int unsigned PF_ENTRIES          = NUM_PARTS * PF_ENTRIES_PER_PART;
+  localparam int unsigned PF_QUEUE_DEPTH      = 4;
+  localparam int unsigned PF_DIST_W           = 6;
+  localparam int unsigned PF_MAX_DIST         = 32;
+  localparam int unsigned PF_FIFO_TIMEOUT     = 64;
+  localparam int unsigned PAGE_LINES_W        = 6;
 
   // ==========================================================================
   // Enumerations
@@ -138,8 +147,9 @@ package mnd_pkg;
     OP_WRITE = 3'd1,
     OP_FIXUP = 3'd2,
     OP_MAINT = 3'd3,
-    OP_SWEEP = 3'd4,
-    OP_SCRUB = 3'd5
+    OP_SWEEP    = 3'd4,
+    OP_SCRUB    = 3'd5,
+    OP_PREFETCH = 3'd6
   } mnd_op_e;
 
   // Fix-up operations injected by units outside the pipeline
@@ -221,6 +231,31 @@ package mnd_pkg;
     ERR_MEM_RESP      = 4'd11
   } mnd_err_e;
 
+  // Prefetch events for the counters. ISSUED comes from the router's input
+  // stage, the others from the router's region check, the slice FIFO and S5.
+  typedef enum logic [2:0] {
+    PF_EVT_ISSUED       = 3'd0,
+    PF_EVT_PRESENT      = 3'd1,
+    PF_EVT_FILLED       = 3'd2,
+    PF_EVT_DROPPED      = 3'd3,
+    PF_EVT_USEFUL_HIT   = 3'd4,
+    PF_EVT_USEFUL_MERGE = 3'd5
+  } mnd_pf_evt_e;
+
+  // Reason of a dropped prefetch, first match in this order within S4
+  typedef enum logic [3:0] {
+    PF_DROP_NONE        = 4'd0,
+    PF_DROP_REGION      = 4'd1,
+    PF_DROP_TIMEOUT     = 4'd2,
+    PF_DROP_POISON      = 4'd3,
+    PF_DROP_NO_ALLOC    = 4'd4,
+    PF_DROP_NO_VICTIM   = 4'd5,
+    PF_DROP_MSHR_FREE   = 4'd6,
+    PF_DROP_MSHR_WAITER = 4'd7,
+    PF_DROP_SLICE_CAP   = 4'd8,
+    PF_DROP_PART_CAP    = 4'd9
+  } mnd_pf_drop_e;
+
   // ==========================================================================
   // Settings
   // ==========================================================================
@@ -234,6 +269,12 @@ package mnd_pkg;
     logic [AGE_W-1:0]      max_age;
     mnd_class_e            lat_class;
   } mnd_part_cfg_t;
+
+  // Prefetcher settings of a partition; distance is 1 to PF_MAX_DIST lines
+  typedef struct packed {
+    logic                 enable;
+    logic [PF_DIST_W-1:0] distance;
+  } mnd_pf_cfg_t;
 
   // Settings that travel with every line request of a transaction
   typedef struct packed {
@@ -347,6 +388,7 @@ package mnd_pkg;
     logic                 prot;
     logic [READERS_W-1:0] readers;
     logic [AGE_W-1:0]     age;
+    logic                 prefetched;
   } mnd_state_t;
 
   // ==========================================================================
@@ -370,6 +412,8 @@ package mnd_pkg;
     logic [NUM_PARTS-1:0]  sweep_parts;
     // Fill done: reads of other partitions merged after the owner's stash
     logic [MERGE_COUNT_W-1:0] merged_reads;
+    // Fill done: a prefetch's fill that no demand request merged into
+    logic                  prefetched;
   } mnd_inject_t;
 
   // S5 command to the MSHR file
@@ -382,6 +426,8 @@ package mnd_pkg;
     logic                   victim_dirty;
     logic [LINE_ADDR_W-1:0] victim_line;
     logic [PART_W-1:0]      victim_owner;
+    // MSHR_ALLOC_FILL of a prefetch, which has no target
+    logic                   prefetch;
     mnd_req_t               req;
     mnd_wdata_t             wdata;
   } mnd_mshr_cmd_t;
@@ -456,6 +502,14 @@ package mnd_pkg;
     logic              bypass;
     logic              prot_overflow;
   } mnd_count_evt_t;
+
+  // Prefetch counter event
+  typedef struct packed {
+    logic              valid;
+    mnd_pf_evt_e       kind;
+    mnd_pf_drop_e      reason;
+    logic [PART_W-1:0] part;
+  } mnd_pf_evt_t;
 
   typedef struct packed {
     logic                   valid;
@@ -540,6 +594,25 @@ package mnd_pkg;
   function automatic logic [TAG_W-1:0] line_tag(input logic [LINE_ADDR_W-1:0] line,
                                                 input int unsigned set_bits);
     return TAG_W'(line >> set_bits);
+  endfunction
+
+  // ==========================================================================
+  // Prefetch MSHR limits of a slice
+  // ==========================================================================
+
+  // A prefetch allocates only while at least this many MSHRs are free (8 of
+  // 32), never the last two, so the refetch spare stays untouched
+  function automatic int unsigned pf_min_free(input int unsigned num_mshrs);
+    return (num_mshrs / 4 > 2) ? num_mshrs / 4 : 2;
+  endfunction
+
+  // MSHRs that may hold prefetches at once, in the slice and per partition
+  function automatic int unsigned pf_slice_cap(input int unsigned num_mshrs);
+    return (num_mshrs / 4 > 1) ? num_mshrs / 4 : 1;
+  endfunction
+
+  function automatic int unsigned pf_part_cap(input int unsigned num_mshrs);
+    return (num_mshrs / 8 > 1) ? num_mshrs / 8 : 1;
   endfunction
 
   // ==========================================================================
