@@ -22,6 +22,9 @@ interface mnd_sched_pipe_if #(
   logic        [     SLOT_W-1:0] probe_slot;
   logic        [LINE_ADDR_W-1:0] probe_line;
   logic                          probe_write;
+  // The probed operation is a prefetch, which holds no slot and meets the
+  // markers of every slot of its line
+  logic                          probe_prefetch;
   logic                          replay_marker;
   logic                          park_marker;
   logic                          mshr_waiter;
@@ -51,6 +54,7 @@ interface mnd_sched_pipe_if #(
       input probe_slot,
       input probe_line,
       input probe_write,
+      input probe_prefetch,
       output replay_marker,
       output park_marker,
       output mshr_waiter,
@@ -74,6 +78,7 @@ interface mnd_sched_pipe_if #(
       output probe_slot,
       output probe_line,
       output probe_write,
+      output probe_prefetch,
       input replay_marker,
       input park_marker,
       input mshr_waiter,
@@ -97,6 +102,7 @@ interface mnd_sched_pipe_if #(
       input probe_slot,
       input probe_line,
       input probe_write,
+      input probe_prefetch,
       input replay_marker,
       input park_marker,
       input mshr_waiter,
