@@ -28,6 +28,7 @@
 #define MND_MAINT_LIMIT_HI           0x0040u
 #define MND_MAINT_SEL                0x0044u
 #define MND_REMAP_CTRL               0x0048u
+#define MND_PF_DISABLE               0x004Cu
 #define MND_ERRLOG_STATUS            0x0050u
 #define MND_ERRLOG_ADDR_LO           0x0054u
 #define MND_ERRLOG_ADDR_HI           0x0058u
@@ -138,6 +139,8 @@
 #define MND_PART_ACTIVE_WAY_MASK     0x0Cu
 #define MND_PART_ACTIVE_POLICY       0x10u
 #define MND_PART_EPOCH               0x14u
+#define MND_PART_PREFETCH            0x18u
+#define MND_PART_ACTIVE_PREFETCH     0x1Cu
 #define MND_PART_REG(p, r)           (MND_PART_BASE + (p) * MND_PART_STRIDE + (r))
 
 /* MND_PART_EPOCH field */
@@ -158,10 +161,17 @@
 #define MND_CLASS_REALTIME           1u
 #define MND_CLASS_BULK               2u
 
+/* MND_PART_PREFETCH fields, DISTANCE in lines from 1 to 32 */
+#define MND_PREFETCH_ENABLE          (1u << 0)
+#define MND_PREFETCH_DISTANCE_SHIFT  8
+#define MND_PREFETCH_DISTANCE_MASK   0x3Fu
+#define MND_PREFETCH_DISTANCE_MAX    32u
+
 /* Reset values of the partition settings */
 #define MND_PART_WAY_MASK_RESET      0x0000FFFFu
 #define MND_PART_POLICY_RESET        (MND_POLICY_READ_ALLOC | MND_POLICY_WRITE_ALLOC | \
                                       (MND_CLASS_BULK << MND_POLICY_CLASS_SHIFT))
+#define MND_PART_PREFETCH_RESET      (MND_PREFETCH_DISTANCE_MAX << MND_PREFETCH_DISTANCE_SHIFT)
 
 /* QoS map: entry {partition ID, AxQOS} holds a partition, eight entries a word */
 #define MND_QOS_MAP_BASE             0x0200u
@@ -215,7 +225,17 @@
 #define MND_POISON_LO_ADDR_MASK      0xFFFFFFC0u
 #define MND_POISON_HI_ADDR_MASK      0x000000FFu
 
+/* Per-partition prefetch counters, saturating, cleared by a secure write */
+#define MND_PF_CNT_BASE              0x0600u
+#define MND_PF_CNT_STRIDE            0x0020u
+#define MND_PF_CNT_ISSUED            0x00u
+#define MND_PF_CNT_PRESENT           0x04u
+#define MND_PF_CNT_FILLED            0x08u
+#define MND_PF_CNT_DROPPED           0x0Cu
+#define MND_PF_CNT_USEFUL            0x10u
+#define MND_PF_CNT_REG(p, c)         (MND_PF_CNT_BASE + (p) * MND_PF_CNT_STRIDE + (c))
+
 /* Window size */
-#define MND_APB_WINDOW               0x0600u
+#define MND_APB_WINDOW               0x0700u
 
 #endif
