@@ -1393,9 +1393,10 @@ a direction, a step count, the next line to prefetch and the issue limit.
 The four entries of each partition keep their recency order in an age
 matrix.
 
-The table is trained by the port's demand read line requests. Each read line
-request that the router accepts is copied into a training register in the
-cycle after its handshake, so the compares add nothing to the hit path. A
+The table is trained by the port's demand read line requests. The read burst
+splitter issues at most one line per cycle into the class line queues, and
+each line it issues is copied into a training register in the next cycle, so
+the table compares one line per cycle and adds nothing to the hit path. A
 request trains the table when its stamp has READ_ALLOC set and its
 partition's prefetcher is enabled in the active settings. Only the four
 entries of its partition are compared with its line. A line matches an entry
