@@ -671,12 +671,12 @@ upper bits are zero at 512 sets.
 Entry           Fields                                          Data   Check
 ==============  ==============================================  =====  =====
 Tag             valid, dirty, owner[2:0], tag[27:0]             33     7
-State           rrpv[1:0], pending, prot, readers[1:0],         10     5
-                age[3:0]
+State           rrpv[1:0], pending, prot, readers[1:0],         11     5
+                age[3:0], prefetched
 ==============  ==============================================  =====  =====
 
-A tag row is 16 x 40 = 640 bits and a state row 16 x 15 = 240 bits. The entry
-of way w sits at bits [w * 40 +: 40] of the tag row and [w * 15 +: 15] of the
+A tag row is 16 x 40 = 640 bits and a state row 16 x 16 = 256 bits. The entry
+of way w sits at bits [w * 40 +: 40] of the tag row and [w * 16 +: 16] of the
 state row, each with its check bits above its data. After
 reset the tag store writes each row invalid, one set per cycle, and raises
 init_done after the last. The scheduler issues nothing before that.
@@ -1402,8 +1402,12 @@ partition's prefetcher is enabled in the active settings. Only the four
 entries of its partition are compared with its line. A line matches an entry
 when it equals the entry's last line, or when it lies one or two lines beyond
 the last line in the entry's direction. An entry with no direction yet
-matches in both directions. The outcomes are listed below, and when several
-entries match, the lowest index wins.
+matches in both directions. A confirmed entry also matches a line beyond its
+last line that it has already issued, that is a line not beyond its
+next-prefetch pointer, so a stream read in short bursts with gaps keeps its
+entry instead of starting new ones that issue the same lines again. The
+outcomes are listed below, and when several entries match, the lowest index
+wins.
 
 ====================  ========================================================
 Compare               Action
@@ -1412,9 +1416,9 @@ No match              The least recently used entry of the partition takes
                       the line with no direction and a step count of 0
 Same line             The entry becomes the most recently used, nothing else
                       changes
-One or two ahead      The entry advances to the line. The first step sets the
+Ahead                 The entry advances to the line. The first step sets the
                       direction and a count of 1, and the second step
-                      confirms the entry
+                      confirms the entry and issues at once
 ====================  ========================================================
 
 Each advance of a confirmed entry sets its issue limit to the demand line plus
@@ -1431,7 +1435,17 @@ because the next page may belong to another buffer or another mapping.
 
 Entries with lines to issue take turns round robin, and one line per cycle
 enters the port's prefetch queue of 4 entries. The pointer of the issuing
-entry moves one line on. A line is stamped as it enters the queue, from the
+entry moves one line on. Each partition may stamp at most PF_WINDOW_LIMIT
+(24) prefetches at a port in any PF_WINDOW (88) cycles, about the life of a
+prefetch from its stamp to the free of its MSHR. A shift register of 88
+stages records the partition of each stamp, and a count per partition rises
+with a stamp and falls when the stamp leaves the register. A partition whose
+count has reached the limit issues nothing until a stamp leaves. Without the
+limit, the jump of the issue limit at a stream's start and at each page
+boundary stamps DISTANCE prefetches at once, and together with the
+prefetches stamped while the first ones are in flight, these exceed the 4
+MSHRs per slice that a partition may hold, so the excess is dropped and
+those lines are never prefetched. A line is stamped as it enters the queue, from the
 cfg values of that cycle, as a new transaction is: the partition, its active
 settings, CTRL.PART_EN and the current generation. A stream entry therefore
 never issues under settings older than the active ones. A prefetch carries
@@ -1468,7 +1482,13 @@ prefetches therefore never take another port's place.
 The crossbar arbiter of a slice grants a prefetch only in a cycle in which no
 demand input stage that targets the slice holds a credit for it, and picks
 round robin among the ports' prefetch stages. The request goes out on the
-slice's mnd_slice_req_if with prefetch set. In the crossbar cycle the region
+slice's mnd_slice_req_if with prefetch set. A prefetch that has waited
+PF_FIFO_TIMEOUT (64) cycles in its input stage, counted from the cycle after
+the stage took it, is removed in the cycle its wait reaches the limit unless
+it is sent in that cycle, and counted as dropped (PF_DROP_TIMEOUT). Demand
+traffic that keeps a slice's crossbar busy therefore holds a prefetch, and
+the port's prefetch queue behind it, for at most 64 cycles, which bounds the
+drain of an old generation. In the crossbar cycle the region
 pick also selects the region's bit of cfg.pf_disable, which the router
 registers every cycle. A prefetch into a region whose bit is set is removed
 from its input stage in that cycle without a credit and counted as dropped
@@ -1485,8 +1505,12 @@ as OP_PREFETCH only in a cycle in which the scheduler's pick finds no other
 eligible operation at any level. A prefetch takes no response space, never
 ages and never enters the replay or park queue. Each entry counts the cycles
 it has waited, and the head is dropped when it has waited PF_FIFO_TIMEOUT
-(64) cycles (PF_DROP_TIMEOUT). Entries keep their arrival order and arrive at
+(64) cycles (PF_DROP_TIMEOUT), counted from the cycle after it entered, unless
+it is issued in that cycle. Entries keep their arrival order and arrive at
 most one per cycle, so only the head can reach the limit first. A prefetch
+in S1 to S5 never replays or parks, so the scheduler leaves prefetches out of
+the count of operations that the replay and park queues must be able to
+take. A prefetch
 therefore never enters the aging margin or the 64-cycle bound of the bulk
 class.
 
@@ -1519,7 +1543,9 @@ answers do. A line whose write-back awaits its B is not searched, because
 its fill already waits at the write-back unit. A prefetch is never a bypass,
 never replays and never parks. A present or dropped prefetch writes no row
 and takes no in-flight entry, so a prefetch hit changes no RRPV, protection,
-reader count or age. An allocated prefetch is a read-allocating miss without
+reader count or age. The one exception is a row in which S2 corrected or
+flagged an entry. A prefetch then writes the row back as found, corrected,
+with no other change, as every lookup does, so the error is counted once. An allocated prefetch is a read-allocating miss without
 a target. S5 replaces the victim's tag entry with the new line, fill pending
 and the prefetch's partition as owner, and sends MSHR_ALLOC_FILL with
 prefetch set. A dirty victim is written back as for any miss. Every prefetch
@@ -1557,14 +1583,25 @@ same previous cycle, so a prefetch that moves from one unit to the next at an
 edge is counted by exactly one unit in the flags of every cycle.
 
 The register file takes a prefetch of the generation before the current one
-as outstanding for STATUS.DRAIN_BUSY and for the toggle rule. Because the
-flags show the previous cycle, and a prefetch stamped in the cycle before a
-toggle enters its queue at the toggle's edge, the register file trusts the
-prefetch flags only from the second cycle after a toggle. A prefetch that has
+as outstanding for STATUS.DRAIN_BUSY and for the toggle rule. It registers
+every flag once more at its input, whether the flag comes from a port
+adapter, the router or a slice, so all flags reach the drain logic two
+cycles after the state they show and a prefetch that crosses a unit boundary
+at an edge is counted in every cycle. A prefetch stamped in the cycle before
+a toggle enters its queue at the toggle's edge and reaches the drain logic
+two cycles later, so the register file trusts the prefetch flags only from
+the second cycle after a toggle. A prefetch that has
 left S5 with an MSHR is an in-flight fill, which the reclaim walk's snapshot
 and the remap's clean step already wait for. Reclaim walks and remaps
 therefore never meet a prefetch admitted under the old settings, and a 1-bit
 generation cannot wrap under one.
+
+The wait of a prefetch is bounded. The head of a port's queue waits at most
+65 cycles for its router input stage, because the stage sends or drops within
+64 cycles, so a prefetch leaves the queue within 4 x 65 cycles, the router
+within 64 more and the FIFO within 64 more, and it leaves S5 within about
+400 cycles of its stamp. The drain of an old generation therefore ends within
+that bound after the last transaction of the generation has completed.
 
 10.8 Counters
 -------------
@@ -1592,14 +1629,30 @@ other three.
 -------------------------
 
 A confirmed stream issues at most one prefetch per demand line after its
-first distance lines, so prefetch lookups never exceed the stream's demand
-reads plus the distance, and they use only lookup cycles that no other
-operation wants. At most 8 MSHRs per slice hold prefetches, so demand keeps
-24. A distance of 32 lines runs 128 cycles ahead of a stream at 0.25 line per
+first distance lines in each page, so prefetch lookups never exceed the
+stream's demand reads plus the distance for each page it enters. A prefetch
+takes S1 only in a cycle that no other operation wants, but its fill costs
+what a demand fill costs: one fill write, which a hit of its bank pair can
+wait behind once the write has waited 8 cycles, and one fill-done fix-up,
+which issues ahead of the input queues. A demand hit can therefore wait a
+cycle for a prefetch's fix-up, and the targets are measured with streams
+running. The fix-up keeps its priority, because a demand read of the line
+that arrives after the fill parks until the fix-up has passed. At most 8
+MSHRs per slice hold prefetches, so demand keeps 24. A distance of 32 lines runs 128 cycles ahead of a stream at 0.25 line per
 cycle, which covers the 76-cycle miss, and 64 cycles ahead at 0.5 line per
 cycle, where the demand read merges into the prefetch's MSHR. A hashed stream
-at 0.25 line per cycle keeps about 23 prefetches in flight over the eight
-slices, about 3 per slice, inside the cap of 4 per partition. A stream in a
+at 0.25 line per cycle keeps about 22 prefetches in flight over the eight
+slices in steady state, and eight consecutive lines of a hashed stream fall
+in eight different slices (interface section 1.3), so about 3 per slice.
+The peak is larger. At a stream's start and at each page boundary the issue
+limit jumps by the distance, and without pacing the port would stamp 32
+prefetches at once and about 20 more before the first of them frees its
+MSHR, about 7 per slice against the cap of 4. The window limit of section
+10.2 holds a partition to 24 stamps in 88 cycles at each port, 3 per slice
+of a hashed stream, which leaves the cap one MSHR of margin and still passes
+the 22 stamps that the steady stream needs in that window. At 0.5 line per
+cycle the limit holds the prefetcher to about half of the stream's lines,
+and the others are covered only by merges behind the demand. A stream in a
 region pinned to one slice needs about 23 in that slice and is held to 4 by
 its partition's cap, so its coverage is reported and has no limit.
 

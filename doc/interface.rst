@@ -419,8 +419,9 @@ The AXI ID of a fill read is {slice index, MSHR index}, and that of a write
 is {slice index, write slot}, with the slice in bits [8:6], the slot in bits
 [5:0] and the MSHR in bits [4:0] with bit 5 zero. A write takes one of the
 slice's 64 write slots when its AW is issued and gives it back at its B. One MSHR of each slice is kept for
-refetches after an uncorrectable error, so requests and maintenance visits
-hold at most NUM_MSHRS - 1 MSHRs of a slice at once. Bits that a build does not use are
+refetches after an uncorrectable error, so requests, prefetches and
+maintenance visits hold at most NUM_MSHRS - 1 MSHRs of a slice at once, and
+prefetches at most a quarter of them (section 6.9). Bits that a build does not use are
 zero. At any time each ID has at most one read and at most one write
 outstanding on each memory port. The memory may return R and B in any order
 across IDs and may interleave the R beats of different IDs. Each memory port
@@ -1024,13 +1025,17 @@ demand request needs. It is dropped instead.
 A partition's prefetcher is set by its PREFETCH register (section 11.3),
 which is shadowed and committed at the partition's epoch boundary like the
 other settings. DISTANCE is the number of lines a stream is prefetched ahead
-of the newest demand read, from 1 to 32. A DISTANCE of 0 acts as 1 and values
-above 32 act as 32. Each bit of PF_DISABLE (section 11.2) refuses prefetches
-into its region. It is not shadowed, because it moves no line, and it is seen
-by prefetches that reach the router two or more cycles after the access
-phase of its write. A region that holds stash targets has its bit set, so
-that no prefetch fills a line ahead of its stash into the reader's ways.
-Reset clears every ENABLE and every PF_DISABLE bit.
+of the newest demand read, from 1 to 32. A write stores DISTANCE clamped to
+that range, so a written 0 reads back as 1 and a value above 32 as 32, and a
+commit changes the active settings when a stored value differs. Each bit of
+PF_DISABLE (section 11.2) refuses prefetches into its region. It is not
+shadowed, because it moves no line. It is seen by prefetches that reach the
+router's crossbar two or more cycles after the access phase of its write,
+and a prefetch that passed the router earlier can still allocate a line of
+the region up to 80 cycles after that access phase. Software therefore sets
+the bit of a stash region before the region's stash traffic starts, so that
+no prefetch fills a line ahead of its stash into the reader's ways. Reset
+clears every ENABLE and every PF_DISABLE bit.
 
 A port's stream table has four entries for each partition, so one
 partition's reads never train, allocate or replace another partition's
@@ -1038,16 +1043,21 @@ entries. A read line request trains its partition's entries when it is
 stamped with READ_ALLOC and the partition's active ENABLE is set. Writes never
 train. A stream is a sequence of line requests whose lines step by one or two
 lines in one direction, up or down, and it is confirmed on its second step.
-From then on each demand line of the stream issues prefetches of the lines
-up to DISTANCE lines beyond it, each line once, within the demand line's
-4 KiB page. A stream continues into the adjacent page only after a demand read
-of the stream reaches that page. A prefetch is stamped when the port issues
-it, with its partition's active settings, CTRL.PART_EN and the current
-generation, and it is served under that stamp. A prefetch whose line the
-demand stream has overtaken by the time it would leave the port is not
-issued. While a port is held for a remap, and at an epoch boundary of a
-partition whose active settings change, the port forgets the streams
-concerned and the prefetches it has not yet issued.
+A line of the stream that the port has already prefetched also counts as a
+step, so a stream read in bursts with gaps stays one stream. From the
+confirming step on, each demand line of the stream issues prefetches of the
+lines up to DISTANCE lines beyond it, each line once, within the demand
+line's 4 KiB page. A stream continues into the adjacent page only after a
+demand read of the stream reaches that page. A partition issues at most 24
+prefetches at one port in any 88 cycles, and further lines of its streams
+wait. A prefetch is stamped when the port issues it, with its partition's
+active settings, CTRL.PART_EN and the current generation, and it is served
+under that stamp. A prefetch whose line the demand stream has overtaken is
+not issued, except one overtaken in the cycle in which it leaves the port,
+which is issued and is then present or merged into. While a port is held
+for a remap, and at an epoch boundary of a partition whose active settings
+change, the port forgets the streams concerned and the prefetches it has not
+yet issued.
 
 A prefetch is issued when the router accepts it. Every issued prefetch
 then ends exactly once, in one of the outcomes below, in this order of
@@ -1057,7 +1067,10 @@ precedence.
 Outcome             Condition
 ==================  ==========================================================
 Dropped (region)    Its line lies in a region whose PF_DISABLE bit is set
-Dropped (wait)      It has waited 64 cycles in its slice without a lookup
+Dropped (wait)      It has waited 64 cycles in the router, or 64 cycles in its
+                    slice, without going on. The wait counts from the cycle
+                    after it arrived, and a prefetch that goes on in the
+                    cycle its wait reaches 64 is not dropped
 Present             It hits, or its line has a miss or an array access in
                     progress, or a request of the line waits for replay or is
                     parked
@@ -1070,13 +1083,16 @@ Filled              Otherwise. It allocates a way and an MSHR as a read miss
                     of its partition that allocates, and fetches the line
 ==================  ==========================================================
 
-A prefetch that is present or dropped changes no state of the line. A filled
-prefetch evicts a victim under the rules of sections 6.4 and 6.5, writes a
-dirty victim back, and inserts its line so that it is the first victim of its
-set until a demand request uses it. A fill error leaves the line unallocated.
-The MSHR limits above are those of the full build, and builds with fewer
-MSHRs scale them (a quarter of the MSHRs and at least 2 free, a quarter held
-by prefetches, an eighth per partition, at least 1 each).
+A prefetch that is present or dropped changes no state of the line. A row in
+which the prefetch's lookup corrected or found an error is written back as
+section 9 states for every lookup. A filled prefetch evicts a victim under
+the rules of sections 6.4 and 6.5, writes a dirty victim back, and inserts
+its line at the lowest replacement priority until a demand request uses it.
+Which way a later miss replaces stays unobservable (section 6.5). A fill
+error leaves the line unallocated. The MSHR limits above are those of the
+shipped builds, which all have 32 MSHRs. The proof builds scale them (a
+quarter of the MSHRs and at least 2 free, a quarter held by prefetches, an
+eighth per partition, at least 1 each).
 
 A prefetch is useful when a demand read hits the line it filled before any
 other demand request has used the line, or is the first demand read to merge
@@ -1086,12 +1102,36 @@ counting. The five prefetch counters of section 11.8 count per partition, as
 stamped: ISSUED, PRESENT, FILLED, DROPPED (every drop of the table above) and
 USEFUL, which is counted for the partition that issued the prefetch. Once the
 block is idle, ISSUED equals PRESENT plus FILLED plus DROPPED for every
-partition.
+partition, provided that no counter was cleared or saturated since all five
+were last zero together.
+
+The outcome of each issued prefetch can be observed at the points below.
+Slice s reports a prefetch outcome of S5 and a drop in its FIFO, each as an
+mnd_pf_evt_t with kind, drop reason and partition, valid for one cycle, and
+both can occur in the same cycle. The router reports the issue and the
+region or wait drop of each port's prefetch in the same form.
+
+==================================  ==========================================
+Signal                              Events
+==================================  ==========================================
+``mnd_llc.slice_evt[s].pf``         PRESENT, FILLED, DROPPED with its reason,
+                                    USEFUL_HIT, USEFUL_MERGE
+``mnd_llc.slice_evt[s].pf_timeout`` DROPPED (wait in the slice)
+``mnd_llc.router_pf_issue[p]``      ISSUED by port p
+``mnd_llc.router_pf_drop[p]``       DROPPED (region, or wait in the router)
+==================================  ==========================================
 
 A prefetch counts for STATUS.DRAIN_BUSY and the generation toggle (section 6.3)
-from the cycle after it is stamped until it has left S5. A prefetch that
-allocated an MSHR is then a fill in flight, which maintenance walks, the
-reclaim walk and the clean step of a remap wait for as for any miss.
+from the cycle after it is stamped until it has left S5, and each unit's view
+of its prefetches reaches the register file two cycles later, so
+STATUS.DRAIN_BUSY can stay high for up to three cycles after the last
+prefetch of an old generation has left S5, and the register file does not
+rely on the prefetches' view in the two cycles after a toggle. A prefetch
+leaves S5 within 400 cycles of its stamp, because every wait on its way is
+bounded. A prefetch that allocated an MSHR is then a fill in flight, which
+maintenance walks, the reclaim walk and the clean step of a remap wait for as
+for any miss, and a line that a walk has cleaned or invalidated can come back
+by a prefetch as by any read.
 
 7 Maintenance operations
 ========================
@@ -1223,8 +1263,8 @@ When MAINT_BUSY falls, the following holds for each selected line. After
 CLEAN or CLEAN_INV, all writes to the line that were serialized before the
 visit that handled it, and so all writes whose B was returned before the
 START write, are in memory and acknowledged. After INVALIDATE or CLEAN_INV,
-the line was invalid at that visit, and it is valid only if a request
-serialized after the visit brought it back.
+the line was invalid at that visit, and it is valid only if a request or a
+prefetch serialized after the visit brought it back.
 
 8 Counters, error log, poison table and interrupt
 =================================================
@@ -2043,11 +2083,11 @@ operation per cycle.
 12.9 Prefetch coverage
 ----------------------
 
-One requester port reads a unit-stride stream of whole lines, in ascending
-order, at 0.25 line per cycle, over a footprint that is hashed across the
-slices and not in the cache. Its partition has READ_ALLOC set, ENABLE set and
-a DISTANCE of 32. The stream is read as several streams of consecutive lines,
-each starting at a page boundary. A demand line read is covered when its
+One requester port reads eight streams of 256 consecutive whole lines (four
+pages each), one stream after another, each starting at a page boundary and
+in ascending order, at 0.25 line per cycle, over a footprint that is hashed
+across the slices and not in the cache. Its partition has READ_ALLOC set,
+ENABLE set and a DISTANCE of 32, and no other traffic runs. A demand line read is covered when its
 serialization record is SER_HIT, or SER_MISS_MERGE into an MSHR that a
 prefetch allocated. Counting from the fifth line of each stream, at least 90 %
 of the demand line reads must be covered. The test also reports the share
@@ -2055,10 +2095,14 @@ that hit, and the mean and 99th-percentile read latency (section 12.3's
 measure, per transaction) with ENABLE clear and set, and the same figures for
 a stream over a region pinned to one slice, without a limit.
 
-Every target of sections 12.1 to 12.8 holds with ENABLE set and DISTANCE 32 in
-every partition whose CLASS is not critical. The stash target of section 12.6
-is measured with the stash region's PF_DISABLE bit set. The isolation targets
-of section 12.5 bind a partition whose prefetcher is off while the thrashing
-partition's prefetcher is on. With both on, the test reports the change of
-hit rate and hit latency for a hashed and for a pinned thrashing stream,
-without a limit.
+The targets of sections 12.3, 12.4, 12.6 and 12.8 and the line rates of the
+stash and miss tests hold with ENABLE set and DISTANCE 32 in every partition
+whose CLASS is not critical, with streams in that traffic, and 12.1 and 12.2
+are measured as before on an idle block, with no prefetch outstanding. The
+stash target of section 12.6 and the stash rate of section 12.8 are measured
+with the stash region's PF_DISABLE bit set, and the stash target is reported
+once with it clear. The isolation targets of section 12.5 bind the partition
+of the fixed trace with its prefetcher off, while the thrashing partition's
+prefetcher is on. With both on, the test reports the change of hit rate and
+hit latency for a hashed and for a pinned thrashing stream, without a
+limit.

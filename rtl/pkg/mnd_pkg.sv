@@ -116,6 +116,9 @@ package mnd_pkg;
   localparam int unsigned PF_DIST_W           = 6;
   localparam int unsigned PF_MAX_DIST         = 32;
   localparam int unsigned PF_FIFO_TIMEOUT     = 64;
+  // Stamps of one partition at one port in any window of PF_WINDOW cycles
+  localparam int unsigned PF_WINDOW           = 88;
+  localparam int unsigned PF_WINDOW_LIMIT     = 24;
   localparam int unsigned PAGE_LINES_W        = 6;
 
   // ==========================================================================
