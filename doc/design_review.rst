@@ -32,7 +32,14 @@ frees at the fix-up's S5, and from a top-level race test run beside it. Row 59
 is a fault found by a top-level test of the region remap, and rows 60 to 63
 come from the review of its fix, in which a remap over a poisoned line is
 refused. Rows 64 to 72 come from the review of the port timing split at the
-unit boundaries and of the memory ports' response check.
+unit boundaries and of the memory ports' response check. Rows 73 to 81 come
+from the review of the stream prefetcher, made against the requirements and
+the plan alone. The reviewer worked a prefetch and a demand of one line in
+every order and distance, poisoned and fully protected sets, full MSHRs with
+parked requests, the FIFO time-out under critical hits, PART_EN and mask
+commits while a stream issues, remaps and resets mid-stream, fill errors with
+merged reads, the stash region with and without its disable bit, and the
+coverage budget, which a small cycle model of the plan's rules recomputed.
 
 2 Findings
 ==========
@@ -754,3 +761,86 @@ and the test or run that covers it.
      - Such IDs match no flag and are dropped (section 6.1 of the plan,
        section 4.4 of the specification).
      - top_mem_resp_stray, top_mem_resp_stray_layout, mem_port
+   * - 73
+     - A stream at 0.25 line per cycle with a distance of 32 stamps 32
+       prefetches at its start and at each page boundary, and about 20 more
+       before the first frees its MSHR. Eight slices with 4 prefetch MSHRs
+       per partition hold 32, so the rest are dropped and never issued
+       again. Coverage comes to about 67 % against 90 %.
+     - Target missed
+     - Each partition stamps at most 24 prefetches at a port in any 88
+       cycles (architecture section 10.2), about 3 per slice of a hashed
+       stream. The coverage test fixes its stream length and order
+       (interface section 12.9).
+     - top_pf_stream, front_pa_stream
+   * - 74
+     - A prefetch waits in its router input stage while demand with
+       credits reaches its slice every cycle (a pinned stash stream with
+       NPU reads). DRAIN_BUSY then stays high without bound, so a reclaim
+       walk and the next generation toggle wait, and the port's prefetch
+       queue stops behind it.
+     - Hang
+     - The router drops a prefetch that has waited 64 cycles in its input
+       stage. Every wait of a prefetch is bounded, and it leaves S5 within
+       about 400 cycles of its stamp.
+     - front_router, top_pf_commit_stream
+   * - 75
+     - The slices' generation flags reach the drain logic through one more
+       register than those of the ports and the router, so a prefetch that
+       moves from the router to a slice is counted nowhere for a cycle, and
+       DRAIN_BUSY can fall while it is in flight.
+     - Isolation breach
+     - Every flag is registered once in its unit and once in the register
+       file's input, and the flags are trusted from the second cycle after a
+       toggle.
+     - regfile_full, top_pf_commit_stream
+   * - 76
+     - A prefetch's fill-done fix-up issues ahead of the input queues and
+       its fill write can hold back hits, so prefetching can delay a demand
+       hit, against the plan's claim that it uses only idle cycles.
+     - Timing
+     - Stated as a cost (architecture section 10.9). The fix-up keeps its
+       priority, because a demand read of the line parks until it has
+       passed. The latency targets are measured with streams running, and
+       the unloaded figures on an idle block.
+     - top_lat_loaded_pf, top_lat_unloaded
+   * - 77
+     - A prefetch that is present or dropped writes no row, so a tag error
+       that its lookup corrected is not written back and is counted again by
+       the next lookup.
+     - Specification gap
+     - A prefetch writes a row in which its lookup corrected or found an
+       error back as found, with no other change.
+     - core_lookup
+   * - 78
+     - The state entry had no field for the prefetched mark.
+     - Documentation
+     - The state entry has 11 data bits and 5 check bits, a 256-bit row
+       with the same macros. Sweep, scrub and visits keep the mark.
+     - core_lookup, make synth
+   * - 79
+     - The specification did not let a verifier tell present from dropped
+       prefetches, left the coverage test's stream length open, and did not
+       state the confirming step, the stored DISTANCE, the reach of a
+       PF_DISABLE write, the wait limits, the counter identity's conditions
+       or the drain timing.
+     - Specification gap
+     - Interface section 6.9 names the event signals, states each rule and
+       bound, and section 12.9 fixes the stream.
+     - top_pf_counters, top_apb_regs, front_pa_stream
+   * - 80
+     - A stream read in short bursts with gaps, as in the isolation trace,
+       starts a new entry at each burst, and each entry issues the same lines
+       again, several prefetches per demand line.
+     - Bandwidth
+     - A confirmed entry also advances on a line it has already
+       issued.
+     - front_pa_stream
+   * - 81
+     - The scheduler counted prefetches in S1 to S5 among the operations
+       that the replay and park queues must be able to take, so a prefetch
+       could hold a demand issue for a cycle.
+     - Timing
+     - Prefetches are left out of that count, because they never replay or
+       park.
+     - core_sched
