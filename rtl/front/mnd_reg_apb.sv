@@ -38,6 +38,8 @@ module mnd_reg_apb
     output logic          [  NUM_PARTS-1:0][               31:0]             epoch_timer,
     output logic          [  NUM_PORTS-1:0][QOS_MAP_ENTRIES-1:0][PART_W-1:0] qos_map,
     output mnd_region_t   [NUM_REGIONS-1:0]                                  region_shadow,
+    output mnd_pf_cfg_t   [  NUM_PARTS-1:0]                                  pf_shadow,
+    output logic          [NUM_REGIONS-1:0]                                  pf_disable,
 
     // Epoch, generation, maintenance and remap state
     input logic                                           init_done,
@@ -45,6 +47,7 @@ module mnd_reg_apb
     input logic                                           gen,
     input logic            [  NUM_PARTS-1:0]              commit,
     input mnd_part_cfg_t   [  NUM_PARTS-1:0]              active,
+    input mnd_pf_cfg_t     [  NUM_PARTS-1:0]              pf_active,
     input logic            [  NUM_PARTS-1:0][EPOCH_W-1:0] epoch_count,
     input mnd_region_t     [NUM_REGIONS-1:0]              region_active,
     input logic                                           remap_busy,
@@ -53,9 +56,11 @@ module mnd_reg_apb
     input mnd_maint_regs_t                                maint_regs,
     input logic                                           maint_busy,
     input logic            [  NUM_PORTS-1:0]              old_gen_busy,
+    input logic                                           pf_drain_busy,
 
     // Counters, error log and interrupt
     input logic         [COUNTER_W-1:0] counter_read,
+    input logic         [COUNTER_W-1:0] pf_counter_read,
     input mnd_err_evt_t                 errlog,
     input logic         [  SLICE_W-1:0] errlog_slice,
     input logic                         errlog_overflow,
@@ -75,14 +80,15 @@ module mnd_reg_apb
   // Decode
   // ==========================================================================
 
-  // Read data comes from one of six groups of registers
-  localparam int unsigned READ_GROUPS = 6;
+  // Read data comes from one of seven groups of registers
+  localparam int unsigned READ_GROUPS = 7;
   localparam int unsigned GROUP_GLOBAL = 0;
   localparam int unsigned GROUP_PART = 1;
   localparam int unsigned GROUP_QOS = 2;
   localparam int unsigned GROUP_REGION = 3;
   localparam int unsigned GROUP_COUNTER = 4;
   localparam int unsigned GROUP_POISON = 5;
+  localparam int unsigned GROUP_PF_COUNTER = 6;
   localparam int unsigned GROUP_W = $clog2(READ_GROUPS);
 
   logic                         setup_phase;
@@ -94,6 +100,7 @@ module mnd_reg_apb
   logic [           31:0]       region_value;
   logic [           31:0]       counter_value;
   logic [           31:0]       poison_value;
+  logic [           31:0]       pf_counter_value;
   logic [READ_GROUPS-1:0][31:0] group_value;
   logic [    GROUP_W-1:0]       read_group;
   logic                         read_secure_only;
@@ -118,6 +125,7 @@ module mnd_reg_apb
     region_value       = '0;
     counter_value      = '0;
     poison_value       = '0;
+    pf_counter_value   = '0;
     read_group         = GROUP_W'(GROUP_GLOBAL);
     read_secure_only   = 1'b0;
     read_mapped        = 1'b1;
@@ -155,7 +163,7 @@ module mnd_reg_apb
         end
         ADDR_STATUS: begin
           global_value[0]    = init_done;
-          global_value[1]    = |old_gen_busy;
+          global_value[1]    = |old_gen_busy || pf_drain_busy;
           global_value[2]    = remap_busy;
           global_value[3]    = maint_busy;
           global_value[4]    = |slice_poison_full;
@@ -191,6 +199,7 @@ module mnd_reg_apb
           global_value[30]           = remap_refused;
           global_value[31]           = remap_busy;
         end
+        ADDR_PF_DISABLE: global_value[NUM_REGIONS-1:0] = pf_disable;
         ADDR_ERRLOG_STATUS: begin
           read_secure_only    = 1'b1;
           global_value[0]     = errlog.valid;
@@ -237,6 +246,11 @@ module mnd_reg_apb
         5'h14: begin
           part_value[EPOCH_W-1:0] = epoch_count[part];
           write_allowed_kind      = 1'b0;
+        end
+        5'h18: part_value = prefetch_word(pf_shadow[part]);
+        5'h1C: begin
+          part_value         = prefetch_word(pf_active[part]);
+          write_allowed_kind = 1'b0;
         end
         default: begin
           read_mapped  = 1'b0;
@@ -287,7 +301,7 @@ module mnd_reg_apb
         read_mapped  = 1'b0;
         write_mapped = 1'b0;
       end
-    end else if (paddr < POISON_END) begin
+    end else if (paddr < PF_COUNTER_BASE) begin
       // Poison tables
       read_group         = GROUP_W'(GROUP_POISON);
       offset             = 8'(paddr - POISON_BASE);
@@ -307,18 +321,30 @@ module mnd_reg_apb
         read_mapped  = 1'b0;
         write_mapped = 1'b0;
       end
+    end else if (paddr < PF_COUNTER_END) begin
+      // Prefetch counters
+      read_group       = GROUP_W'(GROUP_PF_COUNTER);
+      offset           = 8'(paddr - PF_COUNTER_BASE);
+      read_secure_only = 1'b1;
+      if (int'(offset[4:2]) < PF_COUNTERS) begin
+        pf_counter_value = pf_counter_read;
+      end else begin
+        read_mapped  = 1'b0;
+        write_mapped = 1'b0;
+      end
     end else begin
       read_mapped  = 1'b0;
       write_mapped = 1'b0;
     end
   end
 
-  assign group_value[GROUP_GLOBAL]  = global_value;
-  assign group_value[GROUP_PART]    = part_value;
-  assign group_value[GROUP_QOS]     = qos_value;
-  assign group_value[GROUP_REGION]  = region_value;
-  assign group_value[GROUP_COUNTER] = counter_value;
-  assign group_value[GROUP_POISON]  = poison_value;
+  assign group_value[GROUP_GLOBAL]     = global_value;
+  assign group_value[GROUP_PART]       = part_value;
+  assign group_value[GROUP_QOS]        = qos_value;
+  assign group_value[GROUP_REGION]     = region_value;
+  assign group_value[GROUP_COUNTER]    = counter_value;
+  assign group_value[GROUP_POISON]     = poison_value;
+  assign group_value[GROUP_PF_COUNTER] = pf_counter_value;
 
   // ==========================================================================
   // Access outcome
@@ -408,6 +434,8 @@ module mnd_reg_apb
         shadow[part].prot_cap    <= '0;
         shadow[part].max_age     <= '0;
         shadow[part].lat_class   <= CLASS_BULK;
+        pf_shadow[part].enable   <= 1'b0;
+        pf_shadow[part].distance <= PF_DIST_W'(PF_MAX_DIST);
         epoch_timer[part]        <= '0;
       end
     end else if (write_strobe && paddr >= PART_BASE && paddr < QOS_BASE) begin
@@ -420,10 +448,20 @@ module mnd_reg_apb
             ));
             5'h04: shadow[part] <= policy_merge(shadow[part], write_data, strobe_mask);
             5'h08: epoch_timer[part] <= merge_word(epoch_timer[part], write_data, strobe_mask);
+            5'h18: pf_shadow[part] <= prefetch_merge(pf_shadow[part], write_data, strobe_mask);
             default: ;
           endcase
         end
       end
+    end
+  end
+
+  // Regions that refuse prefetches
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pf_disable <= '0;
+    end else if (write_strobe && paddr == ADDR_PF_DISABLE) begin
+      pf_disable <= NUM_REGIONS'(merge_word(32'(pf_disable), write_data, strobe_mask));
     end
   end
 

@@ -16,6 +16,7 @@ module mnd_reg_control
 
     // Settings written by software
     input mnd_part_cfg_t [  NUM_PARTS-1:0]       shadow,
+    input mnd_pf_cfg_t   [  NUM_PARTS-1:0]       pf_shadow,
     input logic          [  NUM_PARTS-1:0][31:0] epoch_timer,
     input mnd_region_t   [NUM_REGIONS-1:0]       region_shadow,
 
@@ -26,8 +27,10 @@ module mnd_reg_control
     output logic                                           gen,
     output logic            [  NUM_PARTS-1:0]              commit,
     output mnd_part_cfg_t   [  NUM_PARTS-1:0]              active,
+    output mnd_pf_cfg_t     [  NUM_PARTS-1:0]              pf_active,
     output logic            [  NUM_PARTS-1:0][EPOCH_W-1:0] epoch_count,
     output logic            [  NUM_PARTS-1:0]              epoch_pulse,
+    output logic            [  NUM_PARTS-1:0]              part_change,
     output mnd_region_t     [NUM_REGIONS-1:0]              region_active,
     output logic                                           remap_busy,
     output logic                                           remap_refused,
@@ -36,6 +39,12 @@ module mnd_reg_control
 
     input logic [NUM_SLICES-1:0] slice_init_done,
     input logic [ NUM_PORTS-1:0] old_gen_busy,
+
+    // Prefetches held per generation, each flag showing the previous cycle
+    input  logic [ NUM_PORTS-1:0][1:0] port_pf_gen_busy,
+    input  logic [           1:0]      router_pf_gen_busy,
+    input  logic [NUM_SLICES-1:0][1:0] slice_pf_gen_busy,
+    output logic                       pf_drain_busy,
 
     // Maintenance engine
     output logic                         maint_start,
@@ -100,12 +109,30 @@ module mnd_reg_control
 
   // The ports' busy flags follow gen, so they are not trusted in the cycle
   // right after a flip.
-  logic gen_change;
-  logic drain_busy_q;
-  logic gen_recent_q;
-  logic drained;
+  logic       gen_change;
+  logic       drain_busy_q;
+  logic       gen_recent_q;
+  logic       drained;
+  logic [1:0] pf_gen_held;
+  logic       pf_old_busy;
 
-  assign drained = !drain_busy_q && !gen_recent_q;
+  // A prefetch stamped in the cycle before a flip enters its port's queue at
+  // the flip's edge and reaches the flags a cycle later. The flags are used
+  // from the second cycle after a flip, when gen_recent_q has fallen, and
+  // DRAIN_BUSY reads busy in the first.
+  always_comb begin
+    pf_gen_held = router_pf_gen_busy;
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      pf_gen_held |= port_pf_gen_busy[port];
+    end
+    for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
+      pf_gen_held |= slice_pf_gen_busy[slice];
+    end
+  end
+
+  assign pf_old_busy   = pf_gen_held[!gen];
+  assign pf_drain_busy = pf_old_busy || gen_recent_q;
+  assign drained       = !drain_busy_q && !gen_recent_q && !pf_old_busy;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -121,12 +148,13 @@ module mnd_reg_control
   // Epochs and generation
   // ==========================================================================
 
-  logic                 ctrl_write;
-  logic                 commit_write;
-  logic                 epoch_advance_write;
-  logic [NUM_PARTS-1:0] epoch_advance;
-  logic [NUM_PARTS-1:0] epoch_boundary;
-  logic [NUM_PARTS-1:0] commit_changes;
+  logic                        ctrl_write;
+  logic                        commit_write;
+  logic                        epoch_advance_write;
+  logic        [NUM_PARTS-1:0] epoch_advance;
+  logic        [NUM_PARTS-1:0] epoch_boundary;
+  logic        [NUM_PARTS-1:0] commit_changes;
+  mnd_pf_cfg_t [NUM_PARTS-1:0] pf_committed;
 
   assign ctrl_write          = write_strobe && write.addr == ADDR_CTRL;
   assign commit_write        = write_strobe && write.addr == ADDR_COMMIT;
@@ -137,7 +165,9 @@ module mnd_reg_control
     for (int unsigned part = 0; part < NUM_PARTS; part++) begin
       epoch_boundary[part] = epoch_advance[part] ||
           (epoch_timer[part] != '0 && epoch_elapsed_q[part] + 32'd1 >= epoch_timer[part]);
-      commit_changes[part] = epoch_boundary[part] && commit[part] && (shadow[part] != active[part]);
+      pf_committed[part] = prefetch_clamp(pf_shadow[part]);
+      commit_changes[part] = epoch_boundary[part] && commit[part] &&
+          (shadow[part] != active[part] || pf_committed[part] != pf_active[part]);
     end
   end
 
@@ -151,6 +181,7 @@ module mnd_reg_control
       gen_flip_pending_q <= 1'b0;
       commit             <= '0;
       epoch_pulse        <= '0;
+      part_change        <= '0;
       for (int unsigned part = 0; part < NUM_PARTS; part++) begin
         active[part].way_mask    <= '1;
         active[part].read_alloc  <= 1'b1;
@@ -159,11 +190,14 @@ module mnd_reg_control
         active[part].prot_cap    <= '0;
         active[part].max_age     <= '0;
         active[part].lat_class   <= CLASS_BULK;
+        pf_active[part].enable   <= 1'b0;
+        pf_active[part].distance <= PF_DIST_W'(PF_MAX_DIST);
         epoch_elapsed_q[part]    <= '0;
         epoch_count[part]        <= '0;
       end
     end else begin
       epoch_pulse <= epoch_boundary;
+      part_change <= commit_changes;
 
       if (ctrl_write && write_data[0] != part_en && write.strb[0]) begin
         part_en <= write_data[0];
@@ -178,7 +212,8 @@ module mnd_reg_control
           epoch_count[part]     <= epoch_count[part] + 1'b1;
           epoch_elapsed_q[part] <= '0;
           if (commit[part]) begin
-            active[part] <= shadow[part];
+            active[part]    <= shadow[part];
+            pf_active[part] <= pf_committed[part];
           end
         end else begin
           if (commit_write && write_data[part]) begin

@@ -26,6 +26,7 @@ package mnd_reg_pkg;
   localparam logic [APB_ADDR_W-1:0] ADDR_MAINT_LIM_HI = 16'h0040;
   localparam logic [APB_ADDR_W-1:0] ADDR_MAINT_SEL = 16'h0044;
   localparam logic [APB_ADDR_W-1:0] ADDR_REMAP_CTRL = 16'h0048;
+  localparam logic [APB_ADDR_W-1:0] ADDR_PF_DISABLE = 16'h004C;
   localparam logic [APB_ADDR_W-1:0] ADDR_ERRLOG_STATUS = 16'h0050;
   localparam logic [APB_ADDR_W-1:0] ADDR_ERRLOG_LO = 16'h0054;
   localparam logic [APB_ADDR_W-1:0] ADDR_ERRLOG_HI = 16'h0058;
@@ -35,7 +36,8 @@ package mnd_reg_pkg;
   localparam logic [APB_ADDR_W-1:0] REGION_BASE = 16'h0300;
   localparam logic [APB_ADDR_W-1:0] COUNTER_BASE = 16'h0400;
   localparam logic [APB_ADDR_W-1:0] POISON_BASE = 16'h0500;
-  localparam logic [APB_ADDR_W-1:0] POISON_END = 16'h0600;
+  localparam logic [APB_ADDR_W-1:0] PF_COUNTER_BASE = 16'h0600;
+  localparam logic [APB_ADDR_W-1:0] PF_COUNTER_END = 16'h0700;
 
   localparam logic [31:0] ID_VALUE = 32'h4D4E_4443;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
@@ -52,6 +54,13 @@ package mnd_reg_pkg;
   localparam int unsigned CNT_PROT_OVF = 3;
   localparam int unsigned CNT_ERR_CORR = 4;
   localparam int unsigned CNT_ERR_UNCORR = 5;
+
+  localparam int unsigned PF_COUNTERS = 5;
+  localparam int unsigned PF_CNT_ISSUED = 0;
+  localparam int unsigned PF_CNT_PRESENT = 1;
+  localparam int unsigned PF_CNT_FILLED = 2;
+  localparam int unsigned PF_CNT_DROPPED = 3;
+  localparam int unsigned PF_CNT_USEFUL = 4;
 
   localparam int unsigned IRQ_ERR_UNCORR = 0;
   localparam int unsigned IRQ_LOST_DATA = 1;
@@ -124,6 +133,37 @@ package mnd_reg_pkg;
     next_cfg.max_age     = word[11:8];
     next_cfg.lat_class   = mnd_class_e'((word[13:12] == 2'd3) ? 2'd2 : word[13:12]);
     return next_cfg;
+  endfunction
+
+  // Prefetch settings, DISTANCE as written
+  function automatic logic [31:0] prefetch_word(input mnd_pf_cfg_t pf_cfg);
+    logic [31:0] word;
+    word               = '0;
+    word[0]            = pf_cfg.enable;
+    word[8+:PF_DIST_W] = pf_cfg.distance;
+    return word;
+  endfunction
+
+  function automatic mnd_pf_cfg_t prefetch_merge(
+      input mnd_pf_cfg_t old_cfg, input logic [31:0] new_word, input logic [31:0] mask);
+    logic        [31:0] word;
+    mnd_pf_cfg_t        next_cfg;
+    word              = merge_word(prefetch_word(old_cfg), new_word, mask);
+    next_cfg.enable   = word[0];
+    next_cfg.distance = word[8+:PF_DIST_W];
+    return next_cfg;
+  endfunction
+
+  // DISTANCE in force: 0 acts as 1, above PF_MAX_DIST as PF_MAX_DIST
+  function automatic mnd_pf_cfg_t prefetch_clamp(input mnd_pf_cfg_t pf_cfg);
+    mnd_pf_cfg_t clamped;
+    clamped = pf_cfg;
+    if (pf_cfg.distance == '0) begin
+      clamped.distance = PF_DIST_W'(1);
+    end else if (pf_cfg.distance > PF_DIST_W'(PF_MAX_DIST)) begin
+      clamped.distance = PF_DIST_W'(PF_MAX_DIST);
+    end
+    return clamped;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -51,6 +51,17 @@ module mnd_regfile
     // Admission generation drain
     input logic [NUM_PORTS-1:0] old_gen_busy,
 
+    // Prefetches held per generation
+    input logic [ NUM_PORTS-1:0][1:0] port_pf_gen_busy,
+    input logic [           1:0]      router_pf_gen_busy,
+    input logic [NUM_SLICES-1:0][1:0] slice_pf_gen_busy,
+
+    // Prefetch counter events
+    input mnd_pf_evt_t [ NUM_PORTS-1:0] router_pf_issue,
+    input mnd_pf_evt_t [ NUM_PORTS-1:0] router_pf_drop,
+    input mnd_pf_evt_t [NUM_SLICES-1:0] slice_pf,
+    input mnd_pf_evt_t [NUM_SLICES-1:0] slice_pf_timeout,
+
     // Maintenance engine
     output logic                         maint_start,
     output mnd_maint_cmd_t               maint_cmd,
@@ -77,6 +88,8 @@ module mnd_regfile
   logic            [  NUM_PARTS-1:0][               31:0]             epoch_timer;
   logic            [  NUM_PORTS-1:0][QOS_MAP_ENTRIES-1:0][PART_W-1:0] qos_map;
   mnd_region_t     [NUM_REGIONS-1:0]                                  region_shadow;
+  mnd_pf_cfg_t     [  NUM_PARTS-1:0]                                  pf_shadow;
+  logic            [NUM_REGIONS-1:0]                                  pf_disable;
 
   logic                                                               init_done;
   logic                                                               accept;
@@ -84,6 +97,9 @@ module mnd_regfile
   logic                                                               gen;
   logic            [  NUM_PARTS-1:0]                                  commit;
   mnd_part_cfg_t   [  NUM_PARTS-1:0]                                  active;
+  mnd_pf_cfg_t     [  NUM_PARTS-1:0]                                  pf_active;
+  logic            [  NUM_PARTS-1:0]                                  part_change;
+  logic                                                               pf_drain_busy;
   logic            [  NUM_PARTS-1:0][        EPOCH_W-1:0]             epoch_count;
   logic            [  NUM_PARTS-1:0]                                  epoch_pulse;
   mnd_region_t     [NUM_REGIONS-1:0]                                  region_active;
@@ -94,6 +110,7 @@ module mnd_regfile
   logic                                                               maint_done_irq;
 
   logic            [  COUNTER_W-1:0]                                  counter_read;
+  logic            [  COUNTER_W-1:0]                                  pf_counter_read;
   mnd_err_evt_t                                                       errlog;
   logic            [    SLICE_W-1:0]                                  errlog_slice;
   logic                                                               errlog_overflow;
@@ -129,11 +146,14 @@ module mnd_regfile
       .epoch_timer      (epoch_timer),
       .qos_map          (qos_map),
       .region_shadow    (region_shadow),
+      .pf_shadow        (pf_shadow),
+      .pf_disable       (pf_disable),
       .init_done        (init_done),
       .part_en          (part_en),
       .gen              (gen),
       .commit           (commit),
       .active           (active),
+      .pf_active        (pf_active),
       .epoch_count      (epoch_count),
       .region_active    (region_active),
       .remap_busy       (remap_busy),
@@ -142,7 +162,9 @@ module mnd_regfile
       .maint_regs       (maint_regs),
       .maint_busy       (maint_busy),
       .old_gen_busy     (old_gen_busy),
+      .pf_drain_busy    (pf_drain_busy),
       .counter_read     (counter_read),
+      .pf_counter_read  (pf_counter_read),
       .errlog           (errlog),
       .errlog_slice     (errlog_slice),
       .errlog_overflow  (errlog_overflow),
@@ -161,43 +183,50 @@ module mnd_regfile
       .NUM_PORTS (NUM_PORTS),
       .NUM_SLICES(NUM_SLICES)
   ) u_control (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .reg_write        (reg_write),
-      .shadow           (shadow),
-      .epoch_timer      (epoch_timer),
-      .region_shadow    (region_shadow),
-      .init_done        (init_done),
-      .accept           (accept),
-      .part_en          (part_en),
-      .gen              (gen),
-      .commit           (commit),
-      .active           (active),
-      .epoch_count      (epoch_count),
-      .epoch_pulse      (epoch_pulse),
-      .region_active    (region_active),
-      .remap_busy       (remap_busy),
-      .remap_refused    (remap_refused),
-      .remap_region     (remap_region),
-      .maint_regs       (maint_regs),
-      .slice_init_done  (slice_init_done),
-      .old_gen_busy     (old_gen_busy),
-      .maint_start      (maint_start),
-      .maint_cmd        (maint_cmd),
-      .maint_slice      (maint_slice),
-      .maint_busy       (maint_busy),
-      .maint_done       (maint_done),
-      .maint_done_irq   (maint_done_irq),
-      .remap_clean_start(remap_clean_start),
-      .remap_old_base   (remap_old_base),
-      .remap_old_limit  (remap_old_limit),
-      .remap_old_enable (remap_old_enable),
-      .remap_new_base   (remap_new_base),
-      .remap_new_limit  (remap_new_limit),
-      .remap_new_enable (remap_new_enable),
-      .remap_clean_done (remap_clean_done),
-      .poison_valid     (poison_valid),
-      .poison_line      (poison_line)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .reg_write         (reg_write),
+      .shadow            (shadow),
+      .pf_shadow         (pf_shadow),
+      .epoch_timer       (epoch_timer),
+      .region_shadow     (region_shadow),
+      .init_done         (init_done),
+      .accept            (accept),
+      .part_en           (part_en),
+      .gen               (gen),
+      .commit            (commit),
+      .active            (active),
+      .pf_active         (pf_active),
+      .epoch_count       (epoch_count),
+      .epoch_pulse       (epoch_pulse),
+      .part_change       (part_change),
+      .region_active     (region_active),
+      .remap_busy        (remap_busy),
+      .remap_refused     (remap_refused),
+      .remap_region      (remap_region),
+      .maint_regs        (maint_regs),
+      .slice_init_done   (slice_init_done),
+      .old_gen_busy      (old_gen_busy),
+      .port_pf_gen_busy  (port_pf_gen_busy),
+      .router_pf_gen_busy(router_pf_gen_busy),
+      .slice_pf_gen_busy (slice_pf_gen_busy),
+      .pf_drain_busy     (pf_drain_busy),
+      .maint_start       (maint_start),
+      .maint_cmd         (maint_cmd),
+      .maint_slice       (maint_slice),
+      .maint_busy        (maint_busy),
+      .maint_done        (maint_done),
+      .maint_done_irq    (maint_done_irq),
+      .remap_clean_start (remap_clean_start),
+      .remap_old_base    (remap_old_base),
+      .remap_old_limit   (remap_old_limit),
+      .remap_old_enable  (remap_old_enable),
+      .remap_new_base    (remap_new_base),
+      .remap_new_limit   (remap_new_limit),
+      .remap_new_enable  (remap_new_enable),
+      .remap_clean_done  (remap_clean_done),
+      .poison_valid      (poison_valid),
+      .poison_line       (poison_line)
   );
 
   // ==========================================================================
@@ -205,6 +234,7 @@ module mnd_regfile
   // ==========================================================================
 
   mnd_reg_counters #(
+      .NUM_PORTS    (NUM_PORTS),
       .NUM_SLICES   (NUM_SLICES),
       .NUM_MEM_PORTS(NUM_MEM_PORTS)
   ) u_counters (
@@ -217,8 +247,13 @@ module mnd_regfile
       .slice_poison_full(slice_poison_full),
       .mem_err          (mem_err),
       .maint_done_irq   (maint_done_irq),
+      .router_pf_issue  (router_pf_issue),
+      .router_pf_drop   (router_pf_drop),
+      .slice_pf         (slice_pf),
+      .slice_pf_timeout (slice_pf_timeout),
       .read_addr        (paddr),
       .counter_read     (counter_read),
+      .pf_counter_read  (pf_counter_read),
       .errlog           (errlog),
       .errlog_slice     (errlog_slice),
       .errlog_overflow  (errlog_overflow),
@@ -246,9 +281,12 @@ module mnd_regfile
     cfg.gen         = gen;
     cfg.accept      = accept;
     cfg.epoch_pulse = epoch_pulse;
+    cfg.part_change = part_change;
+    cfg.pf_disable  = pf_disable;
     for (int unsigned part = 0; part < NUM_PARTS; part++) begin
       cfg.part_cfg[part] = active[part];
       cfg.max_age[part]  = active[part].max_age;
+      cfg.pf_cfg[part]   = pf_active[part];
     end
     for (int unsigned region = 0; region < NUM_REGIONS; region++) begin
       cfg.region[region] = region_active[region];
