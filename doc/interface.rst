@@ -1752,6 +1752,9 @@ the START write of the next remap.
 Bit r of PF_DISABLE refuses prefetches into region r (section 6.9). It acts
 on the active entry of the region, at once, and a prefetch into no region is
 never refused by it.
+STATUS.DRAIN_BUSY also reads 1 in the cycle after GEN toggles, because a
+prefetch stamped in the last cycle of the previous generation is not yet
+seen in that cycle.
 ERRLOG_STATUS is writable (to clear VALID and OVERFLOW) while its other fields
 are read-only. ERRLOG_ADDR holds the line address of the logged error.
 
@@ -1784,8 +1787,10 @@ Offset  Register         Bits   Field         Acc   Reset       SR   SW
 POLICY resets to 0x00002003 and PREFETCH to 0x00002000. EPOCH counts p's
 boundaries and wraps at 16 bits. PREFETCH is a shadow register like
 WAY_MASK and POLICY, and a commit that changes only PREFETCH is a change of
-the active settings (section 6.3). ACTIVE_PREFETCH.DISTANCE reads the value
-in force, 1 to 32 (section 6.9).
+the active settings (section 6.3). PREFETCH.DISTANCE reads back as written,
+and the commit stores the value in force, so ACTIVE_PREFETCH.DISTANCE reads
+1 to 32 (section 6.9). A commit whose DISTANCE acts as the one in force
+changes nothing.
 
 11.4 QoS maps
 -------------
