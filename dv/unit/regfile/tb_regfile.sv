@@ -29,6 +29,18 @@ module tb_regfile
   localparam int unsigned COUNT_ERR_CORR = 4;
   localparam int unsigned COUNT_ERR_UNCORR = 5;
 
+  localparam int unsigned PF_COUNTERS = 5;
+  localparam int unsigned PF_ISSUED = 0;
+  localparam int unsigned PF_PRESENT = 1;
+  localparam int unsigned PF_FILLED = 2;
+  localparam int unsigned PF_DROPPED = 3;
+  localparam int unsigned PF_USEFUL = 4;
+
+  // Prefetch flights: cycles held in the port queue, the router and a slice
+  localparam int unsigned FLIGHT_QUEUE_MAX = 3;
+  localparam int unsigned FLIGHT_ROUTER_MAX = 3;
+  localparam int unsigned FLIGHT_SLICE_MAX = 12;
+
   // Address fields that the header gives only as register offsets
   localparam logic [31:0] ADDR_LO_MASK = 32'hFFFF_FFC0;
   localparam logic [31:0] ADDR_HI_MASK = 32'h0000_00FF;
@@ -73,6 +85,7 @@ module tb_regfile
     REG_MAINT_LIMIT_HI,
     REG_MAINT_SEL,
     REG_REMAP_CTRL,
+    REG_PF_DISABLE,
     REG_ERRLOG_STATUS,
     REG_ERRLOG_ADDR_LO,
     REG_ERRLOG_ADDR_HI,
@@ -82,12 +95,15 @@ module tb_regfile
     REG_ACTIVE_WAY_MASK,
     REG_ACTIVE_POLICY,
     REG_EPOCH,
+    REG_PREFETCH,
+    REG_ACTIVE_PREFETCH,
     REG_QOS_MAP,
     REG_REGION_START,
     REG_REGION_LIMIT,
     REG_REGION_CTRL,
     REG_REGION_ACTIVE_CTRL,
     REG_COUNTER,
+    REG_PF_COUNTER,
     REG_POISON_LO,
     REG_POISON_HI
   } register_kind_e;
@@ -105,6 +121,8 @@ module tb_regfile
     CHECK_REGION,
     CHECK_ACCEPT,
     CHECK_IRQ,
+    CHECK_PREFETCH,
+    CHECK_PF_DISABLE,
     CHECK_KINDS
   } output_check_e;
 
@@ -148,6 +166,24 @@ module tb_regfile
 
   function automatic int unsigned counter_offset(int unsigned counter);
     return counter_offset_in(header_cache, counter);
+  endfunction
+
+  function automatic int unsigned pf_counter_offset_in(ref int unsigned cache[string],
+                                                       input int unsigned counter);
+    /*verilator no_inline_task*/
+    case (counter)
+      PF_ISSUED: return header_value(cache, "MND_PF_CNT_ISSUED");
+      PF_PRESENT: return header_value(cache, "MND_PF_CNT_PRESENT");
+      PF_FILLED: return header_value(cache, "MND_PF_CNT_FILLED");
+      PF_DROPPED: return header_value(cache, "MND_PF_CNT_DROPPED");
+      default: return header_value(cache, "MND_PF_CNT_USEFUL");
+    endcase
+  endfunction
+
+  // The header gives the prefetch counter address only as a C macro
+  function automatic int unsigned pf_counter_reg(int unsigned part, int unsigned counter);
+    return h("MND_PF_CNT_BASE") + part * h("MND_PF_CNT_STRIDE") +
+        pf_counter_offset_in(header_cache, counter);
   endfunction
 
   // ==========================================================================
@@ -199,6 +235,14 @@ module tb_regfile
   logic           [    NUM_PORTS-1:0]                                      old_gen_busy;
   mnd_mem_err_t   [NUM_MEM_PORTS-1:0]                                      mem_err;
 
+  logic           [    NUM_PORTS-1:0][               1:0]                  port_pf_gen_busy;
+  logic           [              1:0]                                      router_pf_gen_busy;
+  logic           [   NUM_SLICES-1:0][               1:0]                  slice_pf_gen_busy;
+  mnd_pf_evt_t    [    NUM_PORTS-1:0]                                      router_pf_issue;
+  mnd_pf_evt_t    [    NUM_PORTS-1:0]                                      router_pf_drop;
+  mnd_pf_evt_t    [   NUM_SLICES-1:0]                                      slice_pf;
+  mnd_pf_evt_t    [   NUM_SLICES-1:0]                                      slice_pf_timeout;
+
   logic                                                                    maint_start;
   mnd_maint_cmd_t                                                          maint_cmd;
   logic           [      SLICE_W-1:0]                                      maint_slice;
@@ -225,42 +269,49 @@ module tb_regfile
       .NUM_WAYS     (NUM_WAYS),
       .NUM_MSHRS    (NUM_MSHRS)
   ) dut (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .paddr            (paddr),
-      .psel             (psel),
-      .penable          (penable),
-      .pwrite           (pwrite),
-      .pwdata           (pwdata),
-      .pstrb            (pstrb),
-      .pprot            (pprot),
-      .prdata           (prdata),
-      .pready           (pready),
-      .pslverr          (pslverr),
-      .cfg              (cfg_bus.regfile),
-      .count_evt        (count_evt),
-      .err_evt          (err_evt),
-      .err_sum          (err_sum),
-      .slice_init_done  (slice_init_done),
-      .slice_poison_full(slice_poison_full),
-      .poison_valid     (poison_valid),
-      .poison_line      (poison_line),
-      .mem_err          (mem_err),
-      .old_gen_busy     (old_gen_busy),
-      .maint_start      (maint_start),
-      .maint_cmd        (maint_cmd),
-      .maint_slice      (maint_slice),
-      .maint_busy       (maint_busy),
-      .maint_done       (maint_done),
-      .remap_clean_start(remap_clean_start),
-      .remap_old_base   (remap_old_base),
-      .remap_old_limit  (remap_old_limit),
-      .remap_old_enable (remap_old_enable),
-      .remap_new_base   (remap_new_base),
-      .remap_new_limit  (remap_new_limit),
-      .remap_new_enable (remap_new_enable),
-      .remap_clean_done (remap_clean_done),
-      .irq              (irq)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .paddr             (paddr),
+      .psel              (psel),
+      .penable           (penable),
+      .pwrite            (pwrite),
+      .pwdata            (pwdata),
+      .pstrb             (pstrb),
+      .pprot             (pprot),
+      .prdata            (prdata),
+      .pready            (pready),
+      .pslverr           (pslverr),
+      .cfg               (cfg_bus.regfile),
+      .count_evt         (count_evt),
+      .err_evt           (err_evt),
+      .err_sum           (err_sum),
+      .slice_init_done   (slice_init_done),
+      .slice_poison_full (slice_poison_full),
+      .poison_valid      (poison_valid),
+      .poison_line       (poison_line),
+      .mem_err           (mem_err),
+      .old_gen_busy      (old_gen_busy),
+      .port_pf_gen_busy  (port_pf_gen_busy),
+      .router_pf_gen_busy(router_pf_gen_busy),
+      .slice_pf_gen_busy (slice_pf_gen_busy),
+      .router_pf_issue   (router_pf_issue),
+      .router_pf_drop    (router_pf_drop),
+      .slice_pf          (slice_pf),
+      .slice_pf_timeout  (slice_pf_timeout),
+      .maint_start       (maint_start),
+      .maint_cmd         (maint_cmd),
+      .maint_slice       (maint_slice),
+      .maint_busy        (maint_busy),
+      .maint_done        (maint_done),
+      .remap_clean_start (remap_clean_start),
+      .remap_old_base    (remap_old_base),
+      .remap_old_limit   (remap_old_limit),
+      .remap_old_enable  (remap_old_enable),
+      .remap_new_base    (remap_new_base),
+      .remap_new_limit   (remap_new_limit),
+      .remap_new_enable  (remap_new_enable),
+      .remap_clean_done  (remap_clean_done),
+      .irq               (irq)
   );
 
   mnd_apb_master_bfm u_apb (
@@ -284,29 +335,46 @@ module tb_regfile
 
   // Manual events come from the test steps, random ones from the generator
   // below, which also supplies the noise driven while rst_n is low.
-  mnd_count_evt_t [   NUM_SLICES-1:0] count_manual;
-  mnd_err_evt_t   [   NUM_SLICES-1:0] err_manual;
-  mnd_count_evt_t [   NUM_SLICES-1:0] count_random;
-  mnd_err_evt_t   [   NUM_SLICES-1:0] err_random;
-  mnd_mem_err_t   [NUM_MEM_PORTS-1:0] mem_err_manual;
-  mnd_mem_err_t   [NUM_MEM_PORTS-1:0] mem_err_random;
-  logic                               random_events;
-  int unsigned                        random_error_percent;
-  logic                               reset_noise;
-  logic           [    NUM_PORTS-1:0] noise_busy;
-  logic                               noise_maint_busy;
-  logic                               noise_maint_done;
-  logic                               noise_clean_done;
+  mnd_count_evt_t [   NUM_SLICES-1:0]      count_manual;
+  mnd_err_evt_t   [   NUM_SLICES-1:0]      err_manual;
+  mnd_count_evt_t [   NUM_SLICES-1:0]      count_random;
+  mnd_err_evt_t   [   NUM_SLICES-1:0]      err_random;
+  mnd_mem_err_t   [NUM_MEM_PORTS-1:0]      mem_err_manual;
+  mnd_mem_err_t   [NUM_MEM_PORTS-1:0]      mem_err_random;
+  logic                                    random_events;
+  int unsigned                             random_error_percent;
+  logic                                    reset_noise;
+  logic           [    NUM_PORTS-1:0]      noise_busy;
+  logic           [    NUM_PORTS-1:0][1:0] noise_pf_port;
+  logic           [              1:0]      noise_pf_router;
+  logic           [   NUM_SLICES-1:0][1:0] noise_pf_slice;
+  logic                                    noise_maint_busy;
+  logic                                    noise_maint_done;
+  logic                                    noise_clean_done;
 
   // Each slice reports up to ERR_SOURCES records a cycle. Source 0 is the
   // one the steps drive; the others stay idle unless a step or the random
   // generator fills them.
-  mnd_err_evt_t                       err_extra_manual     [NUM_SLICES][ERR_SOURCES-1];
-  mnd_err_evt_t                       err_extra_random     [NUM_SLICES][ERR_SOURCES-1];
-  mnd_err_evt_t                       err_source           [NUM_SLICES][  ERR_SOURCES];
+  mnd_err_evt_t                            err_extra_manual     [NUM_SLICES][ERR_SOURCES-1];
+  mnd_err_evt_t                            err_extra_random     [NUM_SLICES][ERR_SOURCES-1];
+  mnd_err_evt_t                            err_source           [NUM_SLICES][  ERR_SOURCES];
 
-  assign count_evt = random_events ? count_random : count_manual;
-  assign mem_err   = random_events ? mem_err_random : mem_err_manual;
+  // Prefetch counter events, from the router per port and from the slices
+  mnd_pf_evt_t    [    NUM_PORTS-1:0]      pf_issue_manual;
+  mnd_pf_evt_t    [    NUM_PORTS-1:0]      pf_drop_manual;
+  mnd_pf_evt_t    [   NUM_SLICES-1:0]      pf_slice_manual;
+  mnd_pf_evt_t    [   NUM_SLICES-1:0]      pf_timeout_manual;
+  mnd_pf_evt_t    [    NUM_PORTS-1:0]      pf_issue_random;
+  mnd_pf_evt_t    [    NUM_PORTS-1:0]      pf_drop_random;
+  mnd_pf_evt_t    [   NUM_SLICES-1:0]      pf_slice_random;
+  mnd_pf_evt_t    [   NUM_SLICES-1:0]      pf_timeout_random;
+
+  assign count_evt        = random_events ? count_random : count_manual;
+  assign mem_err          = random_events ? mem_err_random : mem_err_manual;
+  assign router_pf_issue  = random_events ? pf_issue_random : pf_issue_manual;
+  assign router_pf_drop   = random_events ? pf_drop_random : pf_drop_manual;
+  assign slice_pf         = random_events ? pf_slice_random : pf_slice_manual;
+  assign slice_pf_timeout = random_events ? pf_timeout_random : pf_timeout_manual;
 
   always_comb begin
     for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
@@ -368,6 +436,26 @@ module tb_regfile
     return record;
   endfunction
 
+  function automatic mnd_pf_evt_t pf_event(bit valid, mnd_pf_evt_e kind, mnd_pf_drop_e reason,
+                                           int unsigned part);
+    mnd_pf_evt_t record;
+    record.valid  = valid;
+    record.kind   = kind;
+    record.reason = reason;
+    record.part   = PART_W'(part);
+    return record;
+  endfunction
+
+  // A slice reports one outcome or useful event per cycle
+  function automatic mnd_pf_evt_t random_slice_pf(int unsigned percent);
+    mnd_pf_evt_e  kind;
+    mnd_pf_drop_e reason;
+    kind = mnd_pf_evt_e'($urandom_range(PF_EVT_USEFUL_MERGE, PF_EVT_PRESENT));
+    reason = (kind == PF_EVT_DROPPED) ?
+        mnd_pf_drop_e'($urandom_range(PF_DROP_PART_CAP, PF_DROP_POISON)) : PF_DROP_NONE;
+    return pf_event($urandom_range(99) < percent, kind, reason, $urandom_range(NUM_PARTS - 1));
+  endfunction
+
   function automatic mnd_mem_err_t random_mem_error(int unsigned percent);
     mnd_mem_err_t record;
     record.valid   = ($urandom_range(99) < percent);
@@ -381,6 +469,20 @@ module tb_regfile
       for (int port = 0; port < NUM_MEM_PORTS; port++) begin
         mem_err_random[port] <= random_mem_error(random_error_percent / 4);
       end
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        pf_issue_random[port] <= pf_event(
+            $urandom_range(99) < 60, PF_EVT_ISSUED, PF_DROP_NONE, $urandom_range(NUM_PARTS - 1)
+        );
+        pf_drop_random[port] <= pf_event(
+            $urandom_range(99) < 30, PF_EVT_DROPPED, PF_DROP_REGION, $urandom_range(NUM_PARTS - 1)
+        );
+      end
+      for (int slice = 0; slice < NUM_SLICES; slice++) begin
+        pf_slice_random[slice] <= random_slice_pf(70);
+        pf_timeout_random[slice] <= pf_event(
+            $urandom_range(99) < 25, PF_EVT_DROPPED, PF_DROP_TIMEOUT, $urandom_range(NUM_PARTS - 1)
+        );
+      end
       for (int slice = 0; slice < NUM_SLICES; slice++) begin
         count_random[slice] <= random_count();
         err_random[slice]   <= random_error(random_error_percent);
@@ -389,6 +491,9 @@ module tb_regfile
         end
       end
       noise_busy       <= NUM_PORTS'($urandom());
+      noise_pf_port    <= (2 * NUM_PORTS)'($urandom());
+      noise_pf_router  <= 2'($urandom());
+      noise_pf_slice   <= (2 * NUM_SLICES)'($urandom());
       noise_maint_busy <= 1'($urandom_range(1));
       noise_maint_done <= 1'($urandom_range(1));
       noise_clean_done <= 1'($urandom_range(1));
@@ -437,6 +542,100 @@ module tb_regfile
       end
     end
   end
+
+  // ==========================================================================
+  // Prefetch flights: generation flags of the port, router and slices
+  // ==========================================================================
+
+  // While pf_load is set, each port stamps a prefetch with probability
+  // pf_stamp_percent each cycle. A prefetch stamped in cycle s is held from
+  // cycle s + 1, first in its port's queue, then in the router, then in a
+  // slice, and leaves S5 after its last held cycle. Each unit's flag shows the
+  // generations it held in the previous cycle, as a unit's register would.
+  typedef struct {
+    logic        gen;
+    longint      born;
+    int unsigned port;
+    int unsigned slice;
+    int unsigned queue_cycles;
+    int unsigned router_cycles;
+    int unsigned slice_cycles;
+  } flight_t;
+
+  flight_t                               flights             [$];
+  logic                                  pf_load;
+  int unsigned                           pf_stamp_percent;
+  int unsigned                           pf_longest;
+  logic            [ NUM_PORTS-1:0][1:0] flight_port_flags;
+  logic            [           1:0]      flight_router_flags;
+  logic            [NUM_SLICES-1:0][1:0] flight_slice_flags;
+  longint unsigned                       flights_stamped;
+
+  assign port_pf_gen_busy   = reset_noise ? noise_pf_port : flight_port_flags;
+  assign router_pf_gen_busy = reset_noise ? noise_pf_router : flight_router_flags;
+  assign slice_pf_gen_busy  = reset_noise ? noise_pf_slice : flight_slice_flags;
+
+  function automatic bit flight_held(flight_t flight, longint moment);
+    return moment >= flight.born &&
+        moment < flight.born + flight.queue_cycles + flight.router_cycles + flight.slice_cycles;
+  endfunction
+
+  // Some prefetch stamped under a generation other than current is held in
+  // cycle `moment`
+  function automatic bit flight_old(longint moment, logic current);
+    foreach (flights[index]) begin
+      if (flight_held(flights[index], moment) && flights[index].gen != current) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Called at the edge that ends cycle `moment`, after the monitor. The flags
+  // returned are those of the units' registers for the next cycle.
+  function automatic void flight_step(
+      input longint moment, output logic [NUM_PORTS-1:0][1:0] port_flags,
+      output logic [1:0] router_flags, output logic [NUM_SLICES-1:0][1:0] slice_flags);
+    flight_t flight;
+    longint  offset;
+    port_flags   = '0;
+    router_flags = '0;
+    slice_flags  = '0;
+    if (!rst_n) begin
+      flights.delete();
+    end else begin
+      foreach (flights[index]) begin
+        flight = flights[index];
+        if (!flight_held(flight, moment)) continue;
+        offset = moment - flight.born;
+        if (offset < flight.queue_cycles) begin
+          port_flags[flight.port][flight.gen] = 1'b1;
+        end else if (offset < flight.queue_cycles + flight.router_cycles) begin
+          router_flags[flight.gen] = 1'b1;
+        end else begin
+          slice_flags[flight.slice][flight.gen] = 1'b1;
+        end
+      end
+      for (int index = flights.size() - 1; index >= 0; index--) begin
+        if (!flight_held(flights[index], moment + 1) && flights[index].born <= moment) begin
+          flights.delete(index);
+        end
+      end
+      if (pf_load) begin
+        for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+          if ($urandom_range(99) < pf_stamp_percent) begin
+            flight.gen           = cfg_bus.gen;
+            flight.born          = moment + 1;
+            flight.port          = port;
+            flight.slice         = $urandom_range(NUM_SLICES - 1);
+            flight.queue_cycles  = $urandom_range(FLIGHT_QUEUE_MAX, 1);
+            flight.router_cycles = $urandom_range(FLIGHT_ROUTER_MAX, 0);
+            flight.slice_cycles  = $urandom_range(pf_longest, 0);
+            flights.push_back(flight);
+            flights_stamped++;
+          end
+        end
+      end
+    end
+  endfunction
 
   // ==========================================================================
   // Maintenance engine and remap clean step
@@ -529,12 +728,29 @@ module tb_regfile
   logic            [          31:0] model_maint_limit_hi;
   logic            [          31:0] model_maint_sel;
   logic            [           3:0] model_remap_region;
-  logic            [          31:0] model_qos_word              [  MAX_PORTS] [      16];
+  logic            [          31:0] model_qos_word              [  MAX_PORTS] [         16];
   logic            [          31:0] model_region_start          [NUM_REGIONS];
   logic            [          31:0] model_region_limit          [NUM_REGIONS];
   logic            [          31:0] model_region_ctrl           [NUM_REGIONS];
   mnd_region_t                      model_region_active         [NUM_REGIONS];
-  logic            [          31:0] model_counter               [  NUM_PARTS] [COUNTERS];
+  logic            [          31:0] model_counter               [  NUM_PARTS] [   COUNTERS];
+  logic            [          31:0] model_pf_counter            [  NUM_PARTS] [PF_COUNTERS];
+  logic            [          31:0] model_shadow_prefetch       [  NUM_PARTS];
+  logic            [          31:0] model_active_prefetch       [  NUM_PARTS];
+
+  // Shadow state as the register file holds it in the previous cycle, which
+  // a boundary seen now applies: a write in the boundary's own cycle is not
+  // applied at it
+  logic            [ NUM_PARTS-1:0] commit_written;
+  logic            [ NUM_PARTS-1:0] commit_before;
+  logic            [          31:0] shadow_mask_before          [  NUM_PARTS];
+  logic            [          31:0] shadow_policy_before        [  NUM_PARTS];
+  logic            [          31:0] shadow_prefetch_before      [  NUM_PARTS];
+  logic            [          31:0] model_pf_disable;
+  logic            [ NUM_PARTS-1:0] model_part_change;
+  logic                             pf_old_now;
+  logic                             pf_old_previous;
+  longint                           last_pf_event;
 
   logic                             model_err_valid;
   logic                             model_err_overflow;
@@ -637,6 +853,7 @@ module tb_regfile
     else if (address == header_value(cache, "MND_MAINT_LIMIT_HI")) target.kind = REG_MAINT_LIMIT_HI;
     else if (address == header_value(cache, "MND_MAINT_SEL")) target.kind = REG_MAINT_SEL;
     else if (address == header_value(cache, "MND_REMAP_CTRL")) target.kind = REG_REMAP_CTRL;
+    else if (address == header_value(cache, "MND_PF_DISABLE")) target.kind = REG_PF_DISABLE;
     else if (address == header_value(cache, "MND_ERRLOG_STATUS")) target.kind = REG_ERRLOG_STATUS;
     else if (address == header_value(cache, "MND_ERRLOG_ADDR_LO")) target.kind = REG_ERRLOG_ADDR_LO;
     else if (address == header_value(cache, "MND_ERRLOG_ADDR_HI")) target.kind = REG_ERRLOG_ADDR_HI;
@@ -661,6 +878,9 @@ module tb_regfile
       else if (offset == header_value(cache, "MND_PART_ACTIVE_POLICY"))
         target.kind = REG_ACTIVE_POLICY;
       else if (offset == header_value(cache, "MND_PART_EPOCH")) target.kind = REG_EPOCH;
+      else if (offset == header_value(cache, "MND_PART_PREFETCH")) target.kind = REG_PREFETCH;
+      else if (offset == header_value(cache, "MND_PART_ACTIVE_PREFETCH"))
+        target.kind = REG_ACTIVE_PREFETCH;
 
     end else if (address >= header_value(
             cache, "MND_QOS_MAP_BASE"
@@ -719,6 +939,25 @@ module tb_regfile
       end
 
     end else if (address >= header_value(
+            cache, "MND_PF_CNT_BASE"
+        ) && address < header_value(
+            cache, "MND_PF_CNT_BASE"
+        ) + header_value(
+            cache, "MND_PARTITIONS"
+        ) * header_value(
+            cache, "MND_PF_CNT_STRIDE"
+        )) begin
+      offset       = address - header_value(cache, "MND_PF_CNT_BASE");
+      target.index = offset / header_value(cache, "MND_PF_CNT_STRIDE");
+      offset       = offset % header_value(cache, "MND_PF_CNT_STRIDE");
+      for (int unsigned counter = 0; counter < PF_COUNTERS; counter++) begin
+        if (offset == pf_counter_offset_in(cache, counter)) begin
+          target.kind = REG_PF_COUNTER;
+          target.item = counter;
+        end
+      end
+
+    end else if (address >= header_value(
             cache, "MND_POISON_BASE"
         ) && address < header_value(
             cache, "MND_POISON_BASE"
@@ -746,7 +985,7 @@ module tb_regfile
     case (kind)
       REG_ID, REG_VERSION, REG_BUILD, REG_GEOMETRY, REG_STATUS, REG_ERRLOG_ADDR_LO,
       REG_ERRLOG_ADDR_HI, REG_ACTIVE_WAY_MASK, REG_ACTIVE_POLICY, REG_EPOCH,
-      REG_REGION_ACTIVE_CTRL, REG_POISON_LO, REG_POISON_HI:
+      REG_ACTIVE_PREFETCH, REG_REGION_ACTIVE_CTRL, REG_POISON_LO, REG_POISON_HI:
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -755,8 +994,8 @@ module tb_regfile
   function automatic bit is_secure_read(register_kind_e kind);
     case (kind)
       REG_ERRLOG_STATUS, REG_ERRLOG_ADDR_LO, REG_ERRLOG_ADDR_HI, REG_WAY_MASK, REG_POLICY,
-      REG_EPOCH_TIMER, REG_ACTIVE_WAY_MASK, REG_ACTIVE_POLICY, REG_EPOCH, REG_QOS_MAP,
-      REG_COUNTER, REG_POISON_LO, REG_POISON_HI:
+      REG_EPOCH_TIMER, REG_ACTIVE_WAY_MASK, REG_ACTIVE_POLICY, REG_EPOCH, REG_PREFETCH,
+      REG_ACTIVE_PREFETCH, REG_QOS_MAP, REG_COUNTER, REG_PF_COUNTER, REG_POISON_LO, REG_POISON_HI:
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -773,6 +1012,24 @@ module tb_regfile
         (h("MND_POLICY_PROT_CAP_MASK") << h("MND_POLICY_PROT_CAP_SHIFT")) |
         (h("MND_POLICY_MAX_AGE_MASK") << h("MND_POLICY_MAX_AGE_SHIFT")) |
         (h("MND_POLICY_CLASS_MASK") << h("MND_POLICY_CLASS_SHIFT"));
+  endfunction
+
+  function automatic logic [31:0] prefetch_mask();
+    return h("MND_PREFETCH_ENABLE") |
+        (h("MND_PREFETCH_DISTANCE_MASK") << h("MND_PREFETCH_DISTANCE_SHIFT"));
+  endfunction
+
+  function automatic logic [31:0] pf_disable_mask();
+    return (32'd1 << h("MND_REGIONS")) - 1;
+  endfunction
+
+  // DISTANCE 0 acts as 1 and values above 32 act as 32
+  function automatic logic [31:0] prefetch_in_force(logic [31:0] value);
+    logic [31:0] distance;
+    distance = field(value, "MND_PREFETCH_DISTANCE_SHIFT", "MND_PREFETCH_DISTANCE_MASK");
+    if (distance == 0) distance = 1;
+    if (distance > h("MND_PREFETCH_DISTANCE_MAX")) distance = h("MND_PREFETCH_DISTANCE_MAX");
+    return (value & h("MND_PREFETCH_ENABLE")) | (distance << h("MND_PREFETCH_DISTANCE_SHIFT"));
   endfunction
 
   function automatic logic [31:0] region_ctrl_mask();
@@ -892,7 +1149,7 @@ module tb_regfile
       end
       REG_STATUS: begin
         if (&slice_init_done) value |= h("MND_STATUS_INIT_DONE");
-        if (|old_gen_busy) value |= h("MND_STATUS_DRAIN_BUSY");
+        if (|old_gen_busy || pf_old_previous) value |= h("MND_STATUS_DRAIN_BUSY");
         if (model_remap_busy) value |= h("MND_STATUS_REMAP_BUSY");
         if (model_maint_running || model_engine_busy) value |= h("MND_STATUS_MAINT_BUSY");
         if (|slice_poison_full) value |= h("MND_STATUS_POISON_FULL");
@@ -922,6 +1179,7 @@ module tb_regfile
         if (recent(last_maint_activity)) compare &= ~h("MND_IRQ_MAINT_DONE");
       end
       REG_IRQ_ENABLE: value = 32'(model_irq_enable);
+      REG_PF_DISABLE: value = model_pf_disable;
       REG_MAINT_CTRL: begin
         value = model_maint_ctrl;
         if (model_maint_running || model_engine_busy) value |= h("MND_MAINT_CTRL_START");
@@ -986,6 +1244,11 @@ module tb_regfile
         value = 32'(model_epoch[target.index]);
         if (recent(last_pulse[target.index])) compare = '0;
       end
+      REG_PREFETCH: value = model_shadow_prefetch[target.index];
+      REG_ACTIVE_PREFETCH: begin
+        value = model_active_prefetch[target.index];
+        if (recent(last_pulse[target.index])) compare = '0;
+      end
       REG_QOS_MAP: value = model_qos_word[target.index][target.item];
       REG_REGION_START: value = model_region_start[target.index];
       REG_REGION_LIMIT: value = model_region_limit[target.index];
@@ -997,6 +1260,10 @@ module tb_regfile
       REG_COUNTER: begin
         value = model_counter[target.index][target.item];
         if (recent(last_event)) compare = '0;
+      end
+      REG_PF_COUNTER: begin
+        value = model_pf_counter[target.index][target.item];
+        if (recent(last_pf_event)) compare = '0;
       end
       REG_POISON_LO: begin
         if (poison_valid[target.index][target.item]) begin
@@ -1049,7 +1316,10 @@ module tb_regfile
           end
         end
       end
-      REG_COMMIT: model_commit |= NUM_PARTS'(written & EPOCH_PARTITIONS);
+      REG_COMMIT: begin
+        model_commit |= NUM_PARTS'(written & EPOCH_PARTITIONS);
+        commit_written |= NUM_PARTS'(written & EPOCH_PARTITIONS);
+      end
       REG_IRQ_STATUS: model_irq_status &= ~5'(written & irq_mask());
       REG_IRQ_ENABLE:
       model_irq_enable = 5'(merge(32'(model_irq_enable), data, strobes, irq_mask()));
@@ -1142,6 +1412,12 @@ module tb_regfile
             merge(model_region_ctrl[target.index], data, strobes, region_ctrl_mask());
       end
       REG_COUNTER: model_counter[target.index][target.item] = '0;
+      REG_PF_COUNTER: model_pf_counter[target.index][target.item] = '0;
+      REG_PF_DISABLE: model_pf_disable = merge(model_pf_disable, data, strobes, pf_disable_mask());
+      REG_PREFETCH: begin
+        model_shadow_prefetch[target.index] =
+            merge(model_shadow_prefetch[target.index], data, strobes, prefetch_mask());
+      end
       default: ;
     endcase
   endfunction
@@ -1170,13 +1446,23 @@ module tb_regfile
   // ==========================================================================
 
   function automatic void model_reset();
-    model_part_en = 1'b0;
-    model_commit  = '0;
+    model_part_en  = 1'b0;
+    model_commit   = '0;
+    commit_written = '0;
+    commit_before  = '0;
     for (int unsigned part = 0; part < NUM_PARTS; part++) begin
       model_shadow_mask[part]      = h("MND_PART_WAY_MASK_RESET");
       model_active_mask[part]      = h("MND_PART_WAY_MASK_RESET");
       model_shadow_policy[part]    = h("MND_PART_POLICY_RESET");
       model_active_policy[part]    = h("MND_PART_POLICY_RESET");
+      model_shadow_prefetch[part]  = h("MND_PART_PREFETCH_RESET");
+      shadow_mask_before[part]     = h("MND_PART_WAY_MASK_RESET");
+      shadow_policy_before[part]   = h("MND_PART_POLICY_RESET");
+      shadow_prefetch_before[part] = h("MND_PART_PREFETCH_RESET");
+      model_active_prefetch[part]  = h("MND_PART_PREFETCH_RESET");
+      for (int unsigned counter = 0; counter < PF_COUNTERS; counter++) begin
+        model_pf_counter[part][counter] = '0;
+      end
       model_timer[part]            = '0;
       model_epoch[part]            = '0;
       advance_due[part]            = 0;
@@ -1202,6 +1488,10 @@ module tb_regfile
     end
     model_irq_status            = '0;
     model_irq_enable            = '0;
+    model_pf_disable            = '0;
+    model_part_change           = '0;
+    pf_old_now                  = 1'b0;
+    last_pf_event               = cycle;
     model_maint_ctrl            = '0;
     model_maint_base_lo         = '0;
     model_maint_base_hi         = '0;
@@ -1288,6 +1578,11 @@ module tb_regfile
     return actual.prot_cap === cap;
   endfunction
 
+  function automatic bit pf_cfg_matches(mnd_pf_cfg_t actual, logic [31:0] expected);
+    return actual.enable === |(expected & h("MND_PREFETCH_ENABLE")) && 32'(actual.distance) ===
+        field(expected, "MND_PREFETCH_DISTANCE_SHIFT", "MND_PREFETCH_DISTANCE_MASK");
+  endfunction
+
   function automatic bit region_matches(mnd_region_t actual, mnd_region_t expected);
     return actual.enable === expected.enable && actual.pinned === expected.pinned &&
         (actual.slice & SLICE_FIELD) === (expected.slice & SLICE_FIELD) &&
@@ -1301,7 +1596,9 @@ module tb_regfile
           cfg_bus.part_cfg[part], h("MND_PART_WAY_MASK_RESET"), h("MND_PART_POLICY_RESET")
       );
       agree &= (cfg_bus.max_age[part] === '0);
+      agree &= pf_cfg_matches(cfg_bus.pf_cfg[part], h("MND_PART_PREFETCH_RESET"));
     end
+    agree &= (cfg_bus.pf_disable === '0) && (cfg_bus.part_change === '0);
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       for (int unsigned index = 0; index < QOS_MAP_ENTRIES; index++) begin
         agree &= (cfg_bus.qos_map[port][index] === '0);
@@ -1336,6 +1633,23 @@ module tb_regfile
     end
     persist(CHECK_PARTITION, agree, OUTPUT_TOLERANCE,
             "cfg.part_cfg or cfg.max_age differs from the active settings");
+
+    agree = 1'b1;
+    for (int unsigned part = 0; part < NUM_PARTS; part++) begin
+      agree &= pf_cfg_matches(cfg_bus.pf_cfg[part], model_active_prefetch[part]);
+    end
+    persist(CHECK_PREFETCH, agree, OUTPUT_TOLERANCE,
+            "cfg.pf_cfg differs from the prefetch settings in force");
+    persist(CHECK_PF_DISABLE, 32'(cfg_bus.pf_disable) === model_pf_disable, 1,
+            "cfg.pf_disable differs from PF_DISABLE");
+    if (cfg_bus.part_change !== (cfg_bus.part_change & cfg_bus.epoch_pulse)) begin
+      tb_error($sformatf(
+               "cycle %0d: cfg.part_change %b without epoch_pulse %b",
+               cycle,
+               cfg_bus.part_change,
+               cfg_bus.epoch_pulse
+               ));
+    end
     persist(CHECK_PART_EN, cfg_bus.part_en === model_part_en, 1,
             "cfg.part_en differs from CTRL.PART_EN");
 
@@ -1524,6 +1838,8 @@ module tb_regfile
       end
     end
 
+    pf_count_step();
+
     if (|slice_poison_full) begin
       model_irq_status |= 5'(h("MND_IRQ_POISON_FULL"));
       last_poison = cycle;
@@ -1531,6 +1847,11 @@ module tb_regfile
     if (slice_poison_full != poison_full_previous) last_poison = cycle;
     if (slice_init_done != init_previous) last_init_change = cycle;
     if (old_gen_busy != busy_previous) last_drain_change = cycle;
+    // The prefetch flags show the previous cycle and are not used in the cycle
+    // after a toggle, so DRAIN_BUSY follows a prefetch change within a few
+    // cycles
+    pf_old_now = flight_old(cycle, cfg_bus.gen);
+    if (pf_old_now != pf_old_previous || cfg_bus.gen !== gen_previous) last_drain_change = cycle;
     if (maint_busy != maint_busy_previous) last_maint_activity = cycle;
 
     if (maint_done) begin
@@ -1562,6 +1883,38 @@ module tb_regfile
     end
   endfunction
 
+  // Every prefetch event of the cycle counts once for its partition
+  function automatic void pf_count(mnd_pf_evt_t record, int unsigned counter);
+    if (!record.valid) return;
+    last_pf_event = cycle;
+    model_pf_counter[record.part][counter] = saturate(model_pf_counter[record.part][counter], 1);
+  endfunction
+
+  function automatic void pf_count_step();
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      pf_count(router_pf_issue[port], PF_ISSUED);
+      pf_count(router_pf_drop[port], PF_DROPPED);
+    end
+    for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
+      pf_count(slice_pf_timeout[slice], PF_DROPPED);
+      case (slice_pf[slice].kind)
+        PF_EVT_PRESENT: pf_count(slice_pf[slice], PF_PRESENT);
+        PF_EVT_FILLED: pf_count(slice_pf[slice], PF_FILLED);
+        PF_EVT_DROPPED: pf_count(slice_pf[slice], PF_DROPPED);
+        PF_EVT_USEFUL_HIT, PF_EVT_USEFUL_MERGE: pf_count(slice_pf[slice], PF_USEFUL);
+        default: begin
+          if (slice_pf[slice].valid) begin
+            tb_error($sformatf(
+                     "cycle %0d: testbench drove slice prefetch kind %s",
+                     cycle,
+                     slice_pf[slice].kind.name()
+                     ));
+          end
+        end
+      endcase
+    end
+  endfunction
+
   function automatic bit poisoned_in(mnd_region_t entry);
     if (!entry.enable) return 1'b0;
     for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
@@ -1586,6 +1939,7 @@ module tb_regfile
   function automatic void boundary(int unsigned part);
     longint expected;
     bit     on_time;
+    bit     changed;
     bit     old_timer = 1'b0;
     boundaries_seen++;
     // An expiry of the old timer may land on the edge where a timer write
@@ -1627,15 +1981,33 @@ module tb_regfile
     last_pulse[part] = cycle;
     model_epoch[part]++;
 
-    if (model_commit[part]) begin
-      if (model_shadow_mask[part] != model_active_mask[part] ||
-          model_shadow_policy[part] != model_active_policy[part]) begin
+    // A commit that changes any field in force, the prefetcher's included,
+    // starts a generation and pulses part_change with the boundary
+    changed = 1'b0;
+    if (commit_before[part]) begin
+      if (shadow_mask_before[part] != model_active_mask[part] ||
+          shadow_policy_before[part] != model_active_policy[part] ||
+          prefetch_in_force(
+              shadow_prefetch_before[part]
+          ) != model_active_prefetch[part]) begin
         generation_change();
+        changed = 1'b1;
       end
-      if ((model_active_mask[part] & ~model_shadow_mask[part]) != 0) model_reclaim_waiting = 1'b1;
-      model_active_mask[part]   = model_shadow_mask[part];
-      model_active_policy[part] = model_shadow_policy[part];
-      model_commit[part]        = 1'b0;
+      if ((model_active_mask[part] & ~shadow_mask_before[part]) != 0) model_reclaim_waiting = 1'b1;
+      model_active_mask[part]     = shadow_mask_before[part];
+      model_active_policy[part]   = shadow_policy_before[part];
+      model_active_prefetch[part] = prefetch_in_force(shadow_prefetch_before[part]);
+    end
+    // A COMMIT write in the boundary's cycle stays for the next boundary
+    model_commit[part] = commit_written[part];
+    if (cfg_bus.part_change[part] !== changed) begin
+      tb_error($sformatf(
+               "cycle %0d: cfg.part_change[%0d] is %b with the boundary, expected %b",
+               cycle,
+               part,
+               cfg_bus.part_change[part],
+               changed
+               ));
     end
   endfunction
 
@@ -1645,6 +2017,10 @@ module tb_regfile
       tb_error($sformatf("cycle %0d: cfg.gen toggled with no change pending", cycle));
     end else if (!drained()) begin
       tb_error($sformatf("cycle %0d: cfg.gen toggled while old_gen_busy was high", cycle));
+    end else if (flight_old(cycle, gen_previous)) begin
+      tb_error(
+          $sformatf(
+          "cycle %0d: cfg.gen toggled with a prefetch of two generations back still held", cycle));
     end
     model_gen         = cfg_bus.gen;
     model_gen_pending = 1'b0;
@@ -1806,17 +2182,14 @@ module tb_regfile
   endfunction
 
   function automatic void event_step();
-    for (int unsigned part = 0; part < NUM_PARTS; part++) begin
-      if (cfg_bus.epoch_pulse[part]) boundary(part);
-    end
-    if (cfg_bus.gen !== gen_previous) toggle();
     if (maint_start && !maint_start_previous) maint_started();
     if (remap_clean_start && !clean_start_previous) clean_started();
-    if (model_reclaim_due && !model_reclaim_drained && old_gen_busy == '0) begin
+    if (model_reclaim_due && !model_reclaim_drained && old_gen_busy == '0 && !pf_old_now) begin
       model_reclaim_drained       = 1'b1;
       model_reclaim_drained_cycle = cycle;
     end
-    if (model_remap_busy && model_remap_toggled && !model_remap_drained && old_gen_busy == '0) begin
+    if (model_remap_busy && model_remap_toggled && !model_remap_drained && old_gen_busy == '0 &&
+        !pf_old_now) begin
       model_remap_drained       = 1'b1;
       model_remap_drained_cycle = cycle;
     end
@@ -1850,7 +2223,7 @@ module tb_regfile
       end
     end
 
-    if (model_gen_pending && old_gen_busy == '0) begin
+    if (model_gen_pending && old_gen_busy == '0 && !pf_old_now) begin
       gen_wait++;
       if (gen_wait == GEN_TOLERANCE + 1) begin
         tb_error($sformatf(
@@ -1869,7 +2242,7 @@ module tb_regfile
     // Only the register file sees old_gen_busy, so it starts the reclaim
     // walk that follows a mask reduction or a PART_EN rise.
     if (model_reclaim_due && !model_reclaim_waiting && !model_gen_pending && old_gen_busy == '0 &&
-        !model_engine_busy && !model_maint_running && !model_remap_busy) begin
+        !pf_old_now && !model_engine_busy && !model_maint_running && !model_remap_busy) begin
       reclaim_wait++;
       if (reclaim_wait == RECLAIM_DEADLINE + 1) begin
         tb_error($sformatf(
@@ -1898,6 +2271,7 @@ module tb_regfile
   function automatic void sample_previous();
     busy_before_previous = busy_previous;
     busy_previous        = old_gen_busy;
+    pf_old_previous      = pf_old_now;
     init_previous        = slice_init_done;
     poison_full_previous = slice_poison_full;
     gen_previous         = cfg_bus.gen;
@@ -1910,6 +2284,9 @@ module tb_regfile
   // with the model as it stood after cycle k-1, and then the transfer, the
   // inputs and the register file events of cycle k update the model.
   always @(posedge agent_clk) begin
+    logic [ NUM_PORTS-1:0][1:0] port_flags;
+    logic [           1:0]      router_flags;
+    logic [NUM_SLICES-1:0][1:0] slice_flags;
     cycle = ($time + 5) / 10;
     if (first_sample) begin
       first_sample = 1'b0;
@@ -1924,12 +2301,29 @@ module tb_regfile
       reset_previous = 1'b0;
     end else begin
       reset_previous = 1'b1;
+      // A toggle seen now was made at the edge before, ahead of a write
+      // whose access phase is in this cycle
+      if (cfg_bus.gen !== gen_previous) toggle();
+      for (int unsigned part = 0; part < NUM_PARTS; part++) begin
+        if (cfg_bus.epoch_pulse[part]) boundary(part);
+      end
+      commit_before  = model_commit;
+      commit_written = '0;
+      for (int unsigned part = 0; part < NUM_PARTS; part++) begin
+        shadow_mask_before[part]     = model_shadow_mask[part];
+        shadow_policy_before[part]   = model_shadow_policy[part];
+        shadow_prefetch_before[part] = model_shadow_prefetch[part];
+      end
       apb_step();
       input_step();
       event_step();
       deadline_step();
     end
     sample_previous();
+    flight_step(cycle, port_flags, router_flags, slice_flags);
+    flight_port_flags   <= port_flags;
+    flight_router_flags <= router_flags;
+    flight_slice_flags  <= slice_flags;
   end
 
   // ==========================================================================
@@ -2000,7 +2394,7 @@ module tb_regfile
     int unsigned still = 0;
     for (int unsigned waited = 0; waited < WAIT_LIMIT && still < 8; waited++) begin
       @(posedge clk);
-      still = (model_gen_pending || old_gen_busy != '0) ? 0 : still + 1;
+      still = (model_gen_pending || old_gen_busy != '0 || pf_old_now) ? 0 : still + 1;
     end
     if (still < 8) tb_error("admission generation did not settle");
   endtask
@@ -2013,7 +2407,11 @@ module tb_regfile
   endtask
 
   task automatic clear_events();
-    mem_err_manual <= '0;
+    mem_err_manual    <= '0;
+    pf_issue_manual   <= '0;
+    pf_drop_manual    <= '0;
+    pf_slice_manual   <= '0;
+    pf_timeout_manual <= '0;
     for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
       count_manual[slice] <= '0;
       err_manual[slice]   <= '0;
@@ -2156,7 +2554,8 @@ module tb_regfile
     case (kind)
       REG_CTRL, REG_IRQ_ENABLE, REG_MAINT_CTRL, REG_MAINT_BASE_LO, REG_MAINT_BASE_HI,
       REG_MAINT_LIMIT_LO, REG_MAINT_LIMIT_HI, REG_MAINT_SEL, REG_WAY_MASK, REG_POLICY,
-      REG_EPOCH_TIMER, REG_QOS_MAP, REG_REGION_START, REG_REGION_LIMIT, REG_REGION_CTRL:
+      REG_EPOCH_TIMER, REG_QOS_MAP, REG_REGION_START, REG_REGION_LIMIT, REG_REGION_CTRL,
+      REG_PF_DISABLE, REG_PREFETCH:
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -2207,8 +2606,33 @@ module tb_regfile
     write(mnd_part_reg(part, h("MND_PART_POLICY")), policy);
   endtask
 
+  // DISTANCE over its whole field, with 0 and values above 32 often
+  function automatic logic [31:0] random_prefetch();
+    logic [31:0] distance;
+    case ($urandom_range(
+        3
+    ))
+      0: distance = 0;
+      1: distance = $urandom_range(63, 33);
+      default: distance = $urandom_range(32, 1);
+    endcase
+    return ($urandom_range(
+        1
+    ) ? h(
+        "MND_PREFETCH_ENABLE"
+    ) : 0) | (distance << h(
+        "MND_PREFETCH_DISTANCE_SHIFT"
+    )) | ($urandom() & ~prefetch_mask());
+  endfunction
+
+  task automatic write_prefetch(input int unsigned part, input logic [31:0] value);
+    write(mnd_part_reg(part, h("MND_PART_PREFETCH")), value, 4'($urandom_range(15, 1)) | 4'h3);
+  endtask
+
   task automatic read_partition(input int unsigned part);
     settle();
+    check_read(mnd_part_reg(part, h("MND_PART_PREFETCH")));
+    check_read(mnd_part_reg(part, h("MND_PART_ACTIVE_PREFETCH")));
     check_read(mnd_part_reg(part, h("MND_PART_WAY_MASK")));
     check_read(mnd_part_reg(part, h("MND_PART_POLICY")));
     check_read(mnd_part_reg(part, h("MND_PART_ACTIVE_WAY_MASK")));
@@ -2224,6 +2648,7 @@ module tb_regfile
     // Shadow writes alone change nothing until a committed boundary
     for (int unsigned part = 0; part < NUM_PARTS; part++) begin
       write_shadow(part, $urandom() & WAY_MASK_MASK, random_policy());
+      write_prefetch(part, random_prefetch());
       read_partition(part);
     end
     write(h("MND_EPOCH_ADVANCE"), EPOCH_PARTITIONS);
@@ -2241,6 +2666,32 @@ module tb_regfile
           2:
           write_shadow(part, model_active_mask[part] & ($urandom() | $urandom()),
                        random_policy() | (3 << h("MND_POLICY_CLASS_SHIFT")));
+          default: ;
+        endcase
+        // The prefetcher alone, often to a value that clamps to the one in force
+        case ($urandom_range(
+            3
+        ))
+          0: write_prefetch(part, random_prefetch());
+          1: write_prefetch(part, model_active_prefetch[part]);
+          2: begin
+            if (field(
+                    model_active_prefetch[part],
+                    "MND_PREFETCH_DISTANCE_SHIFT",
+                    "MND_PREFETCH_DISTANCE_MASK"
+                ) == h(
+                    "MND_PREFETCH_DISTANCE_MAX"
+                )) begin
+              write_prefetch(part, (model_active_prefetch[part] & h("MND_PREFETCH_ENABLE"
+                             )) | ($urandom_range(63, 33) << h("MND_PREFETCH_DISTANCE_SHIFT")));
+            end else if (field(
+                    model_active_prefetch[part],
+                    "MND_PREFETCH_DISTANCE_SHIFT",
+                    "MND_PREFETCH_DISTANCE_MASK"
+                ) == 1) begin
+              write_prefetch(part, model_active_prefetch[part] & h("MND_PREFETCH_ENABLE"));
+            end
+          end
           default: ;
         endcase
       end
@@ -2264,6 +2715,7 @@ module tb_regfile
     // Every partition committed and advanced in one write
     for (int unsigned part = 0; part < NUM_PARTS; part++) begin
       write_shadow(part, $urandom() & WAY_MASK_MASK, random_policy());
+      write_prefetch(part, random_prefetch());
     end
     write(h("MND_COMMIT"), EPOCH_PARTITIONS);
     write(h("MND_EPOCH_ADVANCE"), EPOCH_PARTITIONS);
@@ -2357,17 +2809,53 @@ module tb_regfile
   task automatic test_generation();
     longint unsigned        toggles_before;
     logic            [31:0] status;
+    logic            [31:0] prefetch_steps [4];
+    // From ENABLE with DISTANCE 32, each step changes one prefetch field in force
+    prefetch_steps = '{
+        (63 << h("MND_PREFETCH_DISTANCE_SHIFT")),
+        0,
+        (7 << h("MND_PREFETCH_DISTANCE_SHIFT")),
+        (7 << h("MND_PREFETCH_DISTANCE_SHIFT")) | h("MND_PREFETCH_ENABLE")
+    };
 
     wait_generation_settled();
     wait_engine_idle();
 
-    // A commit that changes nothing starts no generation
+    // A commit that changes nothing starts no generation, also when DISTANCE
+    // is written as a value that acts as the one in force
     write_shadow(3, model_active_mask[3], model_active_policy[3]);
+    write_prefetch(3, model_active_prefetch[3]);
     write(h("MND_COMMIT"), 1 << 3);
     toggles_before = toggles_seen;
     write(h("MND_EPOCH_ADVANCE"), 1 << 3);
     cycles(20);
     if (toggles_seen != toggles_before) tb_error("unchanged commit toggled cfg.gen");
+    write_prefetch(3, h("MND_PREFETCH_ENABLE") | (32 << h("MND_PREFETCH_DISTANCE_SHIFT")));
+    write(h("MND_COMMIT"), 1 << 3);
+    write(h("MND_EPOCH_ADVANCE"), 1 << 3);
+    wait_generation_settled();
+    toggles_before = toggles_seen;
+    write_prefetch(3, h("MND_PREFETCH_ENABLE") | (63 << h("MND_PREFETCH_DISTANCE_SHIFT")));
+    write(h("MND_COMMIT"), 1 << 3);
+    write(h("MND_EPOCH_ADVANCE"), 1 << 3);
+    cycles(20);
+    read_partition(3);
+    if (toggles_seen != toggles_before) tb_error("commit of DISTANCE 63 over 32 toggled cfg.gen");
+
+    // A commit that changes the prefetcher alone starts a generation
+    foreach (prefetch_steps[step]) begin
+      toggles_before = toggles_seen;
+      write_prefetch(3, prefetch_steps[step]);
+      write(h("MND_COMMIT"), 1 << 3);
+      write(h("MND_EPOCH_ADVANCE"), 1 << 3);
+      wait_generation_settled();
+      read_partition(3);
+      if (toggles_seen != toggles_before + 1) begin
+        tb_error($sformatf(
+                 "commit of PREFETCH %08h alone did not toggle cfg.gen once", prefetch_steps[step]
+                 ));
+      end
+    end
 
     // A PART_EN change flips at once, then the ports drain the old generation
     load_ports(120, 200);
@@ -2401,6 +2889,62 @@ module tb_regfile
     read(h("MND_STATUS"), status);
     if ((status & h("MND_STATUS_DRAIN_BUSY")) != 0) tb_error("DRAIN_BUSY stayed high");
     for (int unsigned part = 0; part < NUM_PARTS; part++) read_partition(part);
+  endtask
+
+  // ==========================================================================
+  // Test steps: prefetches of the previous generation
+  // ==========================================================================
+
+  // The monitor checks every toggle against the prefetches held, and the
+  // deadline check that a toggle comes once they are gone
+  task automatic test_prefetch_drain();
+    logic [31:0] status;
+    wait_generation_settled();
+    wait_engine_idle();
+
+    // Short prefetches, changes back to back, so that a prefetch is often
+    // stamped in the cycle before a toggle
+    pf_stamp_percent = 50;
+    pf_longest       = 3;
+    pf_load <= 1'b1;
+    repeat (60) begin
+      write(h("MND_CTRL"), model_part_en ? 0 : h("MND_CTRL_PART_EN"));
+      cycles($urandom_range(2));
+      if ($urandom_range(3) == 0) check_read(h("MND_STATUS"));
+    end
+    wait_engine_idle();
+
+    // Long prefetches hold the toggle and DRAIN_BUSY
+    pf_longest = 80;
+    repeat (8) begin
+      pf_stamp_percent = $urandom_range(30, 2);
+      write(h("MND_CTRL"), model_part_en ? 0 : h("MND_CTRL_PART_EN"));
+      repeat (10) begin
+        cycles($urandom_range(20));
+        check_read(h("MND_STATUS"));
+      end
+      committed_change($urandom_range(NUM_PARTS - 1));
+      cycles($urandom_range(40));
+    end
+
+    // Loaded ports and prefetches together, and a remap and reclaim walk
+    load_ports(10, 60);
+    pf_longest = 20;
+    committed_change($urandom_range(NUM_PARTS - 1));
+    write(h("MND_CTRL"), model_part_en ? 0 : h("MND_CTRL_PART_EN"));
+    cycles(30);
+    port_loaded <= '0;
+    remap($urandom_range(NUM_REGIONS - 1), 1'b1, 1'b1);
+    if (!model_part_en) write(h("MND_CTRL"), h("MND_CTRL_PART_EN"));
+    cycles(50);
+    pf_load <= 1'b0;
+    wait_generation_settled();
+    wait_engine_idle();
+    settle();
+    read(h("MND_STATUS"), status);
+    if ((status & h("MND_STATUS_DRAIN_BUSY")) != 0) tb_error("DRAIN_BUSY stayed high");
+    read_all();
+    $display("prefetches stamped: %0d", flights_stamped);
   endtask
 
   // ==========================================================================
@@ -2596,6 +3140,77 @@ module tb_regfile
       for (int unsigned counter = 0; counter < COUNTERS; counter++) begin
         write(mnd_cnt_reg(part, counter_offset(counter)), $urandom());
       end
+      for (int unsigned counter = 0; counter < PF_COUNTERS; counter++) begin
+        write(pf_counter_reg(part, counter), $urandom(), 4'($urandom()));
+      end
+    end
+  endtask
+
+  // Every prefetch source reports for one partition in one cycle: NUM_PORTS
+  // issues, NUM_PORTS + 2 * NUM_SLICES drops, or NUM_SLICES of one slice kind
+  task automatic pf_burst(input int unsigned part, input mnd_pf_evt_e slice_kind,
+                          input int unsigned sources);
+    @(posedge clk);
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      pf_issue_manual[port] <= pf_event(port < sources, PF_EVT_ISSUED, PF_DROP_NONE, part);
+      pf_drop_manual[port]  <= pf_event(port < sources, PF_EVT_DROPPED, PF_DROP_REGION, part);
+    end
+    for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
+      pf_slice_manual[slice] <= pf_event(
+          slice < sources,
+          slice_kind,
+          (slice_kind == PF_EVT_DROPPED) ? PF_DROP_SLICE_CAP : PF_DROP_NONE,
+          part
+      );
+      pf_timeout_manual[slice] <= pf_event(slice < sources, PF_EVT_DROPPED, PF_DROP_TIMEOUT, part);
+    end
+  endtask
+
+  task automatic test_pf_counters();
+    int unsigned part;
+    mnd_pf_evt_e kinds[5] = '{
+        PF_EVT_PRESENT,
+        PF_EVT_FILLED,
+        PF_EVT_DROPPED,
+        PF_EVT_USEFUL_HIT,
+        PF_EVT_USEFUL_MERGE
+    };
+    clear_counters();
+    read_all();
+
+    // Full bursts on one partition, every slice kind
+    foreach (kinds[index]) begin
+      part = $urandom_range(NUM_PARTS - 1);
+      repeat ($urandom_range(5, 1)) pf_burst(part, kinds[index], NUM_SLICES);
+      @(posedge clk);
+      clear_events();
+      read_all();
+    end
+
+    // Partial bursts, several partitions and a clear in the middle
+    repeat (6) begin
+      part = $urandom_range(NUM_PARTS - 1);
+      pf_burst(part, kinds[$urandom_range(4)], $urandom_range(NUM_SLICES, 1));
+      pf_burst((part + 1) % NUM_PARTS, kinds[$urandom_range(4)], $urandom_range(NUM_SLICES, 1));
+      @(posedge clk);
+      clear_events();
+      write(pf_counter_reg(part, $urandom_range(PF_COUNTERS - 1)), $urandom());
+    end
+    read_all();
+
+    // A clear in the cycle in which a burst reaches the counter
+    repeat (4) begin
+      part = $urandom_range(NUM_PARTS - 1);
+      fork
+        begin
+          cycles($urandom_range(4));
+          pf_burst(part, PF_EVT_DROPPED, NUM_SLICES);
+          @(posedge clk);
+          clear_events();
+        end
+        write(pf_counter_reg(part, PF_DROPPED), '0, 4'h0);
+      join
+      read_all();
     end
   endtask
 
@@ -2617,6 +3232,8 @@ module tb_regfile
         write(mnd_cnt_reg(part, counter_offset($urandom_range(COUNTERS - 1))), $urandom(), 4'hF,
               1'b0);
         write(mnd_cnt_reg(part, counter_offset($urandom_range(COUNTERS - 1))), $urandom());
+        write(pf_counter_reg(part, $urandom_range(PF_COUNTERS - 1)), $urandom(), 4'hF, 1'b0);
+        write(pf_counter_reg(part, $urandom_range(PF_COUNTERS - 1)), $urandom());
       end
       read_all();
     end
@@ -2849,6 +3466,12 @@ module tb_regfile
       write(h("MND_QOS_MAP_BASE"), $urandom());
       write(h("MND_CTRL"), h("MND_CTRL_PART_EN"));
       write_region_shadow($urandom_range(NUM_REGIONS - 1), 1'b1);
+      write(h("MND_PF_DISABLE"), $urandom());
+      write_prefetch(part, random_prefetch());
+      write(h("MND_COMMIT"), 1 << part);
+      pf_stamp_percent = 20;
+      pf_longest       = 30;
+      pf_load <= 1'b1;
       load_ports(100, 200);
       write(h("MND_CTRL"), 0);
       random_error_percent = 20;
@@ -2868,6 +3491,8 @@ module tb_regfile
       finish_init();
       read_all();
     end
+    pf_load <= 1'b0;
+    wait_generation_settled();
   endtask
 
   // ==========================================================================
@@ -2877,9 +3502,12 @@ module tb_regfile
   // Counting from zero to all ones takes 2^32 events, so the counted counters
   // of the partition are preloaded by force and release, and the model with
   // them. The events that follow run through the same adders as any other.
-  logic [         31:0]               preload_value;
-  logic [NUM_PARTS-1:0][COUNTERS-1:0] preload_select;
-  event                               preload_now;
+  logic [           31:0]                  preload_value;
+  logic [  NUM_PARTS-1:0][   COUNTERS-1:0] preload_select;
+  event                                    preload_now;
+
+  logic [  NUM_PARTS-1:0][PF_COUNTERS-1:0] pf_preload_select;
+  logic [PF_COUNTERS-1:0][           31:0] pf_preload_value;
 
   for (genvar part = 0; part < NUM_PARTS; part++) begin : gen_preload_part
     for (genvar index = 0; index < COUNTERS; index++) begin : gen_preload_counter
@@ -2890,10 +3518,43 @@ module tb_regfile
         end
       end
     end
+    for (genvar index = 0; index < PF_COUNTERS; index++) begin : gen_preload_pf_counter
+      always @(preload_now) begin
+        if (pf_preload_select[part][index]) begin
+          force dut.u_counters.pf_counter[part][index] = pf_preload_value[index];
+          release dut.u_counters.pf_counter[part][index];
+        end
+      end
+    end
   end
 
+  // Prefetch events per cycle of the steady pattern: every port issues and
+  // drops, every slice times one out, and slice s reports kind s % 4
+  function automatic int unsigned pf_steady_count(int unsigned counter);
+    int unsigned count = 0;
+    for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
+      if (slice % 4 == 0 && counter == PF_PRESENT) count++;
+      if (slice % 4 == 1 && counter == PF_FILLED) count++;
+      if (slice % 4 == 2 && counter == PF_DROPPED) count++;
+      if (slice % 4 == 3 && counter == PF_USEFUL) count++;
+    end
+    if (counter == PF_ISSUED) count += NUM_PORTS;
+    if (counter == PF_DROPPED) count += NUM_PORTS + NUM_SLICES;
+    return count;
+  endfunction
+
+  function automatic mnd_pf_evt_e pf_steady_kind(int unsigned slice);
+    case (slice % 4)
+      0: return PF_EVT_PRESENT;
+      1: return PF_EVT_FILLED;
+      2: return PF_EVT_DROPPED;
+      default: return (slice % 8 == 3) ? PF_EVT_USEFUL_HIT : PF_EVT_USEFUL_MERGE;
+    endcase
+  endfunction
+
   task automatic preload_counters(input int unsigned part, input mnd_err_e kind,
-                                  input logic [31:0] value);
+                                  input logic [31:0] value,
+                                  input logic [31:0] pf_value[PF_COUNTERS]);
     @(negedge clk);
     preload_value  = value;
     preload_select = '0;
@@ -2902,6 +3563,12 @@ module tb_regfile
         preload_select[part][counter_offset(counter)/4] = 1'b1;
         model_counter[part][counter] = value;
       end
+    end
+    pf_preload_select = '0;
+    for (int unsigned counter = 0; counter < PF_COUNTERS; counter++) begin
+      pf_preload_select[part][pf_counter_offset_in(header_cache, counter)/4] = 1'b1;
+      pf_preload_value[pf_counter_offset_in(header_cache, counter)/4] = pf_value[counter];
+      model_pf_counter[part][counter] = pf_value[counter];
     end
     ->preload_now;
     @(posedge clk);
@@ -2927,6 +3594,12 @@ module tb_regfile
       record.kind = kind;
       record.part = PART_W'(part);
       err_manual[slice] <= record;
+      pf_slice_manual[slice] <= pf_event(1'b1, pf_steady_kind(slice), PF_DROP_NONE, part);
+      pf_timeout_manual[slice] <= pf_event(1'b1, PF_EVT_DROPPED, PF_DROP_TIMEOUT, part);
+    end
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      pf_issue_manual[port] <= pf_event(1'b1, PF_EVT_ISSUED, PF_DROP_NONE, part);
+      pf_drop_manual[port]  <= pf_event(1'b1, PF_EVT_DROPPED, PF_DROP_REGION, part);
     end
     cycles(2);
     @(negedge clk);
@@ -2940,6 +3613,10 @@ module tb_regfile
         model_counter[part][counter] =
             saturate_long(model_counter[part][counter], NUM_SLICES * (length - 4));
       end
+    end
+    for (int unsigned counter = 0; counter < PF_COUNTERS; counter++) begin
+      model_pf_counter[part][counter] =
+          saturate_long(model_pf_counter[part][counter], pf_steady_count(counter) * (length - 4));
     end
     @(posedge clk);
     clear_events();
@@ -2980,9 +3657,11 @@ module tb_regfile
   // A carry into every bit in turn, each read back, then all ones less 8, up
   // to three short, and a cycle that would carry past
   task automatic test_saturation(input mnd_err_e kind);
-    int unsigned     part;
-    longint unsigned boundary;
-    longint unsigned lead;
+    int unsigned            part;
+    longint unsigned        boundary;
+    longint unsigned        lead;
+    longint unsigned        pf_lead;
+    logic            [31:0] pf_values[PF_COUNTERS];
     part = $urandom_range(NUM_PARTS - 1);
     clear_counters();
     write(h("MND_ERRLOG_STATUS"), h("MND_ERRLOG_VALID"));
@@ -2992,22 +3671,52 @@ module tb_regfile
     lead = NUM_SLICES * PRELOAD_CYCLES / 2;
     for (int unsigned bit_index = 1; bit_index < 32; bit_index++) begin
       boundary = longint'(1) << bit_index;
-      preload_counters(part, kind, (boundary > lead) ? 32'(boundary - lead) : '0);
+      for (int unsigned counter = 0; counter < PF_COUNTERS; counter++) begin
+        pf_lead = pf_steady_count(counter) * PRELOAD_CYCLES / 2;
+        pf_values[counter] = (boundary > pf_lead) ? 32'(boundary - pf_lead) : '0;
+      end
+      preload_counters(part, kind, (boundary > lead) ? 32'(boundary - lead) : '0, pf_values);
       steady_events(part, kind, PRELOAD_CYCLES);
       read_all();
     end
 
     // Up to all ones less 8
-    preload_counters(part, kind, 32'(COUNT_TARGET - NUM_SLICES * PRELOAD_CYCLES));
+    for (int unsigned counter = 0; counter < PF_COUNTERS; counter++) begin
+      pf_values[counter] = 32'(COUNT_TARGET - pf_steady_count(counter) * PRELOAD_CYCLES);
+    end
+    preload_counters(part, kind, 32'(COUNT_TARGET - NUM_SLICES * PRELOAD_CYCLES), pf_values);
     steady_events(part, kind, PRELOAD_CYCLES);
     read_all();
     burst_events(part, (NUM_SLICES > 2) ? 2 : 1, kind);
     burst_events(part, (NUM_SLICES > 2) ? 3 : 1, kind);
+    pf_burst(part, PF_EVT_PRESENT, (NUM_SLICES > 2) ? 2 : 1);
+    pf_burst(part, PF_EVT_USEFUL_MERGE, (NUM_SLICES > 2) ? 3 : 1);
+    @(posedge clk);
+    clear_events();
     read_all();
     burst_events(part, NUM_SLICES, kind);
+    pf_burst(part, PF_EVT_PRESENT, NUM_SLICES);
+    pf_burst(part, PF_EVT_FILLED, NUM_SLICES);
+    @(posedge clk);
+    clear_events();
     read_all();
     burst_events(part, NUM_SLICES, kind);
+    pf_burst(part, PF_EVT_USEFUL_HIT, NUM_SLICES);
+    pf_burst(part, PF_EVT_DROPPED, NUM_SLICES);
+    pf_burst(part, PF_EVT_FILLED, NUM_SLICES);
+    pf_burst(part, PF_EVT_USEFUL_MERGE, NUM_SLICES);
+    @(posedge clk);
+    clear_events();
     read_all();
+    for (int unsigned counter = 0; counter < PF_COUNTERS; counter++) begin
+      if (model_pf_counter[part][counter] != 32'hFFFF_FFFF) begin
+        tb_error($sformatf(
+                 "saturation step left model prefetch counter %0d at %08h",
+                 counter,
+                 model_pf_counter[part][counter]
+                 ));
+      end
+    end
 
     for (int unsigned counter = 0; counter < COUNTERS; counter++) begin
       if ((counter <= COUNT_PROT_OVERFLOW || counter == error_counter(
@@ -3056,6 +3765,12 @@ module tb_regfile
     cleans_seen          = 0;
     busy_previous        = '0;
     busy_before_previous = '0;
+    pf_old_previous      = 1'b0;
+    pf_load              = 1'b0;
+    pf_stamp_percent     = 0;
+    pf_longest           = 0;
+    flights_stamped      = 0;
+    pf_preload_select    = '0;
     init_previous        = '0;
     poison_full_previous = '0;
     gen_previous         = 1'b0;
@@ -3122,6 +3837,8 @@ module tb_regfile
       test_timers();
       $display("step: admission generation");
       test_generation();
+      $display("step: prefetches of the previous generation");
+      test_prefetch_drain();
       $display("step: QoS maps");
       test_qos_maps();
       $display("step: region table and remap");
@@ -3130,6 +3847,8 @@ module tb_regfile
       test_maintenance();
       $display("step: counters");
       test_counters();
+      $display("step: prefetch counters");
+      test_pf_counters();
       $display("step: error log and interrupt");
       test_error_log();
       $display("step: poison table");
