@@ -3,6 +3,7 @@ rtl/front/mnd_reg_pkg.sv
 rtl/if/mnd_cfg_if.sv
 rtl/if/mnd_reg_write_if.sv
 rtl/if/mnd_maint_if.sv
+rtl/common/mnd_popcount.sv
 rtl/front/mnd_reg_apb.sv
 rtl/front/mnd_reg_control.sv
 rtl/front/mnd_reg_counters.sv

@@ -18,6 +18,8 @@ module tb_regfile_rules
   // Cycles a walker stub takes from accepting a walk to reporting its end
   localparam int unsigned WALK_CYCLES = 40;
 
+  localparam int unsigned PF_COUNTERS = 5;
+
   // ==========================================================================
   // Clock and cycle count
   // ==========================================================================
@@ -69,6 +71,13 @@ module tb_regfile_rules
   logic           [NUM_SLICES-1:0][POISON_ENTRIES-1:0]                  poison_valid;
   logic           [NUM_SLICES-1:0][POISON_ENTRIES-1:0][LINE_ADDR_W-1:0] poison_line;
   logic           [ NUM_PORTS-1:0]                                      old_gen_busy;
+  logic           [ NUM_PORTS-1:0][               1:0]                  port_pf_gen_busy;
+  logic           [           1:0]                                      router_pf_gen_busy;
+  logic           [NUM_SLICES-1:0][               1:0]                  slice_pf_gen_busy;
+  mnd_pf_evt_t    [ NUM_PORTS-1:0]                                      router_pf_issue;
+  mnd_pf_evt_t    [ NUM_PORTS-1:0]                                      router_pf_drop;
+  mnd_pf_evt_t    [NUM_SLICES-1:0]                                      slice_pf;
+  mnd_pf_evt_t    [NUM_SLICES-1:0]                                      slice_pf_timeout;
 
   logic                                                                 maint_start;
   mnd_maint_cmd_t                                                       maint_cmd;
@@ -96,42 +105,49 @@ module tb_regfile_rules
       .NUM_WAYS     (NUM_WAYS),
       .NUM_MSHRS    (NUM_MSHRS)
   ) dut (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .paddr            (paddr),
-      .psel             (psel),
-      .penable          (penable),
-      .pwrite           (pwrite),
-      .pwdata           (pwdata),
-      .pstrb            (pstrb),
-      .pprot            (pprot),
-      .prdata           (prdata),
-      .pready           (pready),
-      .pslverr          (pslverr),
-      .cfg              (cfg_bus.regfile),
-      .count_evt        (count_evt),
-      .err_evt          (err_evt),
-      .err_sum          (err_sum),
-      .slice_init_done  (slice_init_done),
-      .slice_poison_full(slice_poison_full),
-      .poison_valid     (poison_valid),
-      .poison_line      (poison_line),
-      .mem_err          ('0),
-      .old_gen_busy     (old_gen_busy),
-      .maint_start      (maint_start),
-      .maint_cmd        (maint_cmd),
-      .maint_slice      (maint_slice),
-      .maint_busy       (maint_busy),
-      .maint_done       (maint_done),
-      .remap_clean_start(remap_clean_start),
-      .remap_old_base   (remap_old_base),
-      .remap_old_limit  (remap_old_limit),
-      .remap_old_enable (remap_old_enable),
-      .remap_new_base   (remap_new_base),
-      .remap_new_limit  (remap_new_limit),
-      .remap_new_enable (remap_new_enable),
-      .remap_clean_done (remap_clean_done),
-      .irq              (irq)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .paddr             (paddr),
+      .psel              (psel),
+      .penable           (penable),
+      .pwrite            (pwrite),
+      .pwdata            (pwdata),
+      .pstrb             (pstrb),
+      .pprot             (pprot),
+      .prdata            (prdata),
+      .pready            (pready),
+      .pslverr           (pslverr),
+      .cfg               (cfg_bus.regfile),
+      .count_evt         (count_evt),
+      .err_evt           (err_evt),
+      .err_sum           (err_sum),
+      .slice_init_done   (slice_init_done),
+      .slice_poison_full (slice_poison_full),
+      .poison_valid      (poison_valid),
+      .poison_line       (poison_line),
+      .mem_err           ('0),
+      .old_gen_busy      (old_gen_busy),
+      .port_pf_gen_busy  (port_pf_gen_busy),
+      .router_pf_gen_busy(router_pf_gen_busy),
+      .slice_pf_gen_busy (slice_pf_gen_busy),
+      .router_pf_issue   (router_pf_issue),
+      .router_pf_drop    (router_pf_drop),
+      .slice_pf          (slice_pf),
+      .slice_pf_timeout  (slice_pf_timeout),
+      .maint_start       (maint_start),
+      .maint_cmd         (maint_cmd),
+      .maint_slice       (maint_slice),
+      .maint_busy        (maint_busy),
+      .maint_done        (maint_done),
+      .remap_clean_start (remap_clean_start),
+      .remap_old_base    (remap_old_base),
+      .remap_old_limit   (remap_old_limit),
+      .remap_old_enable  (remap_old_enable),
+      .remap_new_base    (remap_new_base),
+      .remap_new_limit   (remap_new_limit),
+      .remap_new_enable  (remap_new_enable),
+      .remap_clean_done  (remap_clean_done),
+      .irq               (irq)
   );
 
   mnd_maint_engine #(
@@ -300,20 +316,27 @@ module tb_regfile_rules
   // Reset
   // ==========================================================================
   task automatic reset_block();
-    rst_n             <= 1'b0;
-    psel              <= 1'b0;
-    penable           <= 1'b0;
-    pwrite            <= 1'b0;
-    paddr             <= '0;
-    pwdata            <= '0;
-    pstrb             <= '0;
-    pprot             <= '0;
-    count_evt         <= '0;
-    slice_init_done   <= '0;
-    slice_poison_full <= '0;
-    poison_valid      <= '0;
-    poison_line       <= '0;
-    old_gen_busy      <= '0;
+    rst_n              <= 1'b0;
+    psel               <= 1'b0;
+    penable            <= 1'b0;
+    pwrite             <= 1'b0;
+    paddr              <= '0;
+    pwdata             <= '0;
+    pstrb              <= '0;
+    pprot              <= '0;
+    count_evt          <= '0;
+    slice_init_done    <= '0;
+    slice_poison_full  <= '0;
+    poison_valid       <= '0;
+    poison_line        <= '0;
+    old_gen_busy       <= '0;
+    port_pf_gen_busy   <= '0;
+    router_pf_gen_busy <= '0;
+    slice_pf_gen_busy  <= '0;
+    router_pf_issue    <= '0;
+    router_pf_drop     <= '0;
+    slice_pf           <= '0;
+    slice_pf_timeout   <= '0;
     for (int unsigned slice = 0; slice < NUM_SLICES; slice++) err_drive[slice] <= '0;
     idle(4);
     rst_n <= 1'b1;
@@ -886,6 +909,372 @@ module tb_regfile_rules
   endtask
 
   // ==========================================================================
+  // Prefetch settings
+  // ==========================================================================
+  function automatic logic [31:0] prefetch_value(bit enable, int unsigned distance);
+    return (enable ? h("MND_PREFETCH_ENABLE") : 0) | (distance << h("MND_PREFETCH_DISTANCE_SHIFT"));
+  endfunction
+
+  // Commit partition 5 with an EPOCH_ADVANCE, whose access phase is the
+  // boundary's cycle; part_change must pulse with epoch_pulse in the next
+  // cycle exactly when a setting in force changes
+  task automatic commit_prefetch(input logic [31:0] written, input bit enable,
+                                 input int unsigned distance, input bit changes);
+    logic   [31:0] value;
+    logic          toggled;
+    logic          gen_before;
+    longint        boundary;
+    write(part_reg(5, "MND_PART_PREFETCH"), written);
+    read(part_reg(5, "MND_PART_PREFETCH"), value);
+    expect_field("PREFETCH as written", value, written & (h("MND_PREFETCH_ENABLE") | (h(
+                 "MND_PREFETCH_DISTANCE_MASK") << h("MND_PREFETCH_DISTANCE_SHIFT"))));
+    write(h("MND_COMMIT"), 1 << 5);
+    gen_before = cfg_bus.gen;
+    write(h("MND_EPOCH_ADVANCE"), 1 << 5);
+    boundary = last_access;
+    #1;
+    if (cfg_bus.epoch_pulse[5] !== 1'b1 || cfg_bus.part_change[5] !== changes ||
+        cfg_bus.part_change != (changes ? 8'h20 : 8'h00)) begin
+      tb_error($sformatf(
+               "cycle %0d: epoch_pulse %b part_change %b after the boundary in cycle %0d",
+               cycle,
+               cfg_bus.epoch_pulse,
+               cfg_bus.part_change,
+               boundary
+               ));
+    end
+    if (cfg_bus.pf_cfg[5].enable !== enable || cfg_bus.pf_cfg[5].distance !== PF_DIST_W'(distance))
+      tb_error($sformatf(
+               "cycle %0d: cfg.pf_cfg[5] %b/%0d, expected %b/%0d",
+               cycle,
+               cfg_bus.pf_cfg[5].enable,
+               cfg_bus.pf_cfg[5].distance,
+               enable,
+               distance
+               ));
+    @(negedge clk);
+    #1;
+    if (cfg_bus.part_change !== '0)
+      tb_error($sformatf("cycle %0d: part_change longer than a cycle", cycle));
+    read(part_reg(5, "MND_PART_ACTIVE_PREFETCH"), value);
+    expect_field("ACTIVE_PREFETCH after the commit", value, prefetch_value(enable, distance));
+    idle(4);
+    toggled = cfg_bus.gen !== gen_before;
+    if (toggled !== changes) begin
+      tb_error(
+          $sformatf(
+          "commit of PREFETCH %08h: generation toggled %b, expected %b", written, toggled, changes
+          ));
+    end
+  endtask
+
+  task automatic test_prefetch_settings();
+    logic [31:0] value;
+    logic        error;
+
+    // Reset values
+    read(part_reg(5, "MND_PART_PREFETCH"), value);
+    expect_field("PREFETCH after reset", value, h("MND_PART_PREFETCH_RESET"));
+    read(part_reg(5, "MND_PART_ACTIVE_PREFETCH"), value);
+    expect_field("ACTIVE_PREFETCH after reset", value, h("MND_PART_PREFETCH_RESET"));
+    read(h("MND_PF_DISABLE"), value);
+    expect_field("PF_DISABLE after reset", value, 0);
+    for (int unsigned part = 0; part < NUM_PARTS; part++) begin
+      if (cfg_bus.pf_cfg[part].enable !== 1'b0 || cfg_bus.pf_cfg[part].distance !== PF_DIST_W'(32))
+        tb_error($sformatf("cfg.pf_cfg[%0d] after reset", part));
+    end
+    if (cfg_bus.pf_disable !== '0) tb_error("cfg.pf_disable after reset");
+
+    // Secure access only
+    transfer(1'b0, part_reg(5, "MND_PART_PREFETCH"), 0, 4'h0, 3'b010, value, error);
+    if (!error || value != 0) tb_error("non-secure read of PREFETCH accepted");
+    transfer(1'b1, part_reg(5, "MND_PART_PREFETCH"), 32'h0000_0101, 4'hF, 3'b010, value, error);
+    if (!error) tb_error("non-secure write of PREFETCH accepted");
+    transfer(1'b1, part_reg(5, "MND_PART_ACTIVE_PREFETCH"), 32'h0000_0101, 4'hF, 3'b000, value,
+             error);
+    if (!error) tb_error("write of ACTIVE_PREFETCH accepted");
+    transfer(1'b1, h("MND_PF_DISABLE"), 32'hFFFF, 4'hF, 3'b010, value, error);
+    if (!error) tb_error("non-secure write of PF_DISABLE accepted");
+    transfer(1'b0, h("MND_PF_DISABLE"), 0, 4'h0, 3'b010, value, error);
+    if (error) tb_error("non-secure read of PF_DISABLE refused");
+
+    // Shadow writes stay out of force until a committed boundary
+    write(part_reg(5, "MND_PART_PREFETCH"), prefetch_value(1'b1, 9));
+    write(h("MND_EPOCH_ADVANCE"), 1 << 5);
+    read(part_reg(5, "MND_PART_ACTIVE_PREFETCH"), value);
+    expect_field("ACTIVE_PREFETCH after an uncommitted boundary", value, h("MND_PART_PREFETCH_RESET"
+                 ));
+
+    // DISTANCE in force is 1 to 32, and a commit changes the generation only
+    // when a value in force changes
+    commit_prefetch(prefetch_value(1'b1, 9), 1'b1, 9, 1'b1);
+    commit_prefetch(prefetch_value(1'b1, 0), 1'b1, 1, 1'b1);
+    commit_prefetch(prefetch_value(1'b1, 1), 1'b1, 1, 1'b0);
+    commit_prefetch(prefetch_value(1'b1, 63) | 32'hFFFF_C0FE, 1'b1, 32, 1'b1);
+    commit_prefetch(prefetch_value(1'b1, 33), 1'b1, 32, 1'b0);
+    commit_prefetch(prefetch_value(1'b1, 32), 1'b1, 32, 1'b0);
+    commit_prefetch(prefetch_value(1'b0, 32), 1'b0, 32, 1'b1);
+    commit_prefetch(prefetch_value(1'b0, 31), 1'b0, 31, 1'b1);
+
+    // Byte strobes: DISTANCE is in byte 1, ENABLE in byte 0
+    write(part_reg(5, "MND_PART_PREFETCH"), prefetch_value(1'b1, 5), 4'b0010);
+    read(part_reg(5, "MND_PART_PREFETCH"), value);
+    expect_field("PREFETCH after a byte 1 write", value, prefetch_value(1'b0, 5));
+    write(part_reg(5, "MND_PART_PREFETCH"), prefetch_value(1'b1, 7), 4'b0001);
+    read(part_reg(5, "MND_PART_PREFETCH"), value);
+    expect_field("PREFETCH after a byte 0 write", value, prefetch_value(1'b1, 5));
+
+    // PF_DISABLE drives cfg.pf_disable from the cycle after its access phase
+    write(h("MND_PF_DISABLE"), 32'hFFFF_A5C3, 4'b0001);
+    #1;
+    if (cfg_bus.pf_disable !== 16'h00C3)
+      tb_error($sformatf("cfg.pf_disable %04h after a byte 0 write", cfg_bus.pf_disable));
+    write(h("MND_PF_DISABLE"), 32'hFFFF_A5C3);
+    read(h("MND_PF_DISABLE"), value);
+    expect_field("PF_DISABLE", value, 32'h0000_A5C3);
+    if (cfg_bus.pf_disable !== 16'hA5C3)
+      tb_error($sformatf("cfg.pf_disable %04h, expected a5c3", cfg_bus.pf_disable));
+    write(h("MND_PF_DISABLE"), 0);
+    #1;
+    if (cfg_bus.pf_disable !== '0) tb_error("cfg.pf_disable not cleared");
+    write(part_reg(5, "MND_PART_PREFETCH"), h("MND_PART_PREFETCH_RESET"));
+    write(h("MND_COMMIT"), 1 << 5);
+    write(h("MND_EPOCH_ADVANCE"), 1 << 5);
+    wait_engine_idle();
+  endtask
+
+  // ==========================================================================
+  // Prefetch counters
+  // ==========================================================================
+  function automatic int unsigned pf_reg(int unsigned part, string counter);
+    return h("MND_PF_CNT_BASE") + part * h("MND_PF_CNT_STRIDE") + h(counter);
+  endfunction
+
+  function automatic mnd_pf_evt_t pf_record(mnd_pf_evt_e kind, int unsigned part);
+    mnd_pf_evt_t record;
+    record.valid  = 1'b1;
+    record.kind   = kind;
+    record.reason = (kind == PF_EVT_DROPPED) ? PF_DROP_NO_VICTIM : PF_DROP_NONE;
+    record.part   = PART_W'(part);
+    return record;
+  endfunction
+
+  // Every source reports for partition 2 in one cycle
+  task automatic pf_all_sources(input mnd_pf_evt_e slice_kind);
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      router_pf_issue[port] <= pf_record(PF_EVT_ISSUED, 2);
+      router_pf_drop[port]  <= pf_record(PF_EVT_DROPPED, 2);
+    end
+    for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
+      slice_pf[slice]         <= pf_record(slice_kind, 2);
+      slice_pf_timeout[slice] <= pf_record(PF_EVT_DROPPED, 2);
+    end
+    @(negedge clk);
+    router_pf_issue  <= '0;
+    router_pf_drop   <= '0;
+    slice_pf         <= '0;
+    slice_pf_timeout <= '0;
+  endtask
+
+  task automatic test_pf_counters();
+    logic [31:0] value;
+    longint reported;
+    string names[PF_COUNTERS] = '{
+        "MND_PF_CNT_ISSUED",
+        "MND_PF_CNT_PRESENT",
+        "MND_PF_CNT_FILLED",
+        "MND_PF_CNT_DROPPED",
+        "MND_PF_CNT_USEFUL"
+    };
+
+    for (int unsigned counter = 0; counter < PF_COUNTERS; counter++) begin
+      write(pf_reg(2, names[counter]), 0);
+      write(pf_reg(3, names[counter]), 0);
+    end
+
+    // An event in cycle t is counted for a read with its setup phase in t + 2
+    for (int unsigned delay = 1; delay <= 2; delay++) begin
+      write(pf_reg(3, "MND_PF_CNT_USEFUL"), 0);
+      reported = cycle;
+      slice_pf[NUM_SLICES-1] <= pf_record(PF_EVT_USEFUL_MERGE, 3);
+      @(negedge clk);
+      slice_pf[NUM_SLICES-1] <= '0;
+      reach(reported + delay);
+      read(pf_reg(3, "MND_PF_CNT_USEFUL"), value);
+      expect_field($sformatf("PF_USEFUL, setup %0d cycle(s) after the event", delay), value,
+                   delay - 1);
+    end
+
+    // Every event of a cycle counts
+    pf_all_sources(PF_EVT_DROPPED);
+    pf_all_sources(PF_EVT_PRESENT);
+    pf_all_sources(PF_EVT_FILLED);
+    pf_all_sources(PF_EVT_USEFUL_HIT);
+    pf_all_sources(PF_EVT_USEFUL_MERGE);
+    idle(2);
+    read(pf_reg(2, "MND_PF_CNT_ISSUED"), value);
+    expect_field("PF_ISSUED after five full cycles", value, 5 * NUM_PORTS);
+    read(pf_reg(2, "MND_PF_CNT_PRESENT"), value);
+    expect_field("PF_PRESENT after one full cycle", value, NUM_SLICES);
+    read(pf_reg(2, "MND_PF_CNT_FILLED"), value);
+    expect_field("PF_FILLED after one full cycle", value, NUM_SLICES);
+    read(pf_reg(2, "MND_PF_CNT_DROPPED"), value);
+    expect_field("PF_DROPPED after five full cycles", value,
+                 5 * (NUM_PORTS + NUM_SLICES) + NUM_SLICES);
+    read(pf_reg(2, "MND_PF_CNT_USEFUL"), value);
+    expect_field("PF_USEFUL after two full cycles", value, 2 * NUM_SLICES);
+    read(pf_reg(3, "MND_PF_CNT_DROPPED"), value);
+    expect_field("PF_DROPPED of another partition", value, 0);
+
+    // A clear and an increment in the same cycle leave zero: the events of
+    // cycle a - 1 reach the counter in the clear's access phase a
+    fork
+      pf_all_sources(PF_EVT_DROPPED);
+      write(pf_reg(2, "MND_PF_CNT_DROPPED"), 32'hFFFF_FFFF, 4'h0);
+    join
+    idle(2);
+    read(pf_reg(2, "MND_PF_CNT_DROPPED"), value);
+    expect_field("PF_DROPPED after a clear with an increment", value, 0);
+
+    // Non-secure reads and writes are refused
+    begin
+      logic error;
+      transfer(1'b0, pf_reg(2, "MND_PF_CNT_ISSUED"), 0, 4'h0, 3'b010, value, error);
+      if (!error || value != 0) tb_error("non-secure read of PF_ISSUED accepted");
+      transfer(1'b1, pf_reg(2, "MND_PF_CNT_ISSUED"), 0, 4'hF, 3'b010, value, error);
+      if (!error) tb_error("non-secure write of PF_ISSUED accepted");
+      read(pf_reg(2, "MND_PF_CNT_ISSUED"), value);
+      expect_field("PF_ISSUED after a refused clear", value, 6 * NUM_PORTS);
+      transfer(1'b0, h("MND_PF_CNT_BASE") + 5 * 4, 0, 4'h0, 3'b000, value, error);
+      if (!error) tb_error("read of the unmapped word after PF_USEFUL accepted");
+    end
+  endtask
+
+  // ==========================================================================
+  // Prefetches of the previous generation
+  // ==========================================================================
+  // A PART_EN write with its access phase in cycle a toggles GEN at the end of
+  // cycle T = a + 1. A prefetch stamped in T is outstanding from T + 1, and a
+  // unit's flag shows it from T + 2.
+  task automatic test_pf_drain();
+    logic   [31:0] value;
+    longint        toggle_cycle;
+    logic          old;
+    longint        toggled_at;
+
+    // DRAIN_BUSY from the cycle after the stamp, for each unit that may hold it
+    for (int unit = 0; unit < 3; unit++) begin
+      write(h("MND_CTRL"), cfg_bus.part_en ? 0 : h("MND_CTRL_PART_EN"));
+      toggle_cycle = last_access + 1;
+      old = cfg_bus.gen;
+      fork
+        begin
+          reach(toggle_cycle + 2);
+          case (unit)
+            0: port_pf_gen_busy[NUM_PORTS-1][old] <= 1'b1;
+            1: router_pf_gen_busy[old] <= 1'b1;
+            default: slice_pf_gen_busy[NUM_SLICES-1][old] <= 1'b1;
+          endcase
+          reach(toggle_cycle + 8);
+          port_pf_gen_busy   <= '0;
+          router_pf_gen_busy <= '0;
+          slice_pf_gen_busy  <= '0;
+        end
+        begin
+          reach(toggle_cycle + 1);
+          read(h("MND_STATUS"), value);
+          expect_field("STATUS.DRAIN_BUSY in the cycle after the toggle", value & h(
+                       "MND_STATUS_DRAIN_BUSY"), h("MND_STATUS_DRAIN_BUSY"));
+          expect_field("STATUS.GEN in the cycle after the toggle", (value & h("MND_STATUS_GEN"
+                       )) != 0, !old);
+          repeat (3) begin
+            read(h("MND_STATUS"), value);
+            expect_field($sformatf(
+                         "STATUS.DRAIN_BUSY with a prefetch held, setup in T + %0d",
+                         last_setup - toggle_cycle
+                         ), value & h("MND_STATUS_DRAIN_BUSY"), h("MND_STATUS_DRAIN_BUSY"));
+          end
+        end
+      join
+      reach(toggle_cycle + 9);
+      read(h("MND_STATUS"), value);
+      expect_field("STATUS.DRAIN_BUSY once the flags are clear", value & h("MND_STATUS_DRAIN_BUSY"),
+                   0);
+    end
+
+    // A second change waits for the prefetch stamped before the first toggle,
+    // although the flags of the cycle after the toggle are still clear
+    for (int held = 1; held <= 4; held++) begin
+      write(h("MND_CTRL"), cfg_bus.part_en ? 0 : h("MND_CTRL_PART_EN"));
+      toggle_cycle = last_access + 1;
+      old = cfg_bus.gen;
+      toggled_at = 0;
+      fork
+        write(h("MND_CTRL"), cfg_bus.part_en ? 0 : h("MND_CTRL_PART_EN"));
+        begin
+          reach(toggle_cycle + 2);
+          slice_pf_gen_busy[0][old] <= 1'b1;
+          reach(toggle_cycle + 2 + held);
+          slice_pf_gen_busy <= '0;
+        end
+        begin
+          reach(toggle_cycle + 2);
+          while (toggled_at == 0 && cycle < toggle_cycle + 20) begin
+            #1;
+            if (cfg_bus.gen === old) toggled_at = cycle;
+            @(negedge clk);
+          end
+        end
+      join
+      // The prefetch was outstanding in cycles T + 1 to T + held, so the
+      // second toggle is made no earlier than the end of T + held + 1
+      if (toggled_at == 0) begin
+        tb_error($sformatf("held %0d: second change never toggled GEN", held));
+      end else if (toggled_at < toggle_cycle + held + 2) begin
+        tb_error($sformatf(
+                 "held %0d: GEN toggled back in cycle %0d, with a prefetch of two generations back held to cycle %0d",
+                 held,
+                 toggled_at,
+                 toggle_cycle + held
+                 ));
+      end else if (toggled_at > toggle_cycle + held + 4) begin
+        tb_error($sformatf(
+                 "held %0d: GEN toggled back in cycle %0d, late after the drain in %0d",
+                 held,
+                 toggled_at,
+                 toggle_cycle + held + 1
+                 ));
+      end
+      idle(4);
+    end
+
+    // Without prefetches a second change toggles as before: the demand
+    // flags are trusted from the second cycle after a toggle
+    write(h("MND_CTRL"), cfg_bus.part_en ? 0 : h("MND_CTRL_PART_EN"));
+    toggle_cycle = last_access + 1;
+    old = cfg_bus.gen;
+    toggled_at = 0;
+    fork
+      write(h("MND_CTRL"), cfg_bus.part_en ? 0 : h("MND_CTRL_PART_EN"));
+      begin
+        reach(toggle_cycle + 2);
+        while (toggled_at == 0 && cycle < toggle_cycle + 20) begin
+          #1;
+          if (cfg_bus.gen === old) toggled_at = cycle;
+          @(negedge clk);
+        end
+      end
+    join
+    if (toggled_at != toggle_cycle + 3) begin
+      tb_error($sformatf(
+               "second toggle seen in cycle %0d, expected %0d", toggled_at, toggle_cycle + 3));
+    end
+    write(h("MND_CTRL"), 0);
+    idle(6);
+    wait_engine_idle();
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
   initial begin
@@ -898,6 +1287,9 @@ module tb_regfile_rules
     test_epochs();
     test_reclaim_order();
     test_remap();
+    test_prefetch_settings();
+    test_pf_counters();
+    test_pf_drain();
     idle(10);
     if (maint_done_rises < 5)
       tb_error($sformatf("MAINT_DONE rose only %0d times", maint_done_rises));
