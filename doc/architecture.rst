@@ -1090,8 +1090,9 @@ active set and pulses epoch_pulse. A change that affects admission sets a
 pending generation flip, which happens once the ports report no transaction
 of the previous generation outstanding. Counter increments from all slices are
 registered once and summed, so several slices can count in one cycle.
-An APB read is decoded in the setup phase, where each of the six register
-groups (global, partition, QoS map, region, counter, poison) registers its
+An APB read is decoded in the setup phase, where each of the seven register
+groups (global, partition, QoS map, region, counter, poison, prefetch
+counter) registers its
 own read value and the decode registers which group answers. The access
 phase only selects that group's value onto PRDATA, so transfers keep zero
 wait states.
@@ -1583,14 +1584,16 @@ same previous cycle, so a prefetch that moves from one unit to the next at an
 edge is counted by exactly one unit in the flags of every cycle.
 
 The register file takes a prefetch of the generation before the current one
-as outstanding for STATUS.DRAIN_BUSY and for the toggle rule. It registers
-every flag once more at its input, whether the flag comes from a port
-adapter, the router or a slice, so all flags reach the drain logic two
-cycles after the state they show and a prefetch that crosses a unit boundary
-at an edge is counted in every cycle. A prefetch stamped in the cycle before
-a toggle enters its queue at the toggle's edge and reaches the drain logic
-two cycles later, so the register file trusts the prefetch flags only from
-the second cycle after a toggle. A prefetch that has
+as outstanding for STATUS.DRAIN_BUSY and for the toggle rule. It takes every
+flag straight from the unit's register, with no input register of its own,
+whether the flag comes from a port adapter, the router or a slice, so all
+flags reach the drain logic one cycle after the state they show and a
+prefetch that crosses a unit boundary at an edge is counted in every cycle.
+A slice drives its flag from one register over its FIFO and S1 to S4. A
+prefetch stamped in the cycle before a toggle enters its queue at the
+toggle's edge and shows in the flags one cycle later, so the register file
+trusts the prefetch flags only from the second cycle after a toggle and
+reads DRAIN_BUSY as 1 in the cycle after it. A prefetch that has
 left S5 with an MSHR is an in-flight fill, which the reclaim walk's snapshot
 and the remap's clean step already wait for. Reclaim walks and remaps
 therefore never meet a prefetch admitted under the old settings, and a 1-bit

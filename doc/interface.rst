@@ -1025,9 +1025,10 @@ demand request needs. It is dropped instead.
 A partition's prefetcher is set by its PREFETCH register (section 11.3),
 which is shadowed and committed at the partition's epoch boundary like the
 other settings. DISTANCE is the number of lines a stream is prefetched ahead
-of the newest demand read, from 1 to 32. A write stores DISTANCE clamped to
-that range, so a written 0 reads back as 1 and a value above 32 as 32, and a
-commit changes the active settings when a stored value differs. Each bit of
+of the newest demand read, from 1 to 32. PREFETCH.DISTANCE keeps the value
+written, and the commit stores it clamped to that range, so a written 0 acts
+as 1 and a value above 32 as 32. A commit changes the active settings when a
+value in force differs (section 11.3). Each bit of
 PF_DISABLE (section 11.2) refuses prefetches into its region. It is not
 shadowed, because it moves no line. It is seen by prefetches that reach the
 router's crossbar two or more cycles after the access phase of its write,
@@ -1122,11 +1123,12 @@ Signal                              Events
 ==================================  ==========================================
 
 A prefetch counts for STATUS.DRAIN_BUSY and the generation toggle (section 6.3)
-from the cycle after it is stamped until it has left S5, and each unit's view
-of its prefetches reaches the register file two cycles later, so
+from the cycle after it is stamped until it has left S5. Each unit's view of
+its prefetches reaches the register file one cycle later, so
 STATUS.DRAIN_BUSY can stay high for up to three cycles after the last
 prefetch of an old generation has left S5, and the register file does not
-rely on the prefetches' view in the two cycles after a toggle. A prefetch
+rely on that view in the cycle of a toggle and the cycle after it (section
+11.2). A prefetch
 leaves S5 within 400 cycles of its stamp, because every wait on its way is
 bounded. A prefetch that allocated an MSHR is then a fill in flight, which
 maintenance walks, the reclaim walk and the clean step of a remap wait for as
