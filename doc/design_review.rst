@@ -790,9 +790,9 @@ and the test or run that covers it.
        moves from the router to a slice is counted nowhere for a cycle, and
        DRAIN_BUSY can fall while it is in flight.
      - Isolation breach
-     - Every flag is registered once in its unit and once in the register
-       file's input, and the flags are trusted from the second cycle after a
-       toggle.
+     - Every flag leaves one register in its unit, a slice's over its FIFO
+       and S1 to S4 together, and goes straight into the drain logic. The
+       flags are trusted from the second cycle after a toggle.
      - regfile_full, top_pf_commit_stream
    * - 76
      - A prefetch's fill-done fix-up issues ahead of the input queues and

@@ -65,6 +65,10 @@ BODY
     return MND_CNT_REG(partition, counter);
   endfunction
 
+  function automatic int unsigned mnd_pf_cnt_reg(input int partition, input int counter);
+    return MND_PF_CNT_REG(partition, counter);
+  endfunction
+
   function automatic int unsigned mnd_poison_reg(input int slice, input int entry, input int offset);
     return MND_POISON_REG(slice, entry, offset);
   endfunction

@@ -210,6 +210,10 @@ package mnd_regs_pkg;
     return (32'h0400 + (partition) * 32'h0020 + (counter));
   endfunction
 
+  function automatic int unsigned mnd_pf_cnt_reg(input int partition, input int counter);
+    return (32'h0600 + (partition) * 32'h0020 + (counter));
+  endfunction
+
   function automatic int unsigned mnd_poison_reg(input int slice, input int entry, input int offset);
     return (32'h0500 + (slice) * 32'h0020 + (entry) * 32'h0008 + (offset));
   endfunction
