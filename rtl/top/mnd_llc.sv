@@ -144,6 +144,13 @@ module mnd_llc
 
   logic [NUM_PORTS-1:0] old_gen_busy;
 
+  // Prefetch path
+  mnd_req_if port_pf_req[NUM_PORTS] ();
+  logic        [NUM_PORTS-1:0][1:0] port_pf_gen_busy;
+  logic        [          1:0]      router_pf_gen_busy;
+  mnd_pf_evt_t [NUM_PORTS-1:0]      router_pf_issue;
+  mnd_pf_evt_t [NUM_PORTS-1:0]      router_pf_drop;
+
   // ==========================================================================
   // Reset tree
   // ==========================================================================
@@ -268,7 +275,9 @@ module mnd_llc
         .req         (port_req[port*NUM_CLASSES+:NUM_CLASSES]),
         .rdata       (port_rdata[port]),
         .wack        (port_wack[port]),
-        .old_gen_busy(old_gen_busy[port])
+        .old_gen_busy(old_gen_busy[port]),
+        .pf_req      (port_pf_req[port]),
+        .pf_gen_busy (port_pf_gen_busy[port])
     );
   end
 
@@ -288,7 +297,11 @@ module mnd_llc
       .slice_rdata(slice_rdata),
       .slice_wack (slice_wack),
       .port_rdata (port_rdata),
-      .port_wack  (port_wack)
+      .port_wack  (port_wack),
+      .port_pf_req(port_pf_req),
+      .pf_issue   (router_pf_issue),
+      .pf_drop    (router_pf_drop),
+      .pf_gen_busy(router_pf_gen_busy)
   );
 
   // ==========================================================================
@@ -391,6 +404,9 @@ module mnd_llc
   logic           [NUM_SLICES-1:0][POISON_ENTRIES-1:0][LINE_ADDR_W-1:0] poison_line;
   logic           [NUM_SLICES-1:0]                                      slice_init_done;
   logic           [NUM_SLICES-1:0]                                      slice_poison_full;
+  mnd_pf_evt_t    [NUM_SLICES-1:0]                                      slice_pf;
+  mnd_pf_evt_t    [NUM_SLICES-1:0]                                      slice_pf_timeout;
+  logic           [NUM_SLICES-1:0][               1:0]                  slice_pf_gen_busy;
 
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : evt_gen
     assign count_evt[slice]         = slice_evt[slice].count;
@@ -400,6 +416,9 @@ module mnd_llc
     assign poison_line[slice]       = slice_evt[slice].poison_line;
     assign slice_init_done[slice]   = slice_evt[slice].init_done;
     assign slice_poison_full[slice] = slice_evt[slice].poison_full;
+    assign slice_pf[slice]          = slice_evt[slice].pf;
+    assign slice_pf_timeout[slice]  = slice_evt[slice].pf_timeout;
+    assign slice_pf_gen_busy[slice] = slice_evt[slice].pf_gen_busy;
   end
 
   // ==========================================================================
@@ -449,42 +468,49 @@ module mnd_llc
       .NUM_WAYS     (NUM_WAYS),
       .NUM_MSHRS    (NUM_MSHRS)
   ) u_regfile (
-      .clk              (clk),
-      .rst_n            (rst_unit_n[RESET_REGFILE]),
-      .paddr            (paddr),
-      .psel             (psel),
-      .penable          (penable),
-      .pwrite           (pwrite),
-      .pwdata           (pwdata),
-      .pstrb            (pstrb),
-      .pprot            (pprot),
-      .prdata           (prdata),
-      .pready           (unit_pready),
-      .pslverr          (pslverr),
-      .cfg              (cfg),
-      .count_evt        (count_evt),
-      .err_evt          (err_evt),
-      .err_sum          (err_sum),
-      .slice_init_done  (slice_init_done),
-      .slice_poison_full(slice_poison_full),
-      .poison_valid     (poison_valid),
-      .poison_line      (poison_line),
-      .mem_err          (mem_err),
-      .old_gen_busy     (old_gen_busy),
-      .maint_start      (maint_start),
-      .maint_cmd        (maint_cmd),
-      .maint_slice      (maint_slice),
-      .maint_busy       (maint_busy),
-      .maint_done       (maint_done),
-      .remap_clean_start(remap_clean_start),
-      .remap_old_base   (remap_old_base),
-      .remap_old_limit  (remap_old_limit),
-      .remap_old_enable (remap_old_enable),
-      .remap_new_base   (remap_new_base),
-      .remap_new_limit  (remap_new_limit),
-      .remap_new_enable (remap_new_enable),
-      .remap_clean_done (remap_clean_done),
-      .irq              (unit_irq)
+      .clk               (clk),
+      .rst_n             (rst_unit_n[RESET_REGFILE]),
+      .paddr             (paddr),
+      .psel              (psel),
+      .penable           (penable),
+      .pwrite            (pwrite),
+      .pwdata            (pwdata),
+      .pstrb             (pstrb),
+      .pprot             (pprot),
+      .prdata            (prdata),
+      .pready            (unit_pready),
+      .pslverr           (pslverr),
+      .cfg               (cfg),
+      .count_evt         (count_evt),
+      .err_evt           (err_evt),
+      .err_sum           (err_sum),
+      .slice_init_done   (slice_init_done),
+      .slice_poison_full (slice_poison_full),
+      .poison_valid      (poison_valid),
+      .poison_line       (poison_line),
+      .mem_err           (mem_err),
+      .old_gen_busy      (old_gen_busy),
+      .port_pf_gen_busy  (port_pf_gen_busy),
+      .router_pf_gen_busy(router_pf_gen_busy),
+      .router_pf_issue   (router_pf_issue),
+      .router_pf_drop    (router_pf_drop),
+      .slice_pf          (slice_pf),
+      .slice_pf_timeout  (slice_pf_timeout),
+      .slice_pf_gen_busy (slice_pf_gen_busy),
+      .maint_start       (maint_start),
+      .maint_cmd         (maint_cmd),
+      .maint_slice       (maint_slice),
+      .maint_busy        (maint_busy),
+      .maint_done        (maint_done),
+      .remap_clean_start (remap_clean_start),
+      .remap_old_base    (remap_old_base),
+      .remap_old_limit   (remap_old_limit),
+      .remap_old_enable  (remap_old_enable),
+      .remap_new_base    (remap_new_base),
+      .remap_new_limit   (remap_new_limit),
+      .remap_new_enable  (remap_new_enable),
+      .remap_clean_done  (remap_clean_done),
+      .irq               (unit_irq)
   );
 
 endmodule
