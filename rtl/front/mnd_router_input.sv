@@ -17,7 +17,13 @@ module mnd_router_input
     output mnd_req_t                    stage_req,
     output mnd_wdata_t                  stage_wdata,
     output logic       [NUM_SLICES-1:0] stage_target,
-    input  logic                        stage_take
+    input  logic                        stage_take,
+
+    // Region that decided the target, one-hot, none for a hashed line
+    output logic [NUM_REGIONS-1:0] stage_region,
+
+    // Generations of the requests held in the stage and skid registers
+    output logic [1:0] held_gen
 );
 
   // ==========================================================================
@@ -117,6 +123,7 @@ module mnd_router_input
 
   assign pinned       = |(region_first & region_pinned);
   assign stage_target = pinned ? pinned_pick : stage_hashed_q;
+  assign stage_region = region_first;
 
   // ==========================================================================
   // Stage and skid registers
@@ -176,6 +183,17 @@ module mnd_router_input
       skid_hashed_q     <= hashed_target;
     end
   end
+
+  // ==========================================================================
+  // Held generations
+  // ==========================================================================
+  logic stage_gen;
+  logic skid_gen;
+
+  assign stage_gen   = stage_req.stamp.gen;
+  assign skid_gen    = skid_req_q.stamp.gen;
+  assign held_gen[0] = (stage_valid & ~stage_gen) | (skid_valid_q & ~skid_gen);
+  assign held_gen[1] = (stage_valid & stage_gen) | (skid_valid_q & skid_gen);
 
   // ==========================================================================
   // Unused

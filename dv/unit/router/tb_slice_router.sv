@@ -58,6 +58,10 @@ module tb_slice_router #(
   mnd_wack_if slice_wack[LANES] ();
   mnd_rdata_if port_rdata[NUM_PORTS] ();
   mnd_wack_if port_wack[NUM_PORTS] ();
+  mnd_req_if port_pf_req[NUM_PORTS] ();
+  mnd_pf_evt_t [NUM_PORTS-1:0] pf_issue;
+  mnd_pf_evt_t [NUM_PORTS-1:0] pf_drop;
+  logic [1:0] pf_gen_busy;
 
   mnd_slice_router #(
       .NUM_PORTS (NUM_PORTS),
@@ -71,30 +75,39 @@ module tb_slice_router #(
       .slice_rdata(slice_rdata),
       .slice_wack (slice_wack),
       .port_rdata (port_rdata),
-      .port_wack  (port_wack)
+      .port_wack  (port_wack),
+      .port_pf_req(port_pf_req),
+      .pf_issue   (pf_issue),
+      .pf_drop    (pf_drop),
+      .pf_gen_busy(pf_gen_busy)
   );
 
   // Flat views of the interface arrays
   logic       [ NUM_INPUTS-1:0] in_valid;
   logic       [ NUM_INPUTS-1:0] in_ready;
-  mnd_req_t                     in_req      [NUM_INPUTS];
-  mnd_wdata_t                   in_wdata    [NUM_INPUTS];
+  mnd_req_t                     in_req       [NUM_INPUTS];
+  mnd_wdata_t                   in_wdata     [NUM_INPUTS];
   logic       [ NUM_SLICES-1:0] out_valid;
-  mnd_req_t                     out_req     [NUM_SLICES];
-  mnd_wdata_t                   out_wdata   [NUM_SLICES];
-  logic       [NUM_CLASSES-1:0] out_credit  [NUM_SLICES];
+  mnd_req_t                     out_req      [NUM_SLICES];
+  mnd_wdata_t                   out_wdata    [NUM_SLICES];
+  logic       [NUM_CLASSES-1:0] out_credit   [NUM_SLICES];
   logic       [      LANES-1:0] lane_rvalid;
   logic       [      LANES-1:0] lane_rready;
-  mnd_rdata_t                   lane_rbeat  [     LANES];
+  mnd_rdata_t                   lane_rbeat   [     LANES];
   logic       [      LANES-1:0] lane_wvalid;
   logic       [      LANES-1:0] lane_wready;
-  mnd_wack_t                    lane_wack   [     LANES];
+  mnd_wack_t                    lane_wack    [     LANES];
   logic       [  NUM_PORTS-1:0] p_rvalid;
   logic       [  NUM_PORTS-1:0] p_rready;
-  mnd_rdata_t                   p_rbeat     [ NUM_PORTS];
+  mnd_rdata_t                   p_rbeat      [ NUM_PORTS];
   logic       [  NUM_PORTS-1:0] p_wvalid;
   logic       [  NUM_PORTS-1:0] p_wready;
-  mnd_wack_t                    p_wack      [ NUM_PORTS];
+  mnd_wack_t                    p_wack       [ NUM_PORTS];
+  logic       [  NUM_PORTS-1:0] pf_in_valid;
+  logic       [  NUM_PORTS-1:0] pf_in_ready;
+  mnd_req_t                     pf_in_req    [ NUM_PORTS];
+  logic       [ NUM_SLICES-1:0] out_prefetch;
+  logic       [  MAX_PORTS-1:0] out_pf_credit[NUM_SLICES];
 
   for (genvar i = 0; i < NUM_INPUTS; i++) begin : g_in
     assign port_req[i].valid = in_valid[i];
@@ -104,10 +117,12 @@ module tb_slice_router #(
   end
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_out
-    assign out_valid[s]        = slice_req[s].valid;
-    assign out_req[s]          = slice_req[s].req;
-    assign out_wdata[s]        = slice_req[s].wdata;
-    assign slice_req[s].credit = out_credit[s];
+    assign out_valid[s]           = slice_req[s].valid;
+    assign out_req[s]             = slice_req[s].req;
+    assign out_wdata[s]           = slice_req[s].wdata;
+    assign slice_req[s].credit    = out_credit[s];
+    assign out_prefetch[s]        = slice_req[s].prefetch;
+    assign slice_req[s].pf_credit = out_pf_credit[s];
   end
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
@@ -120,18 +135,23 @@ module tb_slice_router #(
   end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    assign p_rvalid[p]         = port_rdata[p].valid;
-    assign p_rbeat[p]          = port_rdata[p].beat;
-    assign port_rdata[p].ready = p_rready[p];
-    assign p_wvalid[p]         = port_wack[p].valid;
-    assign p_wack[p]           = port_wack[p].ack;
-    assign port_wack[p].ready  = p_wready[p];
+    assign p_rvalid[p]          = port_rdata[p].valid;
+    assign p_rbeat[p]           = port_rdata[p].beat;
+    assign port_rdata[p].ready  = p_rready[p];
+    assign p_wvalid[p]          = port_wack[p].valid;
+    assign p_wack[p]            = port_wack[p].ack;
+    assign port_wack[p].ready   = p_wready[p];
+    assign port_pf_req[p].valid = pf_in_valid[p];
+    assign port_pf_req[p].req   = pf_in_req[p];
+    assign port_pf_req[p].wdata = '0;
+    assign pf_in_ready[p]       = port_pf_req[p].ready;
   end
 
   // ==========================================================================
   // Region table and the routing model
   // ==========================================================================
-  mnd_region_t region[NUM_REGIONS];
+  mnd_region_t                   region     [NUM_REGIONS];
+  logic        [NUM_REGIONS-1:0] pf_disable;
 
   always_comb begin
     for (int r = 0; r < NUM_REGIONS; r++) cfg.region[r] = region[r];
@@ -146,6 +166,9 @@ module tb_slice_router #(
     cfg.gen         = 1'b0;
     cfg.accept      = 1'b1;
     cfg.epoch_pulse = '0;
+    for (int p = 0; p < NUM_PARTS; p++) cfg.pf_cfg[p] = '0;
+    cfg.pf_disable  = pf_disable;
+    cfg.part_change = '0;
   end
 
   // XOR fold: line bit b goes to slice bit b mod SLICE_BITS
@@ -157,6 +180,16 @@ module tb_slice_router #(
       if ((line >> b) & 1) fold ^= 1 << (b % SLICE_BITS);
     end
     return fold;
+  endfunction
+
+  // The lowest enabled region holding the page, -1 for none
+  function automatic int model_region(longint unsigned line);
+    longint unsigned page;
+    page = line >> 6;
+    for (int r = 0; r < NUM_REGIONS; r++) begin
+      if (region[r].enable && page >= region[r].base && page <= region[r].limit) return r;
+    end
+    return -1;
   endfunction
 
   // The lowest enabled region holding the page decides
@@ -222,9 +255,59 @@ module tb_slice_router #(
     r.req.tag                 = ROB_W'(request_seq);
     r.req.axi_id              = S_ID_W'(request_seq >> ROB_W);
     r.req.stamp.cfg.way_mask  = MAX_WAYS'(request_seq >> (ROB_W + S_ID_W));
+    r.req.stamp.gen           = 1'($urandom());
     for (int w = 0; w < LINE_W / 32; w++) r.wdata.data[32*w+:32] = $urandom();
     r.wdata.be = {$urandom(), $urandom()};
     request_seq++;
+    return r;
+  endfunction
+
+  // ==========================================================================
+  // Port side: prefetch drivers
+  // ==========================================================================
+  // A prefetch is a read of one line with no tag, ID or write data. The way
+  // mask carries a sequence number so that each one can be told apart.
+  mnd_req_t    pf_plan    [NUM_PORTS] [$];
+  int unsigned pf_gap_pct;
+  int unsigned pf_sent    [NUM_PORTS];
+  int unsigned pf_seq;
+
+  always @(posedge clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (reset_req) begin
+        pf_in_valid[p] <= 1'b0;
+      end else begin
+        if (pf_in_valid[p] && pf_in_ready[p]) begin
+          void'(pf_plan[p].pop_front());
+          pf_sent[p]++;
+        end
+        if (pf_plan[p].size() != 0 && (!pf_in_valid[p] || pf_in_ready[p])) begin
+          if ($urandom_range(99) >= pf_gap_pct) begin
+            pf_in_valid[p] <= 1'b1;
+            pf_in_req[p]   <= pf_plan[p][0];
+          end else begin
+            pf_in_valid[p] <= 1'b0;
+          end
+        end else if (!pf_in_valid[p] || pf_in_ready[p]) begin
+          pf_in_valid[p] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  function automatic mnd_req_t make_prefetch(int unsigned port, longint unsigned line);
+    mnd_req_t r;
+    r                      = '0;
+    r.line                 = LINE_ADDR_W'(line);
+    r.beats                = 2'b11;
+    r.port                 = PORT_W'(port);
+    r.stamp.part           = PART_W'($urandom());
+    r.stamp.gen            = 1'($urandom());
+    r.stamp.part_en        = 1'($urandom());
+    r.stamp.cfg.read_alloc = 1'b1;
+    r.stamp.cfg.lat_class  = mnd_class_e'($urandom_range(NUM_CLASSES - 1));
+    r.stamp.cfg.way_mask   = MAX_WAYS'(pf_seq);
+    pf_seq++;
     return r;
   endfunction
 
@@ -238,6 +321,7 @@ module tb_slice_router #(
   bit          credit_hold;
   int unsigned delivered        [NUM_SLICES];
   int unsigned set_count        [NUM_SLICES] [   NUM_SETS];
+  longint      last_demand_at   [NUM_SLICES];
 
   always @(posedge clk) begin
     for (int s = 0; s < NUM_SLICES; s++) begin
@@ -245,10 +329,11 @@ module tb_slice_router #(
         out_credit[s] <= '0;
         for (int c = 0; c < NUM_CLASSES; c++) entry_free[s][c].delete();
       end else begin
-        if (out_valid[s]) begin
+        if (out_valid[s] && !out_prefetch[s]) begin
           entry_free[s][int'(out_req[s].stamp.cfg.lat_class)].push_back(cycle + $urandom_range(
                                                                         credit_delay_max));
           delivered[s]++;
+          last_demand_at[s] = cycle;
           set_count[s][int'(out_req[s].line)%NUM_SETS]++;
         end
         for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -263,34 +348,108 @@ module tb_slice_router #(
     end
   end
 
+  // Each port owns one prefetch entry per slice. A prefetch that arrives
+  // while its port's entry is held had no credit.
+  longint      pf_entry_free  [NUM_SLICES] [NUM_PORTS] [$];
+  int unsigned pf_held        [NUM_SLICES] [NUM_PORTS];
+  int unsigned pf_delivered   [NUM_SLICES] [NUM_PORTS];
+  bit          pf_credit_hold;
+  longint      first_pf_at    [NUM_SLICES];
+
+  always @(posedge clk) begin
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      if (reset_req) begin
+        out_pf_credit[s] <= '0;
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          pf_entry_free[s][p].delete();
+          pf_held[s][p] = 0;
+        end
+      end else begin
+        if (out_valid[s] && out_prefetch[s]) begin
+          int unsigned p;
+          p = int'(out_req[s].port);
+          if (p >= NUM_PORTS) begin
+            fail($sformatf("slice %0d got a prefetch of port %0d", s, p));
+          end else begin
+            if (pf_held[s][p] != 0) begin
+              fail($sformatf("slice %0d got a second prefetch of port %0d without its credit", s, p
+                   ));
+            end
+            pf_held[s][p]++;
+            pf_delivered[s][p]++;
+            if (first_pf_at[s] < 0) first_pf_at[s] = cycle;
+            pf_entry_free[s][p].push_back(cycle + $urandom_range(credit_delay_max));
+          end
+        end
+        out_pf_credit[s] <= '0;
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          if (!pf_credit_hold && pf_entry_free[s][p].size() != 0 &&
+              pf_entry_free[s][p][0] <= cycle) begin
+            void'(pf_entry_free[s][p].pop_front());
+            pf_held[s][p]--;
+            out_pf_credit[s][p] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   // ==========================================================================
   // Request crossbar model
   // ==========================================================================
   // Each cycle's inputs and outputs are logged. The model replays cycle g
   // once the slice registers of cycle g + 1 are known.
   class CycleLog;
-    logic     [ NUM_INPUTS-1:0] valid;
-    logic     [ NUM_INPUTS-1:0] ready;
-    request_t                   offer     [NUM_INPUTS];
-    logic     [ NUM_SLICES-1:0] out_valid;
-    request_t                   out       [NUM_SLICES];
-    logic     [NUM_CLASSES-1:0] credit    [NUM_SLICES];
+    logic        [ NUM_INPUTS-1:0] valid;
+    logic        [ NUM_INPUTS-1:0] ready;
+    request_t                      offer        [NUM_INPUTS];
+    logic        [ NUM_SLICES-1:0] out_valid;
+    request_t                      out          [NUM_SLICES];
+    logic        [NUM_CLASSES-1:0] credit       [NUM_SLICES];
+    logic        [  NUM_PORTS-1:0] pf_valid;
+    logic        [  NUM_PORTS-1:0] pf_ready;
+    mnd_req_t                      pf_offer     [ NUM_PORTS];
+    logic        [ NUM_SLICES-1:0] out_prefetch;
+    logic        [  NUM_PORTS-1:0] pf_credit    [NUM_SLICES];
+    logic        [NUM_REGIONS-1:0] pf_disable;
+    mnd_pf_evt_t                   pf_issue     [ NUM_PORTS];
+    mnd_pf_evt_t                   pf_drop      [ NUM_PORTS];
+    logic        [            1:0] pf_gen_busy;
   endclass
 
-  CycleLog     history           [         $];
-  longint      history_base;
+  CycleLog                       history              [         $];
+  longint                        history_base;
 
-  bit          stage_valid       [NUM_INPUTS];
-  request_t    stage             [NUM_INPUTS];
-  bit          skid_valid        [NUM_INPUTS];
-  request_t    skid              [NUM_INPUTS];
-  int unsigned stage_slice       [NUM_INPUTS];
-  longint      stage_cycle       [NUM_INPUTS];
-  int unsigned stage_waited      [NUM_INPUTS];
-  int          credit_model      [NUM_SLICES] [NUM_CLASSES];
-  int unsigned model_grants;
-  longint      latency_sum;
-  int unsigned latency_min_count;
+  bit                            stage_valid          [NUM_INPUTS];
+  request_t                      stage                [NUM_INPUTS];
+  bit                            skid_valid           [NUM_INPUTS];
+  request_t                      skid                 [NUM_INPUTS];
+  int unsigned                   stage_slice          [NUM_INPUTS];
+  longint                        stage_cycle          [NUM_INPUTS];
+  int unsigned                   stage_waited         [NUM_INPUTS];
+  int                            credit_model         [NUM_SLICES] [NUM_CLASSES];
+  int unsigned                   model_grants;
+  longint                        latency_sum;
+  int unsigned                   latency_min_count;
+
+  // Prefetch stages, credits and the router's copy of PF_DISABLE
+  bit                            pf_stage_valid       [ NUM_PORTS];
+  mnd_req_t                      pf_stage             [ NUM_PORTS];
+  bit                            pf_skid_valid        [ NUM_PORTS];
+  mnd_req_t                      pf_skid              [ NUM_PORTS];
+  int unsigned                   pf_stage_slice       [ NUM_PORTS];
+  int                            pf_stage_region      [ NUM_PORTS];
+  longint                        pf_stage_cycle       [ NUM_PORTS];
+  int unsigned                   pf_waited            [ NUM_PORTS];
+  int                            pf_credit_model      [NUM_SLICES] [  NUM_PORTS];
+  logic        [NUM_REGIONS-1:0] pf_disable_model;
+  int unsigned                   pf_grants;
+  int unsigned                   pf_latency_min_count;
+  int unsigned                   pf_issued            [ NUM_PORTS];
+  int unsigned                   pf_dropped           [ NUM_PORTS];
+  int unsigned                   pf_blocked;
+  int unsigned                   pf_beside_uncredited;
+  int unsigned                   pf_gen_seen          [         4];
 
   function automatic void model_reset();
     history.delete();
@@ -303,33 +462,126 @@ module tb_slice_router #(
     for (int s = 0; s < NUM_SLICES; s++) begin
       for (int c = 0; c < NUM_CLASSES; c++) credit_model[s][c] = SLICE_QUEUE_DEPTH;
     end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      pf_stage_valid[p] = 1'b0;
+      pf_skid_valid[p]  = 1'b0;
+      pf_waited[p]      = 0;
+      for (int s = 0; s < NUM_SLICES; s++) pf_credit_model[s][p] = 1;
+    end
+    pf_disable_model = '0;
+  endfunction
+
+  // Generations the router held in cycle g, shown by pf_gen_busy in g + 1
+  function automatic logic [1:0] model_gen_held(CycleLog now);
+    logic [1:0] held;
+    held = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (pf_stage_valid[p]) held[pf_stage[p].stamp.gen] = 1'b1;
+      if (pf_skid_valid[p]) held[pf_skid[p].stamp.gen] = 1'b1;
+    end
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      if (now.out_valid[s] && now.out_prefetch[s]) held[now.out[s].req.stamp.gen] = 1'b1;
+    end
+    return held;
+  endfunction
+
+  // A prefetch is refused by the bit of its deciding region, as registered
+  function automatic bit model_refused(int unsigned p);
+    return pf_stage_valid[p] && pf_stage_region[p] >= 0 && pf_disable_model[pf_stage_region[p]];
   endfunction
 
   function automatic void model_step(CycleLog now, CycleLog next, longint g);
-    bit granted[NUM_INPUTS];
-    int best_class;
-    int winner;
-    int c;
+    bit         granted     [NUM_INPUTS];
+    bit         pf_granted  [ NUM_PORTS];
+    bit         refused     [ NUM_PORTS];
+    bit         pf_candidate[ NUM_PORTS];
+    int         pf_count;
+    bit         uncredited;
+    logic [1:0] held;
+    int         best_class;
+    int         winner;
+    int         c;
     for (int i = 0; i < NUM_INPUTS; i++) granted[i] = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      pf_granted[p] = 1'b0;
+      refused[p]    = model_refused(p);
+    end
+
+    held = model_gen_held(now);
+    if (next.pf_gen_busy !== held) begin
+      fail($sformatf(
+           "pf_gen_busy %b after cycle %0d, which held generations %b", next.pf_gen_busy, g, held));
+    end
+    pf_gen_seen[held]++;
 
     for (int s = 0; s < NUM_SLICES; s++) begin
       best_class = -1;
+      uncredited = 1'b0;
       for (c = NUM_CLASSES - 1; c >= 0; c--) begin
         for (int p = 0; p < NUM_PORTS; p++) begin
           int i;
           i = p * NUM_CLASSES + c;
-          if (stage_valid[i] && stage_slice[i] == s && credit_model[s][c] > 0) best_class = c;
+          if (stage_valid[i] && stage_slice[i] == s) begin
+            if (credit_model[s][c] > 0) best_class = c;
+            else uncredited = 1'b1;
+          end
         end
       end
-      if (best_class < 0) begin
+      pf_count = 0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        pf_candidate[p] = pf_stage_valid[p] && !refused[p] && pf_stage_slice[p] == s &&
+            pf_credit_model[s][p] > 0;
+        if (pf_candidate[p]) pf_count++;
+      end
+      if (best_class < 0 && pf_count == 0) begin
         if (next.out_valid[s]) fail($sformatf("slice %0d got a request with no candidate", s));
         continue;
       end
       if (!next.out_valid[s]) begin
         fail($sformatf(
-             "slice %0d idle in cycle %0d with class %0d waiting and credited", s, g, best_class));
+             "slice %0d idle in cycle %0d with class %0d and %0d prefetches credited",
+             s,
+             g,
+             best_class,
+             pf_count
+             ));
         continue;
       end
+
+      // Prefetch: only with no credited demand, round robin among ports
+      if (best_class < 0) begin
+        int wp;
+        if (!next.out_prefetch[s]) begin
+          fail($sformatf("slice %0d got a demand request with none credited", s));
+          continue;
+        end
+        wp = int'(next.out[s].req.port);
+        if (wp >= NUM_PORTS || !pf_candidate[wp]) begin
+          fail($sformatf("slice %0d got a prefetch of port %0d, which holds none for it", s, wp));
+          continue;
+        end
+        if (next.out[s].req !== pf_stage[wp]) begin
+          fail($sformatf("slice %0d prefetch differs from port %0d", s, wp));
+        end
+        if (pf_waited[wp] > NUM_PORTS - 1) begin
+          fail($sformatf("port %0d prefetch waited %0d prefetch grants", wp, pf_waited[wp]));
+        end
+        for (int q = 0; q < NUM_PORTS; q++) begin
+          if (q != wp && pf_candidate[q]) pf_waited[q]++;
+        end
+        if (g == pf_stage_cycle[wp]) pf_latency_min_count++;
+        if (uncredited) pf_beside_uncredited++;
+        pf_granted[wp] = 1'b1;
+        pf_credit_model[s][wp]--;
+        pf_grants++;
+        continue;
+      end
+      if (next.out_prefetch[s]) begin
+        fail($sformatf(
+             "slice %0d got a prefetch while class %0d waited with a credit", s, best_class));
+        continue;
+      end
+      if (pf_count != 0) pf_blocked++;
       winner = int'(next.out[s].req.port) * NUM_CLASSES + int'(next.out[s].req.stamp.cfg.lat_class);
       if (winner >= NUM_INPUTS || !stage_valid[winner] || stage_slice[winner] != s) begin
         fail($sformatf("slice %0d got a request from input %0d, which holds none for it", s, winner
@@ -410,6 +662,92 @@ module tb_slice_router #(
         end
       end
     end
+
+    // Prefetch stages as the demand stages, and a refused prefetch leaves
+    // its stage. Both events follow one cycle later.
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      bit stage_free;
+      bit accept;
+      if (now.pf_ready[p] !== !pf_skid_valid[p]) begin
+        fail($sformatf(
+             "prefetch input %0d ready %0b in cycle %0d, skid %s",
+             p,
+             now.pf_ready[p],
+             g,
+             pf_skid_valid[p] ? "held" : "empty"
+             ));
+      end
+      accept = now.pf_valid[p] && now.pf_ready[p];
+      if (next.pf_issue[p].valid !== accept) begin
+        fail($sformatf(
+             "port %0d issue event %0b after cycle %0d, handshake %0b",
+             p,
+             next.pf_issue[p].valid,
+             g,
+             accept
+             ));
+      end else if (accept && (next.pf_issue[p].kind !== PF_EVT_ISSUED ||
+                              next.pf_issue[p].part !== now.pf_offer[p].stamp.part)) begin
+        fail($sformatf(
+             "port %0d issue event kind %0d part %0d, expected part %0d",
+             p,
+             next.pf_issue[p].kind,
+             next.pf_issue[p].part,
+             now.pf_offer[p].stamp.part
+             ));
+      end
+      if (next.pf_drop[p].valid !== refused[p]) begin
+        fail($sformatf(
+             "port %0d drop event %0b after cycle %0d, expected %0b",
+             p,
+             next.pf_drop[p].valid,
+             g,
+             refused[p]
+             ));
+      end else if (refused[p] && (next.pf_drop[p].kind !== PF_EVT_DROPPED ||
+                                  next.pf_drop[p].reason !== PF_DROP_REGION ||
+                                  next.pf_drop[p].part !== pf_stage[p].stamp.part)) begin
+        fail($sformatf(
+             "port %0d drop event kind %0d reason %0d part %0d, expected part %0d",
+             p,
+             next.pf_drop[p].kind,
+             next.pf_drop[p].reason,
+             next.pf_drop[p].part,
+             pf_stage[p].stamp.part
+             ));
+      end
+      if (refused[p]) pf_dropped[p]++;
+
+      stage_free = !pf_stage_valid[p] || pf_granted[p] || refused[p];
+      if (stage_free) begin
+        pf_stage_valid[p] = 1'b0;
+        if (pf_skid_valid[p]) begin
+          pf_stage_valid[p] = 1'b1;
+          pf_stage[p]       = pf_skid[p];
+          pf_skid_valid[p]  = 1'b0;
+        end else if (accept) begin
+          pf_stage_valid[p] = 1'b1;
+          pf_stage[p]       = now.pf_offer[p];
+        end
+        if (pf_stage_valid[p]) begin
+          pf_stage_slice[p]  = model_slice(pf_stage[p].line);
+          pf_stage_region[p] = model_region(pf_stage[p].line);
+          pf_stage_cycle[p]  = g + 1;
+          pf_waited[p]       = 0;
+        end
+      end else if (accept) begin
+        pf_skid_valid[p] = 1'b1;
+        pf_skid[p]       = now.pf_offer[p];
+      end
+
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        if (now.pf_credit[s][p]) pf_credit_model[s][p]++;
+        if (pf_credit_model[s][p] > 1) begin
+          fail($sformatf("slice %0d returned a prefetch credit of port %0d it did not hold", s, p));
+        end
+      end
+    end
+    pf_disable_model = now.pf_disable;
   endfunction
 
   always @(posedge clk) begin
@@ -429,6 +767,17 @@ module tb_slice_router #(
         entry.out[s].req   = out_req[s];
         entry.out[s].wdata = out_wdata[s];
         entry.credit[s]    = out_credit[s];
+        entry.pf_credit[s] = out_pf_credit[s][NUM_PORTS-1:0];
+      end
+      entry.pf_valid     = pf_in_valid;
+      entry.pf_ready     = pf_in_ready;
+      entry.out_prefetch = out_prefetch;
+      entry.pf_disable   = pf_disable;
+      entry.pf_gen_busy  = pf_gen_busy;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        entry.pf_offer[p] = pf_in_req[p];
+        entry.pf_issue[p] = pf_issue[p];
+        entry.pf_drop[p]  = pf_drop[p];
       end
       history.push_back(entry);
       if (history.size() >= 2) begin
@@ -666,11 +1015,80 @@ module tb_slice_router #(
   end
 
   // ==========================================================================
+  // Prefetch events
+  // ==========================================================================
+  // Every prefetch the router takes is counted once as issued, and it then
+  // reaches a slice or is dropped for its region.
+  int unsigned evt_issue         [NUM_PORTS];
+  int unsigned evt_drop          [NUM_PORTS];
+  int unsigned drop_total;
+  bit          pf_disable_toggle;
+
+  always @(posedge clk) begin
+    if (rst_n && !reset_req) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (pf_issue[p].valid === 1'b1) evt_issue[p]++;
+        if (pf_drop[p].valid === 1'b1) begin
+          evt_drop[p]++;
+          drop_total++;
+        end
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (pf_disable_toggle && $urandom_range(15) == 0) pf_disable <= NUM_REGIONS'($urandom());
+  end
+
+  function automatic void clear_pf_counts();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      pf_sent[p]   = 0;
+      evt_issue[p] = 0;
+      evt_drop[p]  = 0;
+      for (int s = 0; s < NUM_SLICES; s++) pf_delivered[s][p] = 0;
+    end
+  endfunction
+
+  function automatic void check_pf_accounts(string name);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      int unsigned reached;
+      reached = 0;
+      for (int s = 0; s < NUM_SLICES; s++) reached += pf_delivered[s][p];
+      if (evt_issue[p] != pf_sent[p]) begin
+        fail($sformatf(
+             "%s: port %0d handed over %0d prefetches, %0d issue events",
+             name,
+             p,
+             pf_sent[p],
+             evt_issue[p]
+             ));
+      end
+      if (evt_issue[p] != reached + evt_drop[p]) begin
+        fail($sformatf(
+             "%s: port %0d issued %0d prefetches, %0d reached a slice, %0d dropped",
+             name,
+             p,
+             evt_issue[p],
+             reached,
+             evt_drop[p]
+             ));
+      end
+    end
+  endfunction
+
+  // ==========================================================================
   // Phase control
   // ==========================================================================
+  // The model's stages show the last logged cycle, so a request taken in
+  // that cycle is not in them yet
   function automatic bit requests_idle();
+    if (history.size() != 0 && (history[$].valid != '0 || history[$].pf_valid != '0)) return 1'b0;
     for (int i = 0; i < NUM_INPUTS; i++) begin
       if (in_plan[i].size() != 0 || in_valid[i] || stage_valid[i]) return 1'b0;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (pf_plan[p].size() != 0 || pf_in_valid[p] || pf_stage_valid[p] || pf_skid_valid[p])
+        return 1'b0;
     end
     for (int s = 0; s < NUM_SLICES; s++) if (out_valid[s]) return 1'b0;
     return 1'b1;
@@ -698,16 +1116,18 @@ module tb_slice_router #(
     // Every beat and ack the slices handed over has reached its port
     for (int l = 0; l < LANES; l++) begin
       if (rbeat_taken[l].size() != 0) begin
-        fail($sformatf("%s: %0d read beats of lane %0d never reached a port", name,
-                       rbeat_taken[l].size(), l));
+        fail($sformatf(
+             "%s: %0d read beats of lane %0d never reached a port", name, rbeat_taken[l].size(), l
+             ));
       end
       if (wack_taken[l].size() != 0) begin
-        fail($sformatf("%s: %0d acks of lane %0d never reached a port", name, wack_taken[l].size(),
-                       l));
+        fail($sformatf(
+             "%s: %0d acks of lane %0d never reached a port", name, wack_taken[l].size(), l));
       end
     end
-    $display("[%0d] %s done: %0d grants, %0d read beats, %0d acks", cycle, name, model_grants,
-             rbeats_checked, wacks_checked);
+    check_pf_accounts(name);
+    $display("[%0d] %s done: %0d grants, %0d prefetches, %0d read beats, %0d acks", cycle, name,
+             model_grants, pf_grants, rbeats_checked, wacks_checked);
   endtask
 
   task automatic clear_counts();
@@ -779,8 +1199,23 @@ module tb_slice_router #(
   // ==========================================================================
   task automatic region_phase();
     longint unsigned page;
-    longint unsigned lines[$];
+    longint unsigned lines        [        $];
+    int unsigned     expected_drop[NUM_PORTS];
     clear_regions();
+
+    // With no region set, every bit of PF_DISABLE set refuses nothing
+    @(negedge clk);
+    pf_disable = '1;
+    for (int k = 0; k < 8 * NUM_PORTS; k++) begin
+      pf_plan[k%NUM_PORTS].push_back(make_prefetch(k % NUM_PORTS, {$urandom(), $urandom()}));
+    end
+    wait_idle("prefetches in no region");
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (evt_drop[p] != 0)
+        fail($sformatf("port %0d: %0d prefetches in no region dropped", p, evt_drop[p]));
+    end
+    clear_pf_counts();
+
     @(negedge clk);
     // Region 2 hashed over pages 100..199 hides region 5 pinned over 150..300
     region[2] = '{enable: 1'b1, pinned: 1'b0, slice: '0, base: 100, limit: 199};
@@ -811,7 +1246,32 @@ module tb_slice_router #(
     end
     for (page = 90; page < 420; page++) lines.push_back((page << 6) + $urandom_range(63));
     foreach (lines[k]) in_plan[k%NUM_INPUTS].push_back(make_request(k % NUM_INPUTS, lines[k]));
+
+    // Region 5 refuses prefetches but lies under region 2 on pages 150 to
+    // 199, region 7 refuses its page, and the bit of disabled region 1 has
+    // no effect
+    pf_disable = '0;
+    pf_disable[1] = 1'b1;
+    pf_disable[5] = 1'b1;
+    pf_disable[7] = 1'b1;
+    for (int p = 0; p < NUM_PORTS; p++) expected_drop[p] = 0;
+    foreach (lines[k]) begin
+      int          r;
+      int unsigned p;
+      mnd_req_t    prefetch;
+      p        = k % NUM_PORTS;
+      prefetch = make_prefetch(p, lines[k]);
+      r        = model_region(prefetch.line);
+      if (r >= 0 && pf_disable[r]) expected_drop[p]++;
+      pf_plan[p].push_back(prefetch);
+    end
     wait_idle("regions, directed");
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (evt_drop[p] != expected_drop[p]) begin
+        fail($sformatf("port %0d: %0d region drops, expected %0d", p, evt_drop[p], expected_drop[p]
+             ));
+      end
+    end
 
     // Random overlapping regions
     for (int round = 0; round < 6; round++) begin
@@ -828,9 +1288,16 @@ module tb_slice_router #(
         in_plan[k%NUM_INPUTS].push_back(
             make_request(k % NUM_INPUTS, ($urandom_range(2600) << 6) + $urandom_range(63)));
       end
+      for (int k = 0; k < 300; k++) begin
+        pf_plan[k%NUM_PORTS].push_back(
+            make_prefetch(k % NUM_PORTS, ($urandom_range(2600) << 6) + $urandom_range(63)));
+      end
+      pf_disable_toggle = 1'b1;
       wait_idle("regions, random");
+      pf_disable_toggle = 1'b0;
     end
     @(negedge clk);
+    pf_disable = '0;
     clear_regions();
   endtask
 
@@ -873,6 +1340,146 @@ module tb_slice_router #(
   endtask
 
   // ==========================================================================
+  // Directed: prefetch credits and priority
+  // ==========================================================================
+  function automatic longint unsigned line_of_slice(int unsigned s, longint unsigned from);
+    longint unsigned line;
+    line = from;
+    while (model_slice(line) != s) line++;
+    return line;
+  endfunction
+
+  // Every prefetch entry of the slices is free again
+  task automatic wait_pf_credits();
+    bit held;
+    do begin
+      @(posedge clk);
+      held = 1'b0;
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        for (int p = 0; p < NUM_PORTS; p++) if (pf_held[s][p] != 0) held = 1'b1;
+      end
+    end while (held);
+    repeat (4) @(posedge clk);
+  endtask
+
+  // With no credit returned, each port gets exactly one prefetch into each
+  // slice. Each port's prefetches visit every slice in turn, so none waits
+  // behind a prefetch of the same port for another slice until all slices
+  // hold one.
+  task automatic pf_credit_phase();
+    longint unsigned line;
+    wait_pf_credits();
+    @(negedge clk);
+    pf_credit_hold = 1'b1;
+    clear_pf_counts();
+    line = 64'h2000;
+    for (int round = 0; round < 3; round++) begin
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        line = line_of_slice(s, line + 1);
+        for (int p = 0; p < NUM_PORTS; p++) pf_plan[p].push_back(make_prefetch(p, line));
+      end
+    end
+    repeat (100) @(posedge clk);
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (pf_delivered[s][p] != 1) begin
+          fail($sformatf(
+               "slice %0d took %0d prefetches of port %0d on one credit", s, pf_delivered[s][p], p
+               ));
+        end
+      end
+    end
+    pf_credit_hold = 1'b0;
+    wait_idle("prefetch credits");
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (pf_delivered[s][p] != 3) begin
+          fail($sformatf("slice %0d took %0d of 3 prefetches of port %0d", s, pf_delivered[s][p], p
+               ));
+        end
+      end
+    end
+  endtask
+
+  // Demand inputs that hold no credit do not hold prefetches back, and
+  // credited demand always goes first
+  task automatic pf_priority_phase(int unsigned s);
+    longint unsigned line;
+    int unsigned     delay_max;
+    wait_pf_credits();
+    @(negedge clk);
+    credit_hold = 1'b1;
+    clear_counts();
+    clear_pf_counts();
+    line = 64'h3000;
+    for (int k = 0; k < 2 * SLICE_QUEUE_DEPTH; k++) begin
+      line = line_of_slice(s, line + 1);
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        int i;
+        i = int'(k % NUM_PORTS) * NUM_CLASSES + c;
+        in_plan[i].push_back(make_request(i, line));
+      end
+    end
+    repeat (20) @(posedge clk);
+    for (int k = 0; k < 2; k++) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        line = line_of_slice(s, line + 1);
+        pf_plan[p].push_back(make_prefetch(p, line));
+      end
+    end
+    repeat (100) @(posedge clk);
+    if (delivered[s] != NUM_CLASSES * SLICE_QUEUE_DEPTH) begin
+      fail($sformatf(
+           "slice %0d took %0d requests on %0d credits",
+           s,
+           delivered[s],
+           NUM_CLASSES * SLICE_QUEUE_DEPTH
+           ));
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (pf_delivered[s][p] != 2) begin
+        fail($sformatf(
+             "slice %0d took %0d of 2 prefetches of port %0d beside uncredited demand",
+             s,
+             pf_delivered[s][p],
+             p
+             ));
+      end
+    end
+    credit_hold = 1'b0;
+    wait_idle($sformatf("prefetches of slice %0d beside uncredited demand", s));
+
+    // Credits return faster than one class uses them, so a credited demand
+    // input targets the slice until the last demand request is sent
+    delay_max        = credit_delay_max;
+    credit_delay_max = 0;
+    in_gap_pct       = 0;
+    pf_gap_pct       = 0;
+    first_pf_at[s]   = -1;
+    @(negedge clk);
+    for (int k = 0; k < 24; k++) begin
+      line = line_of_slice(s, line + 1);
+      for (int i = 0; i < NUM_INPUTS; i++) in_plan[i].push_back(make_request(i, line));
+    end
+    for (int k = 0; k < 4; k++) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        line = line_of_slice(s, line + 1);
+        pf_plan[p].push_back(make_prefetch(p, line));
+      end
+    end
+    wait_idle($sformatf("prefetches of slice %0d behind demand", s));
+    if (first_pf_at[s] <= last_demand_at[s]) begin
+      fail($sformatf(
+           "slice %0d got a prefetch in cycle %0d, before its last demand in %0d",
+           s,
+           first_pf_at[s],
+           last_demand_at[s]
+           ));
+    end
+    credit_delay_max = delay_max;
+  endtask
+
+  // ==========================================================================
   // Directed: request latency
   // ==========================================================================
   task automatic latency_phase();
@@ -885,6 +1492,16 @@ module tb_slice_router #(
       wait_idle("latency");
       if (latency_min_count != grants_before + 1) begin
         fail("an uncontended request did not reach its slice two cycles after its handshake");
+      end
+    end
+    for (int k = 0; k < 20; k++) begin
+      int unsigned p;
+      p             = $urandom_range(NUM_PORTS - 1);
+      grants_before = pf_latency_min_count;
+      pf_plan[p].push_back(make_prefetch(p, {$urandom(), $urandom()}));
+      wait_idle("prefetch latency");
+      if (pf_latency_min_count != grants_before + 1) begin
+        fail("an uncontended prefetch did not reach its slice two cycles after its handshake");
       end
     end
   endtask
@@ -905,13 +1522,29 @@ module tb_slice_router #(
     end
   endtask
 
+  // Prefetches run beside the demand traffic. No region is set, so whatever
+  // PF_DISABLE holds, none is dropped.
   task automatic random_phase(string name, int unsigned count);
+    int unsigned drops_before;
+    @(negedge clk);
+    pf_disable   = NUM_REGIONS'($urandom());
+    drops_before = drop_total;
     for (int k = 0; k < count; k++) begin
       int i;
       i = $urandom_range(NUM_INPUTS - 1);
       in_plan[i].push_back(make_request(i, {$urandom(), $urandom()}));
+      if (k % 3 == 0) begin
+        i = $urandom_range(NUM_PORTS - 1);
+        pf_plan[i].push_back(make_prefetch(i, {$urandom(), $urandom()}));
+      end
     end
     wait_idle(name);
+    if (drop_total != drops_before) begin
+      fail($sformatf(
+           "%s: %0d prefetches dropped with no region set", name, drop_total - drops_before));
+    end
+    @(negedge clk);
+    pf_disable = '0;
   endtask
 
   task automatic do_reset();
@@ -919,6 +1552,8 @@ module tb_slice_router #(
     reset_req = 1'b1;
     repeat (4) @(negedge clk);
     for (int i = 0; i < NUM_INPUTS; i++) in_plan[i].delete();
+    for (int p = 0; p < NUM_PORTS; p++) pf_plan[p].delete();
+    clear_pf_counts();
     for (int l = 0; l < LANES; l++) begin
       expect_rseq[l]  = rseq[l];
       expect_rbeat[l] = 0;
@@ -943,14 +1578,30 @@ module tb_slice_router #(
     rbeats_checked    = 0;
     interleaved       = 0;
     for (int p = 0; p < NUM_PORTS; p++) line_open[p] = 1'b0;
-    wacks_checked    = 0;
-    in_gap_pct       = 0;
-    rsp_gap_pct      = 0;
-    port_ready_pct   = 100;
-    credit_delay_max = 0;
-    credit_hold      = 1'b0;
-    reset_req        = 1'b1;
-    rst_n            = 1'b0;
+    wacks_checked        = 0;
+    in_gap_pct           = 0;
+    rsp_gap_pct          = 0;
+    port_ready_pct       = 100;
+    credit_delay_max     = 0;
+    credit_hold          = 1'b0;
+    pf_gap_pct           = 0;
+    pf_credit_hold       = 1'b0;
+    pf_disable           = '0;
+    pf_disable_toggle    = 1'b0;
+    pf_seq               = 0;
+    pf_grants            = 0;
+    pf_latency_min_count = 0;
+    pf_blocked           = 0;
+    pf_beside_uncredited = 0;
+    drop_total           = 0;
+    for (int k = 0; k < 4; k++) pf_gen_seen[k] = 0;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      first_pf_at[s]    = -1;
+      last_demand_at[s] = -1;
+    end
+    clear_pf_counts();
+    reset_req = 1'b1;
+    rst_n     = 1'b0;
     for (int l = 0; l < LANES; l++) begin
       // Write ack tags hold the slice in their low three bits
       wseq[l]        = l / NUM_PORTS;
@@ -979,8 +1630,12 @@ module tb_slice_router #(
 
     do_reset();
     credit_phase();
+    pf_credit_phase();
+    pf_priority_phase(0);
+    pf_priority_phase(NUM_SLICES - 1);
 
     in_gap_pct       = 30;
+    pf_gap_pct       = 30;
     credit_delay_max = 12;
     port_ready_pct   = 100;
     rsp_gap_pct      = 0;
@@ -988,6 +1643,7 @@ module tb_slice_router #(
     random_phase("random, busy slices", 3000);
 
     in_gap_pct       = 60;
+    pf_gap_pct       = 60;
     credit_delay_max = 40;
     port_ready_pct   = 50;
     rsp_gap_pct      = 40;
@@ -995,6 +1651,7 @@ module tb_slice_router #(
     random_phase("random, backpressure", 3000);
 
     in_gap_pct       = 0;
+    pf_gap_pct       = 0;
     credit_delay_max = 2;
     port_ready_pct   = 100;
     rsp_gap_pct      = 0;
@@ -1004,6 +1661,16 @@ module tb_slice_router #(
     if (NUM_SLICES > 1 && interleaved == 0) begin
       fail("no beat of another slice went between the beats of a split line");
     end
+
+    // The prefetch cases were all met
+    if (pf_blocked == 0) fail("no prefetch waited behind a credited demand");
+    if (pf_beside_uncredited == 0) fail("no prefetch went beside an uncredited demand");
+    if (drop_total == 0) fail("no prefetch was dropped for its region");
+    for (int k = 1; k < 4; k++) begin
+      if (pf_gen_seen[k] == 0) fail($sformatf("generations %b never held together", 2'(k)));
+    end
+    $display("prefetches: %0d sent, %0d dropped, %0d behind demand, %0d beside uncredited demand",
+             pf_grants, drop_total, pf_blocked, pf_beside_uncredited);
 
     if (errors == 0) begin
       $display("TEST PASSED");
