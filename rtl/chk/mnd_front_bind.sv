@@ -76,13 +76,31 @@ bind mnd_port_adapter mnd_chk_valid_ready #(
 bind mnd_router_xbar mnd_chk_router #(
     .NUM_INPUTS(NUM_INPUTS)
 ) u_chk_router (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .credit       ({credit_q[2], credit_q[1], credit_q[0]}),
-    .class_grant  (class_grant),
-    .credit_return(slice_req.credit),
-    .request      (request),
-    .grant        (grant)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .credit          ({credit_q[2], credit_q[1], credit_q[0]}),
+    .class_grant     (class_grant),
+    .credit_return   (slice_req.credit),
+    .request         (request),
+    .grant           (grant),
+    .pf_credit       (pf_credit_q),
+    .pf_credit_return(slice_req.pf_credit[NUM_PORTS-1:0]),
+    .pf_request      (pf_request),
+    .pf_grant        (pf_grant)
+);
+
+// Region drops and prefetch events of the router
+bind mnd_slice_router mnd_chk_router_pf #(
+    .NUM_PORTS(NUM_PORTS)
+) u_chk_router_pf (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .pf_valid  (pf_valid),
+    .pf_refused(pf_refused),
+    .pf_sent   (pf_sent),
+    .pf_accept (pf_accept),
+    .pf_issue  (pf_issue),
+    .pf_drop   (pf_drop)
 );
 
 // Port-side responses of the router
