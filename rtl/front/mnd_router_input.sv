@@ -5,7 +5,9 @@
 module mnd_router_input
   import mnd_pkg::*;
 #(
-    parameter int unsigned NUM_SLICES = 8
+    parameter int unsigned NUM_SLICES = 8,
+    // Cycles a request may wait in the stage and skid, 0 for no limit
+    parameter int unsigned WAIT_LIMIT = 0
 ) (
     input logic          clk,
     input logic          rst_n,
@@ -21,6 +23,9 @@ module mnd_router_input
 
     // Region that decided the target, one-hot, none for a hashed line
     output logic [NUM_REGIONS-1:0] stage_region,
+
+    // The stage's request reaches its wait limit in this cycle
+    output logic stage_expired,
 
     // Generations of the requests held in the stage and skid registers
     output logic [1:0] held_gen
@@ -182,6 +187,57 @@ module mnd_router_input
       skid_region_hit_q <= region_hit;
       skid_hashed_q     <= hashed_target;
     end
+  end
+
+  // ==========================================================================
+  // Wait limit
+  // ==========================================================================
+  // A request's wait counts from the cycle after the stage took it, and the
+  // skid's count moves up with its request. The counters hold the wait less
+  // one, and the limit is compared a cycle ahead into a register, so the
+  // crossbar cycle sees only a flop.
+  if (WAIT_LIMIT != 0) begin : g_wait
+    localparam int unsigned WAIT_W = (WAIT_LIMIT > 2) ? $clog2(WAIT_LIMIT) : 1;
+    localparam logic [WAIT_W-1:0] BEFORE_LAST = WAIT_W'(WAIT_LIMIT - 2);
+
+    if (WAIT_LIMIT < 2) begin : g_bad_limit
+      $error("router input wait limit below 2 cycles");
+    end
+
+    logic [WAIT_W-1:0] stage_wait_q;
+    logic [WAIT_W-1:0] skid_wait_q;
+    logic              expired_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        stage_wait_q <= '0;
+        skid_wait_q  <= '0;
+        expired_q    <= 1'b0;
+      end else begin
+        // Stage
+        if (!stage_free) begin
+          stage_wait_q <= stage_wait_q + 1'b1;
+          expired_q    <= (stage_wait_q == BEFORE_LAST);
+        end else if (skid_valid_q) begin
+          stage_wait_q <= skid_wait_q + 1'b1;
+          expired_q    <= (skid_wait_q == BEFORE_LAST);
+        end else begin
+          stage_wait_q <= '0;
+          expired_q    <= 1'b0;
+        end
+
+        // Skid
+        if (skid_valid_q && !stage_free) begin
+          skid_wait_q <= skid_wait_q + 1'b1;
+        end else begin
+          skid_wait_q <= '0;
+        end
+      end
+    end
+
+    assign stage_expired = expired_q;
+  end else begin : g_no_wait
+    assign stage_expired = 1'b0;
   end
 
   // ==========================================================================

@@ -66,15 +66,16 @@ module mnd_slice_router
   // Input stages
   // ==========================================================================
   logic       [NUM_INPUTS-1:0]                  stage_valid;
-  mnd_req_t                                     stage_req     [NUM_INPUTS];
-  mnd_wdata_t                                   stage_wdata   [NUM_INPUTS];
-  logic       [NUM_SLICES-1:0]                  stage_target  [NUM_INPUTS];
+  mnd_req_t                                     stage_req      [NUM_INPUTS];
+  mnd_wdata_t                                   stage_wdata    [NUM_INPUTS];
+  logic       [NUM_SLICES-1:0]                  stage_target   [NUM_INPUTS];
   logic       [NUM_INPUTS-1:0]                  stage_take;
-  logic       [NUM_INPUTS-1:0]                  slice_grant   [NUM_SLICES];
+  logic       [NUM_INPUTS-1:0]                  slice_grant    [NUM_SLICES];
 
   // Region and generation outputs of the demand stages are not used
   logic       [NUM_INPUTS-1:0][NUM_REGIONS-1:0] unused_region;
   logic       [NUM_INPUTS-1:0][            1:0] unused_gen;
+  logic       [NUM_INPUTS-1:0]                  unused_expired;
 
   for (genvar i = 0; i < NUM_INPUTS; i++) begin : g_input
     logic [NUM_SLICES-1:0] taken_by;
@@ -82,17 +83,18 @@ module mnd_slice_router
     mnd_router_input #(
         .NUM_SLICES(NUM_SLICES)
     ) u_input (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .region      (region_q),
-        .port_req    (port_req[i]),
-        .stage_valid (stage_valid[i]),
-        .stage_req   (stage_req[i]),
-        .stage_wdata (stage_wdata[i]),
-        .stage_target(stage_target[i]),
-        .stage_take  (stage_take[i]),
-        .stage_region(unused_region[i]),
-        .held_gen    (unused_gen[i])
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .region       (region_q),
+        .port_req     (port_req[i]),
+        .stage_valid  (stage_valid[i]),
+        .stage_req    (stage_req[i]),
+        .stage_wdata  (stage_wdata[i]),
+        .stage_target (stage_target[i]),
+        .stage_take   (stage_take[i]),
+        .stage_region (unused_region[i]),
+        .stage_expired(unused_expired[i]),
+        .held_gen     (unused_gen[i])
     );
 
     for (genvar s = 0; s < NUM_SLICES; s++) begin : g_taken
@@ -108,10 +110,16 @@ module mnd_slice_router
   // A prefetch whose deciding region refuses prefetches leaves its stage in
   // the crossbar cycle, whatever the credits, and is never offered to a
   // slice. A line in no region has no bit to select and is never refused.
+  // A prefetch that reaches its wait limit is still offered in that cycle and
+  // leaves unless a slice takes it. The stage and the skid feed one stage
+  // register, so at most one prefetch of a port leaves in a cycle and one
+  // drop event per port covers both kinds.
   logic     [ NUM_PORTS-1:0] pf_valid;
   mnd_req_t                  pf_req        [ NUM_PORTS];
   logic     [NUM_SLICES-1:0] pf_target     [ NUM_PORTS];
   logic     [ NUM_PORTS-1:0] pf_refused;
+  logic     [ NUM_PORTS-1:0] pf_expired;
+  logic     [ NUM_PORTS-1:0] pf_timed_out;
   logic     [ NUM_PORTS-1:0] pf_take;
   logic     [ NUM_PORTS-1:0] pf_request;
   logic     [ NUM_PORTS-1:0] slice_pf_grant[NUM_SLICES];
@@ -127,19 +135,21 @@ module mnd_slice_router
     mnd_wdata_t                   unused_wdata;
 
     mnd_router_input #(
-        .NUM_SLICES(NUM_SLICES)
+        .NUM_SLICES(NUM_SLICES),
+        .WAIT_LIMIT(PF_FIFO_TIMEOUT)
     ) u_input (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .region      (region_q),
-        .port_req    (port_pf_req[p]),
-        .stage_valid (pf_valid[p]),
-        .stage_req   (pf_req[p]),
-        .stage_wdata (unused_wdata),
-        .stage_target(pf_target[p]),
-        .stage_take  (pf_take[p]),
-        .stage_region(region),
-        .held_gen    (pf_stage_gen[p])
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .region       (region_q),
+        .port_req     (port_pf_req[p]),
+        .stage_valid  (pf_valid[p]),
+        .stage_req    (pf_req[p]),
+        .stage_wdata  (unused_wdata),
+        .stage_target (pf_target[p]),
+        .stage_take   (pf_take[p]),
+        .stage_region (region),
+        .stage_expired(pf_expired[p]),
+        .held_gen     (pf_stage_gen[p])
     );
 
     assign pf_refused[p] = |(region & pf_disable_q);
@@ -150,7 +160,8 @@ module mnd_slice_router
     end
 
     assign pf_sent[p]        = |taken_by;
-    assign pf_take[p]        = pf_sent[p] | (pf_valid[p] & pf_refused[p]);
+    assign pf_timed_out[p]   = pf_valid[p] & pf_expired[p] & ~pf_refused[p] & ~pf_sent[p];
+    assign pf_take[p]        = pf_sent[p] | (pf_valid[p] & (pf_refused[p] | pf_expired[p]));
 
     assign pf_accept[p]      = port_pf_req[p].valid & port_pf_req[p].ready;
     assign pf_accept_part[p] = port_pf_req[p].req.stamp.part;
@@ -195,7 +206,8 @@ module mnd_slice_router
   // ==========================================================================
   // Prefetch events and generations held
   // ==========================================================================
-  // Each prefetch the stage takes counts as issued. The events and the
+  // Each prefetch the stage takes counts as issued. A region drop takes
+  // precedence over a time-out in the same cycle. The events and the
   // generation flags leave from registers, as every output to the register
   // file does.
   logic [1:0] pf_gen_held;
@@ -221,9 +233,9 @@ module mnd_slice_router
         pf_issue[p].kind   <= PF_EVT_ISSUED;
         pf_issue[p].reason <= PF_DROP_NONE;
         pf_issue[p].part   <= pf_accept_part[p];
-        pf_drop[p].valid   <= pf_valid[p] & pf_refused[p];
+        pf_drop[p].valid   <= (pf_valid[p] & pf_refused[p]) | pf_timed_out[p];
         pf_drop[p].kind    <= PF_EVT_DROPPED;
-        pf_drop[p].reason  <= PF_DROP_REGION;
+        pf_drop[p].reason  <= pf_refused[p] ? PF_DROP_REGION : PF_DROP_TIMEOUT;
         pf_drop[p].part    <= pf_req[p].stamp.part;
       end
       pf_gen_busy <= pf_gen_held;
@@ -270,6 +282,6 @@ module mnd_slice_router
   // Unused
   // ==========================================================================
   logic unused;
-  assign unused = ^{unused_region, unused_gen};
+  assign unused = ^{unused_region, unused_gen, unused_expired};
 
 endmodule
