@@ -440,6 +440,8 @@ module tb_slice_router #(
   int unsigned                   pf_stage_slice       [ NUM_PORTS];
   int                            pf_stage_region      [ NUM_PORTS];
   longint                        pf_stage_cycle       [ NUM_PORTS];
+  longint                        pf_stage_taken       [ NUM_PORTS];
+  longint                        pf_skid_taken        [ NUM_PORTS];
   int unsigned                   pf_waited            [ NUM_PORTS];
   int                            pf_credit_model      [NUM_SLICES] [  NUM_PORTS];
   logic        [NUM_REGIONS-1:0] pf_disable_model;
@@ -450,6 +452,8 @@ module tb_slice_router #(
   int unsigned                   pf_blocked;
   int unsigned                   pf_beside_uncredited;
   int unsigned                   pf_gen_seen          [         4];
+  int unsigned                   pf_model_timeouts;
+  int unsigned                   pf_sent_at_limit;
 
   function automatic void model_reset();
     history.delete();
@@ -570,6 +574,7 @@ module tb_slice_router #(
           if (q != wp && pf_candidate[q]) pf_waited[q]++;
         end
         if (g == pf_stage_cycle[wp]) pf_latency_min_count++;
+        if (g - pf_stage_taken[wp] == PF_FIFO_TIMEOUT) pf_sent_at_limit++;
         if (uncredited) pf_beside_uncredited++;
         pf_granted[wp] = 1'b1;
         pf_credit_model[s][wp]--;
@@ -664,10 +669,22 @@ module tb_slice_router #(
     end
 
     // Prefetch stages as the demand stages, and a refused prefetch leaves
-    // its stage. Both events follow one cycle later.
+    // its stage. A prefetch whose wait, counted from the cycle after its
+    // handshake, reaches PF_FIFO_TIMEOUT in this cycle leaves unless it was
+    // sent. Both events follow one cycle later.
     for (int p = 0; p < NUM_PORTS; p++) begin
       bit stage_free;
       bit accept;
+      bit timed_out;
+      bit dropped;
+      mnd_pf_drop_e reason;
+      if (pf_stage_valid[p] && g - pf_stage_taken[p] > PF_FIFO_TIMEOUT) begin
+        fail($sformatf("model: port %0d prefetch held past its wait limit", p));
+      end
+      timed_out = pf_stage_valid[p] && !refused[p] && !pf_granted[p] &&
+          g - pf_stage_taken[p] == PF_FIFO_TIMEOUT;
+      dropped = refused[p] || timed_out;
+      reason = refused[p] ? PF_DROP_REGION : PF_DROP_TIMEOUT;
       if (now.pf_ready[p] !== !pf_skid_valid[p]) begin
         fail($sformatf(
              "prefetch input %0d ready %0b in cycle %0d, skid %s",
@@ -696,38 +713,44 @@ module tb_slice_router #(
              now.pf_offer[p].stamp.part
              ));
       end
-      if (next.pf_drop[p].valid !== refused[p]) begin
+      if (next.pf_drop[p].valid !== dropped) begin
         fail($sformatf(
-             "port %0d drop event %0b after cycle %0d, expected %0b",
+             "port %0d drop event %0b after cycle %0d, expected %0b (region %0b, wait %0d)",
              p,
              next.pf_drop[p].valid,
              g,
-             refused[p]
+             dropped,
+             refused[p],
+             pf_stage_valid[p] ? g - pf_stage_taken[p] : 0
              ));
-      end else if (refused[p] && (next.pf_drop[p].kind !== PF_EVT_DROPPED ||
-                                  next.pf_drop[p].reason !== PF_DROP_REGION ||
-                                  next.pf_drop[p].part !== pf_stage[p].stamp.part)) begin
+      end else if (dropped && (next.pf_drop[p].kind !== PF_EVT_DROPPED ||
+                               next.pf_drop[p].reason !== reason ||
+                               next.pf_drop[p].part !== pf_stage[p].stamp.part)) begin
         fail($sformatf(
-             "port %0d drop event kind %0d reason %0d part %0d, expected part %0d",
+             "port %0d drop event kind %0d reason %0d part %0d, expected reason %0d part %0d",
              p,
              next.pf_drop[p].kind,
              next.pf_drop[p].reason,
              next.pf_drop[p].part,
+             reason,
              pf_stage[p].stamp.part
              ));
       end
-      if (refused[p]) pf_dropped[p]++;
+      if (dropped) pf_dropped[p]++;
+      if (timed_out) pf_model_timeouts++;
 
-      stage_free = !pf_stage_valid[p] || pf_granted[p] || refused[p];
+      stage_free = !pf_stage_valid[p] || pf_granted[p] || dropped;
       if (stage_free) begin
         pf_stage_valid[p] = 1'b0;
         if (pf_skid_valid[p]) begin
           pf_stage_valid[p] = 1'b1;
           pf_stage[p]       = pf_skid[p];
+          pf_stage_taken[p] = pf_skid_taken[p];
           pf_skid_valid[p]  = 1'b0;
         end else if (accept) begin
           pf_stage_valid[p] = 1'b1;
           pf_stage[p]       = now.pf_offer[p];
+          pf_stage_taken[p] = g;
         end
         if (pf_stage_valid[p]) begin
           pf_stage_slice[p]  = model_slice(pf_stage[p].line);
@@ -738,6 +761,7 @@ module tb_slice_router #(
       end else if (accept) begin
         pf_skid_valid[p] = 1'b1;
         pf_skid[p]       = now.pf_offer[p];
+        pf_skid_taken[p] = g;
       end
 
       for (int s = 0; s < NUM_SLICES; s++) begin
@@ -1018,19 +1042,35 @@ module tb_slice_router #(
   // Prefetch events
   // ==========================================================================
   // Every prefetch the router takes is counted once as issued, and it then
-  // reaches a slice or is dropped for its region.
+  // reaches a slice or is dropped for its region or its wait. The cycles of
+  // the issue and time-out events are kept for the wait limit phase.
   int unsigned evt_issue         [NUM_PORTS];
   int unsigned evt_drop          [NUM_PORTS];
+  int unsigned evt_region        [NUM_PORTS];
+  int unsigned evt_timeout       [NUM_PORTS];
+  longint      issue_at          [NUM_PORTS] [$];
+  longint      timeout_at        [NUM_PORTS] [$];
   int unsigned drop_total;
+  int unsigned timeout_total;
   bit          pf_disable_toggle;
 
   always @(posedge clk) begin
     if (rst_n && !reset_req) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (pf_issue[p].valid === 1'b1) evt_issue[p]++;
+        if (pf_issue[p].valid === 1'b1) begin
+          evt_issue[p]++;
+          issue_at[p].push_back(cycle);
+        end
         if (pf_drop[p].valid === 1'b1) begin
           evt_drop[p]++;
-          drop_total++;
+          if (pf_drop[p].reason == PF_DROP_TIMEOUT) begin
+            evt_timeout[p]++;
+            timeout_total++;
+            timeout_at[p].push_back(cycle);
+          end else begin
+            evt_region[p]++;
+            drop_total++;
+          end
         end
       end
     end
@@ -1042,9 +1082,13 @@ module tb_slice_router #(
 
   function automatic void clear_pf_counts();
     for (int p = 0; p < NUM_PORTS; p++) begin
-      pf_sent[p]   = 0;
-      evt_issue[p] = 0;
-      evt_drop[p]  = 0;
+      pf_sent[p]     = 0;
+      evt_issue[p]   = 0;
+      evt_drop[p]    = 0;
+      evt_region[p]  = 0;
+      evt_timeout[p] = 0;
+      issue_at[p].delete();
+      timeout_at[p].delete();
       for (int s = 0; s < NUM_SLICES; s++) pf_delivered[s][p] = 0;
     end
   endfunction
@@ -1211,8 +1255,8 @@ module tb_slice_router #(
     end
     wait_idle("prefetches in no region");
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (evt_drop[p] != 0)
-        fail($sformatf("port %0d: %0d prefetches in no region dropped", p, evt_drop[p]));
+      if (evt_region[p] != 0)
+        fail($sformatf("port %0d: %0d prefetches in no region dropped", p, evt_region[p]));
     end
     clear_pf_counts();
 
@@ -1267,9 +1311,9 @@ module tb_slice_router #(
     end
     wait_idle("regions, directed");
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (evt_drop[p] != expected_drop[p]) begin
-        fail($sformatf("port %0d: %0d region drops, expected %0d", p, evt_drop[p], expected_drop[p]
-             ));
+      if (evt_region[p] != expected_drop[p]) begin
+        fail($sformatf(
+             "port %0d: %0d region drops, expected %0d", p, evt_region[p], expected_drop[p]));
       end
     end
 
@@ -1379,7 +1423,8 @@ module tb_slice_router #(
         for (int p = 0; p < NUM_PORTS; p++) pf_plan[p].push_back(make_prefetch(p, line));
       end
     end
-    repeat (100) @(posedge clk);
+    // Credits are held for less than the wait limit, so no prefetch times out
+    repeat (PF_FIFO_TIMEOUT / 2) @(posedge clk);
     for (int s = 0; s < NUM_SLICES; s++) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (pf_delivered[s][p] != 1) begin
@@ -1450,14 +1495,15 @@ module tb_slice_router #(
     wait_idle($sformatf("prefetches of slice %0d beside uncredited demand", s));
 
     // Credits return faster than one class uses them, so a credited demand
-    // input targets the slice until the last demand request is sent
+    // input targets the slice until the last demand request is sent. The
+    // demand ends before the prefetches reach their wait limit.
     delay_max        = credit_delay_max;
     credit_delay_max = 0;
     in_gap_pct       = 0;
     pf_gap_pct       = 0;
     first_pf_at[s]   = -1;
     @(negedge clk);
-    for (int k = 0; k < 24; k++) begin
+    for (int k = 0; k < (PF_FIFO_TIMEOUT - 16) / NUM_INPUTS; k++) begin
       line = line_of_slice(s, line + 1);
       for (int i = 0; i < NUM_INPUTS; i++) in_plan[i].push_back(make_request(i, line));
     end
@@ -1475,6 +1521,95 @@ module tb_slice_router #(
            first_pf_at[s],
            last_demand_at[s]
            ));
+    end
+    credit_delay_max = delay_max;
+  endtask
+
+  // ==========================================================================
+  // Directed: prefetch wait limit
+  // ==========================================================================
+  // Credited demand for slice s from every input, one grant a cycle
+  task automatic demand_burst(int unsigned s, int unsigned count, inout longint unsigned line);
+    for (int k = 0; k < count; k++) begin
+      line = line_of_slice(s, line + 1);
+      in_plan[k%NUM_INPUTS].push_back(make_request(k % NUM_INPUTS, line));
+    end
+  endtask
+
+  // Demand keeps slice s busy well past the wait limit. Each port's first
+  // prefetch takes the stage and its second the skid in the next cycle, and
+  // both are dropped when their own waits reach the limit. The third takes
+  // the stage as the second leaves and is sent once the demand ends.
+  task automatic pf_timeout_phase(int unsigned s);
+    longint unsigned line;
+    int unsigned     delay_max;
+    int unsigned     at_limit_before;
+    wait_pf_credits();
+    delay_max        = credit_delay_max;
+    credit_delay_max = 0;
+    in_gap_pct       = 0;
+    pf_gap_pct       = 0;
+    line             = 64'h5000;
+    @(negedge clk);
+    clear_counts();
+    clear_pf_counts();
+    demand_burst(s, 2 * PF_FIFO_TIMEOUT - 8, line);
+    repeat (8) @(negedge clk);
+    for (int k = 0; k < 3; k++) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        line = line_of_slice(s, line + 1);
+        pf_plan[p].push_back(make_prefetch(p, line));
+      end
+    end
+    wait_idle($sformatf("prefetch wait limit, slice %0d", s));
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (evt_timeout[p] != 2 || pf_delivered[s][p] != 1) begin
+        fail($sformatf(
+             "port %0d: %0d prefetches timed out and %0d sent, expected 2 and 1",
+             p,
+             evt_timeout[p],
+             pf_delivered[s][p]
+             ));
+        continue;
+      end
+      if (issue_at[p][1] != issue_at[p][0] + 1) begin
+        fail($sformatf(
+             "port %0d: second prefetch taken %0d cycles after the first",
+             p,
+             issue_at[p][1] - issue_at[p][0]
+             ));
+      end
+      for (int k = 0; k < 2; k++) begin
+        if (timeout_at[p][k] - issue_at[p][k] != PF_FIFO_TIMEOUT) begin
+          fail($sformatf(
+               "port %0d: prefetch %0d timed out %0d cycles after its handshake, expected %0d",
+               p,
+               k,
+               timeout_at[p][k] - issue_at[p][k],
+               PF_FIFO_TIMEOUT
+               ));
+        end
+      end
+    end
+
+    // The demand ends one cycle later in each round, so in one round the
+    // prefetches reach their limit in the first cycle without credited
+    // demand, and one of them is sent in that cycle
+    at_limit_before = pf_sent_at_limit;
+    for (int count = PF_FIFO_TIMEOUT - 8; count <= PF_FIFO_TIMEOUT + 24; count++) begin
+      wait_pf_credits();
+      @(negedge clk);
+      clear_pf_counts();
+      demand_burst(s, count, line);
+      repeat (8) @(negedge clk);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        line = line_of_slice(s, line + 1);
+        pf_plan[p].push_back(make_prefetch(p, line));
+      end
+      wait_idle($sformatf("prefetch wait limit, %0d demand requests", count));
+    end
+    if (pf_sent_at_limit == at_limit_before) begin
+      fail("no prefetch was sent in the cycle its wait reached the limit");
     end
     credit_delay_max = delay_max;
   endtask
@@ -1594,6 +1729,9 @@ module tb_slice_router #(
     pf_blocked           = 0;
     pf_beside_uncredited = 0;
     drop_total           = 0;
+    timeout_total        = 0;
+    pf_model_timeouts    = 0;
+    pf_sent_at_limit     = 0;
     for (int k = 0; k < 4; k++) pf_gen_seen[k] = 0;
     for (int s = 0; s < NUM_SLICES; s++) begin
       first_pf_at[s]    = -1;
@@ -1633,6 +1771,7 @@ module tb_slice_router #(
     pf_credit_phase();
     pf_priority_phase(0);
     pf_priority_phase(NUM_SLICES - 1);
+    pf_timeout_phase(NUM_SLICES - 1);
 
     in_gap_pct       = 30;
     pf_gap_pct       = 30;
@@ -1666,11 +1805,18 @@ module tb_slice_router #(
     if (pf_blocked == 0) fail("no prefetch waited behind a credited demand");
     if (pf_beside_uncredited == 0) fail("no prefetch went beside an uncredited demand");
     if (drop_total == 0) fail("no prefetch was dropped for its region");
+    if (timeout_total == 0) fail("no prefetch was dropped for its wait");
+    if (timeout_total != pf_model_timeouts) begin
+      fail($sformatf(
+           "%0d time-out events, %0d time-outs in the model", timeout_total, pf_model_timeouts));
+    end
     for (int k = 1; k < 4; k++) begin
       if (pf_gen_seen[k] == 0) fail($sformatf("generations %b never held together", 2'(k)));
     end
-    $display("prefetches: %0d sent, %0d dropped, %0d behind demand, %0d beside uncredited demand",
-             pf_grants, drop_total, pf_blocked, pf_beside_uncredited);
+    $display("prefetches: %0d sent, %0d sent at the wait limit, %0d dropped, %0d timed out",
+             pf_grants, pf_sent_at_limit, drop_total, timeout_total);
+    $display("prefetches: %0d behind demand, %0d beside uncredited demand", pf_blocked,
+             pf_beside_uncredited);
 
     if (errors == 0) begin
       $display("TEST PASSED");
