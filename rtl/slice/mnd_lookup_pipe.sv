@@ -8,19 +8,23 @@ module mnd_lookup_pipe
     parameter int unsigned NUM_SETS = DEF_SETS,
     parameter int unsigned NUM_WAYS = DEF_WAYS
 ) (
-    input  logic                  clk,
-    input  logic                  rst_n,
-           mnd_sched_pipe_if.pipe sched,
-           mnd_mshr_if.pipe       mshr,
-           mnd_darray_if.pipe     darray,
-           mnd_wack_if.src        wack,
-           mnd_rsp_credit_if.pipe rsp_credit,
-           mnd_ser_if.pipe        ser,
-           mnd_cfg_if.unit        cfg,
-           mnd_walk_if.pipe       walk,
-    output mnd_count_evt_t        count_evt,
-    output mnd_err_evt_t          err_evt,
-    output logic                  init_done
+    input  logic                        clk,
+    input  logic                        rst_n,
+           mnd_sched_pipe_if.pipe       sched,
+           mnd_mshr_if.pipe             mshr,
+           mnd_darray_if.pipe           darray,
+           mnd_wack_if.src              wack,
+           mnd_rsp_credit_if.pipe       rsp_credit,
+           mnd_ser_if.pipe              ser,
+           mnd_cfg_if.unit              cfg,
+           mnd_walk_if.pipe             walk,
+    output mnd_count_evt_t              count_evt,
+    output mnd_err_evt_t                err_evt,
+    output logic                        init_done,
+    // Generations of the prefetches in the stage registers, and the S5
+    // outcome of a prefetch or a demand read's useful event
+    output logic                  [1:0] pf_gen_held,
+    output mnd_pf_evt_t                 pf_evt
 );
 
   localparam int unsigned SET_BITS = $clog2(NUM_SETS);
@@ -74,6 +78,7 @@ module mnd_lookup_pipe
   logic        [   NUM_WAYS-1:0] s3_own_sel;
   logic                          s3_cap_room;
   logic                          s3_cap_room_held;
+  logic        [            1:0] s2_pf_gen;
 
   mnd_lookup_read #(
       .NUM_SETS(NUM_SETS),
@@ -105,6 +110,7 @@ module mnd_lookup_pipe
       .s3_own_sel      (s3_own_sel),
       .s3_cap_room     (s3_cap_room),
       .s3_cap_room_held(s3_cap_room_held),
+      .s2_pf_gen       (s2_pf_gen),
       .err_evt         (err_evt),
       .init_done       (init_done)
   );
@@ -236,6 +242,8 @@ module mnd_lookup_pipe
   mnd_count_evt_t                     s5_count;
   logic             [     PART_W-1:0] s4_owner;
   logic             [     PART_W-1:0] s5_owner;
+  logic                               s5_pf_valid;
+  mnd_pf_evt_t                        s5_pf_evt;
 
   // In-flight table
   logic                               s4_refetch;
@@ -602,6 +610,40 @@ module mnd_lookup_pipe
   assign ser.rec.sweep_parts = s5_sweep_parts;
 
   assign count_evt = s5_count;
+
+  // ==========================================================================
+  // Prefetch generations and events
+  // ==========================================================================
+  // A prefetch counts as held from the register loaded by its S1 until it
+  // leaves S5, so a prefetch is never missing from the flags between the
+  // scheduler's FIFO and its S5 event.
+  logic [1:0] s3_pf_gen;
+  logic [1:0] s4_pf_gen;
+  logic [1:0] s5_pf_gen;
+
+  assign s3_pf_gen = {2{s3_valid & (s3_op == OP_PREFETCH)}} & {s3_req.stamp.gen, ~s3_req.stamp.gen};
+  assign s4_pf_gen = {2{s4_valid & (s4_op == OP_PREFETCH)}} & {s4_req.stamp.gen, ~s4_req.stamp.gen};
+  assign s5_pf_gen = {2{s5_pf_valid}} & {s5_req.stamp.gen, ~s5_req.stamp.gen};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s5_pf_valid <= 1'b0;
+    end else begin
+      s5_pf_valid <= s4_valid & (s4_op == OP_PREFETCH);
+    end
+  end
+
+  assign s5_pf_evt   = '0;
+
+  assign pf_gen_held = s2_pf_gen | s3_pf_gen | s4_pf_gen | s5_pf_gen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pf_evt <= '0;
+    end else begin
+      pf_evt <= s5_pf_evt;
+    end
+  end
 
   // Walk results
   assign walk.result_valid = s5_valid & (s5_op == OP_MAINT);

@@ -39,6 +39,8 @@ module mnd_lookup_read
     output logic                  [   NUM_WAYS-1:0] s3_own_sel,
     output logic                                    s3_cap_room,
     output logic                                    s3_cap_room_held,
+    // Generation of a prefetch in the S2 registers
+    output logic                  [            1:0] s2_pf_gen,
     output mnd_err_evt_t                            err_evt,
     output logic                                    init_done
 );
@@ -132,6 +134,9 @@ module mnd_lookup_read
     s2_line   <= s1_line;
     s2_set    <= s1_set;
   end
+
+  assign s2_pf_gen[0] = s2_valid & (s2_op == OP_PREFETCH) & ~s2_req.stamp.gen;
+  assign s2_pf_gen[1] = s2_valid & (s2_op == OP_PREFETCH) & s2_req.stamp.gen;
 
   assign s2_forward = s5_valid & (s5_set == s2_set);
   assign s2_tags    = s2_forward ? s5_tags : store_tags;
