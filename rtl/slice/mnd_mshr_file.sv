@@ -65,6 +65,8 @@ module mnd_mshr_file
   logic         [    NUM_MSHRS-1:0]              stash_q;
   logic         [    NUM_MSHRS-1:0]              poisoned_q;
   logic         [MERGE_COUNT_W-1:0]              merged_reads_q     [NUM_MSHRS];
+  logic         [    NUM_MSHRS-1:0]              pf_hold_q;
+  logic         [    NUM_MSHRS-1:0]              pf_mark_q;
 
   logic         [    NUM_MSHRS-1:0]              active;
   logic         [    NUM_MSHRS-1:0]              retired;
@@ -110,6 +112,7 @@ module mnd_mshr_file
   logic                          command_take;
   logic                          command_write;
   logic                          command_stash;
+  logic                          command_prefetch;
   logic          [  INDEX_W-1:0] command_entry;
   logic          [NUM_MSHRS-1:0] command_onehot;
 
@@ -130,6 +133,7 @@ module mnd_mshr_file
   assign command_take = command_alloc | command_clean | command_writeback;
   assign command_write = command.req.write;
   assign command_stash = command_write & command.req.stash & command.req.stamp.cfg.stash_en;
+  assign command_prefetch = command_fill & (command.cmd == MSHR_ALLOC_FILL) & command.prefetch;
   assign command_entry = INDEX_W'(command.id);
   assign command_onehot = NUM_MSHRS'(1) << command_entry;
 
@@ -203,6 +207,56 @@ module mnd_mshr_file
       .merge_ok              (mshr.s4_merge_ok)
   );
 
+  // ==========================================================================
+  // Prefetch limits
+  // ==========================================================================
+  // Counted from the entry registers and the S5 command, like the answers
+  // above. An entry freed in this cycle still counts, which errs towards a
+  // drop.
+  localparam int unsigned PF_MIN_FREE = pf_min_free(NUM_MSHRS);
+  localparam int unsigned PF_SLICE_CAP = pf_slice_cap(NUM_MSHRS);
+  localparam int unsigned PF_PART_CAP = pf_part_cap(NUM_MSHRS);
+
+  logic [FREE_COUNT_W-1:0] pf_hold_count;
+
+  mnd_popcount #(
+      .N(NUM_MSHRS)
+  ) u_pf_hold_count (
+      .bits (pf_hold_q),
+      .count(pf_hold_count)
+  );
+
+  assign mshr.s4_pf_free_ok = command_take ? (free_count > FREE_COUNT_W'(PF_MIN_FREE)) :
+      (free_count >= FREE_COUNT_W'(PF_MIN_FREE));
+  assign mshr.s4_pf_slice_room = (pf_hold_count + FREE_COUNT_W'(command_prefetch)) <
+      FREE_COUNT_W'(PF_SLICE_CAP);
+
+  for (genvar part = 0; part < NUM_PARTS; part++) begin : g_pf_part
+    logic [   NUM_MSHRS-1:0] held_here;
+    logic [FREE_COUNT_W-1:0] held_count;
+    logic                    held_new;
+
+    for (genvar entry = 0; entry < NUM_MSHRS; entry++) begin : g_entry
+      assign held_here[entry] = pf_hold_q[entry] & (part_q[entry] == PART_W'(part));
+    end
+
+    mnd_popcount #(
+        .N(NUM_MSHRS)
+    ) u_held_count (
+        .bits (held_here),
+        .count(held_count)
+    );
+
+    assign held_new = command_prefetch & (command.req.stamp.part == PART_W'(part));
+    assign mshr.s4_pf_part_room[part] = (held_count + FREE_COUNT_W'(held_new)) <
+        FREE_COUNT_W'(PF_PART_CAP);
+  end
+
+  // The first demand read merged into a marked entry made the prefetch
+  // useful. A write merge clears the mark without counting.
+  assign mshr.cmd_pf_useful = command_merge & ~command_write & pf_mark_q[command_entry];
+  assign mshr.cmd_pf_part = part_q[command_entry];
+
   assign mshr.s4_alloc_ok = command_take ? free_two : free_any;
   assign mshr.s4_alloc_spare = command_take ? (free_count > FREE_COUNT_W'(2)) :
       (free_count > FREE_COUNT_W'(1));
@@ -252,7 +306,9 @@ module mnd_mshr_file
   mnd_resp_e                    r_resp;
 
   assign buffer_write = command_alloc | (command_merge & command_write);
-  assign target_push = ~command_write & (command_fill | command_bypass_read | command_merge);
+  // A prefetch allocates with no target
+  assign target_push = ~command_write & ~command_prefetch &
+      (command_fill | command_bypass_read | command_merge);
   assign mem_beat = wb.mem_r.last;
   assign r_poisoned = wb.mem_r_poisoned | poisoned_q[INDEX_W'(wb.mem_r.id)];
   assign r_resp = poisoned_q[INDEX_W'(wb.mem_r.id)] ? RESP_SLVERR : wb.mem_r.resp;
@@ -439,6 +495,7 @@ module mnd_mshr_file
       .entry_way      (way_q),
       .entry_part     (part_q),
       .merged_reads   (merged_reads_q),
+      .pf_mark        (pf_mark_q),
       .inject_event   (inject_event)
   );
 
@@ -597,6 +654,8 @@ module mnd_mshr_file
     if (!rst_n) begin
       stash_q    <= '0;
       poisoned_q <= '0;
+      pf_hold_q  <= '0;
+      pf_mark_q  <= '0;
       for (int unsigned entry = 0; entry < NUM_MSHRS; entry++) begin
         merged_reads_q[entry] <= '0;
       end
@@ -606,13 +665,21 @@ module mnd_mshr_file
           poisoned_q[entry]     <= s5_poisoned_q & (command_fill | command_bypass_read);
           stash_q[entry]        <= command_stash;
           merged_reads_q[entry] <= '0;
-        end else if (merge_event[entry]) begin
-          if (command_stash && merge_owner) begin
-            stash_q[entry]        <= 1'b1;
-            merged_reads_q[entry] <= '0;
-          end else if (!command_write && stash_q[entry] && !merge_owner &&
-                       merged_reads_q[entry] != '1) begin
-            merged_reads_q[entry] <= merged_reads_q[entry] + 1'b1;
+          pf_hold_q[entry]      <= command_prefetch;
+          pf_mark_q[entry]      <= command_prefetch;
+        end else begin
+          if (free_event[entry]) begin
+            pf_hold_q[entry] <= 1'b0;
+          end
+          if (merge_event[entry]) begin
+            pf_mark_q[entry] <= 1'b0;
+            if (command_stash && merge_owner) begin
+              stash_q[entry]        <= 1'b1;
+              merged_reads_q[entry] <= '0;
+            end else if (!command_write && stash_q[entry] && !merge_owner &&
+                         merged_reads_q[entry] != '1) begin
+              merged_reads_q[entry] <= merged_reads_q[entry] + 1'b1;
+            end
           end
         end
       end

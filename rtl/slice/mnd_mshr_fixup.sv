@@ -26,6 +26,7 @@ module mnd_mshr_fixup
     input logic [        WAY_W-1:0] entry_way   [NUM_MSHRS],
     input logic [       PART_W-1:0] entry_part  [NUM_MSHRS],
     input logic [MERGE_COUNT_W-1:0] merged_reads[NUM_MSHRS],
+    input logic [    NUM_MSHRS-1:0] pf_mark,
 
     // Entry whose fix-up was loaded this cycle
     output logic [NUM_MSHRS-1:0] inject_event
@@ -39,6 +40,7 @@ module mnd_mshr_fixup
     logic [WAY_W-1:0]         way;
     logic [PART_W-1:0]        part;
     logic [MERGE_COUNT_W-1:0] merged_reads;
+    logic                     prefetched;
   } entry_fields_t;
 
   logic          [NUM_MSHRS-1:0] inject_onehot;
@@ -92,6 +94,7 @@ module mnd_mshr_fixup
     assign entry_fields[entry].way          = entry_way[entry];
     assign entry_fields[entry].part         = entry_part[entry];
     assign entry_fields[entry].merged_reads = merged_reads[entry];
+    assign entry_fields[entry].prefetched   = pf_mark[entry] & ~merge_event[entry];
   end
 
   always_comb begin
@@ -115,7 +118,8 @@ module mnd_mshr_fixup
           dirty: inject_fields.has_write & ~inject_fields.fill_error,
           part: inject_fields.part,
           sweep_parts: '0,
-          merged_reads: inject_fields.merged_reads
+          merged_reads: inject_fields.merged_reads,
+          prefetched: inject_fields.prefetched & ~inject_fields.fill_error
       };
     end
   end
