@@ -149,12 +149,13 @@ module mnd_lookup_maint
     next_states = states;
     for (int w = 0; w < NUM_WAYS; w++) begin
       if (drop[w]) begin
-        next_tags[w].valid     = 1'b0;
-        next_tags[w].dirty     = 1'b0;
-        next_states[w].pending = 1'b0;
-        next_states[w].prot    = 1'b0;
-        next_states[w].readers = '0;
-        next_states[w].age     = '0;
+        next_tags[w].valid        = 1'b0;
+        next_tags[w].dirty        = 1'b0;
+        next_states[w].pending    = 1'b0;
+        next_states[w].prot       = 1'b0;
+        next_states[w].readers    = '0;
+        next_states[w].age        = '0;
+        next_states[w].prefetched = 1'b0;
       end else if (cleaned[w]) begin
         next_tags[w].dirty = 1'b0;
       end

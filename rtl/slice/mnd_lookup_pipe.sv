@@ -139,6 +139,7 @@ module mnd_lookup_pipe
   mnd_state_t  [   NUM_WAYS-1:0] s4_states;
   logic        [   NUM_WAYS-1:0] s4_match;
   logic                          s4_request;
+  logic                          s4_prefetch;
   logic        [   NUM_WAYS-1:0] s4_maint_sel_q;
   logic        [   NUM_WAYS-1:0] s4_own_sel_q;
   logic        [   NUM_WAYS-1:0] s4_maint_sel;
@@ -185,6 +186,7 @@ module mnd_lookup_pipe
   assign s4_states  = s4_forward ? s5_states : s4_states_q;
   assign s4_match   = s4_forward ? row_match(s5_tags, line_tag(s4_line, SET_BITS)) : s4_match_q;
   assign s4_request = (s4_op == OP_READ) | (s4_op == OP_WRITE);
+  assign s4_prefetch = (s4_op == OP_PREFETCH);
 
   // The only tag that S5 changes is the one it allocates, so the walk
   // selection of that way is the one the allocating op carried.
@@ -243,6 +245,9 @@ module mnd_lookup_pipe
   logic             [     PART_W-1:0] s4_owner;
   logic             [     PART_W-1:0] s5_owner;
   logic                               s5_pf_valid;
+  mnd_pf_evt_e                        s5_pf_kind;
+  mnd_pf_drop_e                       s5_pf_reason;
+  logic                               s5_useful_hit;
   mnd_pf_evt_t                        s5_pf_evt;
 
   // In-flight table
@@ -285,6 +290,11 @@ module mnd_lookup_pipe
   logic                               s4_count_bypass;
   logic                               s4_count_overflow;
   logic                               s4_maint_hold;
+  logic                               s4_pf_valid;
+  mnd_pf_evt_e                        s4_pf_kind;
+  mnd_pf_drop_e                       s4_pf_reason;
+  logic                               s4_useful_hit;
+  logic                               s5_waiter;
   logic             [LINE_ADDR_W-1:0] s4_maint_line;
   logic                               s4_maint_again;
   logic             [      WAY_W-1:0] s4_maint_next_way;
@@ -323,7 +333,7 @@ module mnd_lookup_pipe
   );
 
   // MSHR lookup
-  assign mshr.s4_valid = s4_valid & s4_request;
+  assign mshr.s4_valid = s4_valid & (s4_request | s4_prefetch);
   assign mshr.s4_line  = s4_line_mshr;
   assign mshr.s4_write = s4_req.write;
   assign mshr.s4_full  = s4_req.full;
@@ -353,6 +363,10 @@ module mnd_lookup_pipe
       .mshr_alloc_ok      (mshr.s4_alloc_ok),
       .mshr_alloc_spare   (mshr.s4_alloc_spare),
       .poisoned           (mshr.s4_poisoned),
+      .pf_free_ok         (mshr.s4_pf_free_ok),
+      .pf_slice_room      (mshr.s4_pf_slice_room),
+      .pf_part_room       (mshr.s4_pf_part_room),
+      .waiter_ahead       (s5_waiter),
       .cap_room           (s4_cap_room),
       .cap_room_held      (s4_cap_room_held),
       .max_age            (cfg.max_age),
@@ -375,6 +389,10 @@ module mnd_lookup_pipe
       .victim_owner       (s4_victim_owner),
       .rsp_give           (s4_give),
       .wack               (s4_wack),
+      .pf_valid           (s4_pf_valid),
+      .pf_kind            (s4_pf_kind),
+      .pf_reason          (s4_pf_reason),
+      .useful_hit         (s4_useful_hit),
       .maint_hold         (s4_maint_hold),
       .maint_line         (s4_maint_line),
       .maint_again        (s4_maint_again),
@@ -399,7 +417,7 @@ module mnd_lookup_pipe
     if (!rst_n) begin
       s5_decide_valid <= 1'b0;
     end else begin
-      s5_decide_valid <= s4_valid;
+      s5_decide_valid <= s4_valid & ~s4_prefetch;
     end
   end
 
@@ -415,6 +433,9 @@ module mnd_lookup_pipe
   assign sched.decide_replay    = s5_decide_replay;
   assign sched.decide_park      = s5_decide_park;
   assign sched.decide_park_mshr = s5_decide_park_mshr;
+
+  // The op in S5 parks as an MSHR waiter, which a prefetch in S4 yields to
+  assign s5_waiter              = s5_decide_valid & s5_decide_park & s5_decide_park_mshr;
 
   // ==========================================================================
   // S5 write and dispatch
@@ -442,7 +463,11 @@ module mnd_lookup_pipe
       s5_give           <= 1'b0;
       s5_wack           <= 1'b0;
       s5_count          <= '0;
+      s5_pf_valid       <= 1'b0;
+      s5_useful_hit     <= 1'b0;
     end else begin
+      s5_pf_valid            <= s4_pf_valid;
+      s5_useful_hit          <= s4_useful_hit;
       s5_valid               <= s4_go;
       s5_inflight_alloc      <= s4_go & (s4_hit | s4_nofill | s4_maint_hold);
       s5_hit                 <= s4_go & s4_hit;
@@ -482,6 +507,8 @@ module mnd_lookup_pipe
     s5_victim_owner  <= s4_victim_owner;
     s5_owner         <= s4_owner;
     s5_poisoned      <= mshr.s4_poisoned & s4_request & ~s4_req.write;
+    s5_pf_kind       <= s4_pf_kind;
+    s5_pf_reason     <= s4_pf_reason;
   end
 
   // Targets of hits in flight
@@ -571,6 +598,7 @@ module mnd_lookup_pipe
   assign mshr.cmd.victim_dirty = s5_victim_dirty;
   assign mshr.cmd.victim_line = s5_victim_line;
   assign mshr.cmd.victim_owner = s5_victim_owner;
+  assign mshr.cmd.prefetch = s5_pf_valid;
 
   // A write-back of a maintenance visit is logged against the line's owner
   always_comb begin
@@ -593,18 +621,19 @@ module mnd_lookup_pipe
   assign rsp_credit.give_read = ~s5_req.write;
 
   // Serialization record
-  assign ser.valid = s5_valid;
+  // Every prefetch is recorded, and only one that allocates writes its rows
+  assign ser.valid = s5_valid | s5_pf_valid;
   assign ser.rec.op = s5_op;
   assign ser.rec.outcome = s5_outcome;
   // A maintenance visit that writes a line back names it, with write set
   assign ser.rec.line = s5_maint_hold ? s5_victim_line : s5_line;
-  assign ser.rec.write = s5_req.write | s5_maint_hold;
-  assign ser.rec.full = s5_req.full;
-  assign ser.rec.stash = s5_req.write & s5_req.stash & s5_req.stamp.cfg.stash_en;
+  assign ser.rec.write = (s5_req.write & ~s5_pf_valid) | s5_maint_hold;
+  assign ser.rec.full = s5_req.full & ~s5_pf_valid;
+  assign ser.rec.stash = s5_req.write & ~s5_pf_valid & s5_req.stash & s5_req.stamp.cfg.stash_en;
   assign ser.rec.port = s5_req.port;
-  assign ser.rec.axi_id = s5_req.axi_id;
-  assign ser.rec.tag = s5_req.tag;
-  assign ser.rec.part          = ((s5_op == OP_READ) || (s5_op == OP_WRITE)) ?
+  assign ser.rec.axi_id = s5_pf_valid ? '0 : s5_req.axi_id;
+  assign ser.rec.tag = s5_pf_valid ? '0 : s5_req.tag;
+  assign ser.rec.part          = ((s5_op == OP_READ) || (s5_op == OP_WRITE) || s5_pf_valid) ?
       s5_req.stamp.part : s5_inject_part;
   assign ser.rec.way = s5_way;
   assign ser.rec.sweep_parts = s5_sweep_parts;
@@ -625,15 +654,24 @@ module mnd_lookup_pipe
   assign s4_pf_gen = {2{s4_valid & (s4_op == OP_PREFETCH)}} & {s4_req.stamp.gen, ~s4_req.stamp.gen};
   assign s5_pf_gen = {2{s5_pf_valid}} & {s5_req.stamp.gen, ~s5_req.stamp.gen};
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      s5_pf_valid <= 1'b0;
-    end else begin
-      s5_pf_valid <= s4_valid & (s4_op == OP_PREFETCH);
+  // One op is in S5, so at most one of these applies
+  always_comb begin
+    s5_pf_evt = '0;
+    if (s5_pf_valid) begin
+      s5_pf_evt.valid  = 1'b1;
+      s5_pf_evt.kind   = s5_pf_kind;
+      s5_pf_evt.reason = s5_pf_reason;
+      s5_pf_evt.part   = s5_req.stamp.part;
+    end else if (s5_useful_hit) begin
+      s5_pf_evt.valid = 1'b1;
+      s5_pf_evt.kind  = PF_EVT_USEFUL_HIT;
+      s5_pf_evt.part  = s5_owner;
+    end else if (mshr.cmd_pf_useful) begin
+      s5_pf_evt.valid = 1'b1;
+      s5_pf_evt.kind  = PF_EVT_USEFUL_MERGE;
+      s5_pf_evt.part  = mshr.cmd_pf_part;
     end
   end
-
-  assign s5_pf_evt   = '0;
 
   assign pf_gen_held = s2_pf_gen | s3_pf_gen | s4_pf_gen | s5_pf_gen;
 

@@ -68,7 +68,8 @@ module mnd_lookup_read
   // The scheduler selects the set apart from the record, so the tag-row
   // address takes one mux after its bypass choice.
   assign s1_valid = sched.issue_valid;
-  assign s1_request = (sched.issue_op == OP_READ) | (sched.issue_op == OP_WRITE);
+  assign s1_request = (sched.issue_op == OP_READ) | (sched.issue_op == OP_WRITE) |
+      (sched.issue_op == OP_PREFETCH);
   assign s1_line = s1_request ? sched.issue_req.line : sched.issue_inject.line;
   assign s1_set = line_set(LINE_ADDR_W'(sched.issue_set), SET_BITS);
 
@@ -170,7 +171,7 @@ module mnd_lookup_read
     end else begin
       err_evt.valid <= s2_error;
       err_evt.kind <= |s2_uncorrectable ? ERR_TAG_UNCORR : ERR_TAG_CORR;
-      err_evt.part  <= ((s2_op == OP_READ) || (s2_op == OP_WRITE)) ? s2_req.stamp.part :
+      err_evt.part  <= ((s2_op == OP_READ) || (s2_op == OP_WRITE) || (s2_op == OP_PREFETCH)) ? s2_req.stamp.part :
           s2_inject.part;
       err_evt.line <= s2_line;
       err_evt.set <= s2_set;
@@ -185,6 +186,7 @@ module mnd_lookup_read
   mnd_state_t [NUM_WAYS-1:0] s3_states_q;
   logic                      s3_forward;
   logic                      s3_request;
+  logic                      s3_prefetch;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -210,6 +212,7 @@ module mnd_lookup_read
   assign s3_states  = s3_forward ? s5_states : s3_states_q;
   assign s3_match   = row_match(s3_tags, line_tag(s3_line, SET_BITS));
   assign s3_request = (s3_op == OP_READ) | (s3_op == OP_WRITE);
+  assign s3_prefetch = (s3_op == OP_PREFETCH);
 
   // Walk selection of each way, and of the way this op would allocate. The
   // range compares run here so that S4 only selects.
@@ -277,9 +280,10 @@ module mnd_lookup_read
 
   // Slot pool probe for the replay and park markers, and for the MSHR
   // waiters ahead of a request or maintenance visit
-  assign sched.probe_valid = s3_valid & (s3_request | (s3_op == OP_MAINT));
+  assign sched.probe_valid = s3_valid & (s3_request | (s3_op == OP_MAINT) | s3_prefetch);
   assign sched.probe_slot = s3_slot;
   assign sched.probe_line = s3_line;
   assign sched.probe_write = s3_request & s3_req.write;
+  assign sched.probe_prefetch = s3_prefetch;
 
 endmodule

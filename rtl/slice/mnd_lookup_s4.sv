@@ -37,6 +37,12 @@ module mnd_lookup_s4
     input  logic                               mshr_alloc_spare,
     // Poison table answer
     input  logic                               poisoned,
+    // Prefetch limits of the MSHR file, and the op in S5 parks as an MSHR
+    // waiter
+    input  logic                               pf_free_ok,
+    input  logic                               pf_slice_room,
+    input  logic             [  NUM_PARTS-1:0] pf_part_room,
+    input  logic                               waiter_ahead,
     // Protected lines of the requester's partition in the set are below
     // the cap, and at most at the cap
     input  logic                               cap_room,
@@ -66,6 +72,11 @@ module mnd_lookup_s4
     output logic                               rsp_give,
     output logic                               wack,
     // Maintenance write-back and revisit
+    // Prefetch outcome, and a demand read hit on a prefetched line
+    output logic                               pf_valid,
+    output mnd_pf_evt_e                        pf_kind,
+    output mnd_pf_drop_e                       pf_reason,
+    output logic                               useful_hit,
     output logic                               maint_hold,
     output logic             [LINE_ADDR_W-1:0] maint_line,
     output logic                               maint_again,
@@ -96,20 +107,23 @@ module mnd_lookup_s4
   logic [NUM_WAYS-1:0]             protected_ways;
   logic [NUM_WAYS-1:0]             owned_ways;
   logic [NUM_WAYS-1:0][RRPV_W-1:0] rrpv_ways;
+  logic [NUM_WAYS-1:0]             prefetched_ways;
 
   for (genvar w = 0; w < NUM_WAYS; w++) begin : g_way_vector
-    assign valid_ways[w]     = tags[w].valid;
-    assign dirty_ways[w]     = tags[w].dirty;
-    assign pending_ways[w]   = states[w].pending;
-    assign protected_ways[w] = states[w].prot;
-    assign owned_ways[w]     = (tags[w].owner == req.stamp.part);
-    assign rrpv_ways[w]      = states[w].rrpv;
+    assign valid_ways[w]      = tags[w].valid;
+    assign dirty_ways[w]      = tags[w].dirty;
+    assign pending_ways[w]    = states[w].pending;
+    assign protected_ways[w]  = states[w].prot;
+    assign owned_ways[w]      = (tags[w].owner == req.stamp.part);
+    assign rrpv_ways[w]       = states[w].rrpv;
+    assign prefetched_ways[w] = states[w].prefetched;
   end
 
   // ==========================================================================
   // Hit
   // ==========================================================================
   logic                is_request;
+  logic                is_prefetch;
   logic                is_write;
   logic [NUM_WAYS-1:0] hit_onehot;
   logic [ INDEX_W-1:0] hit_index;
@@ -118,7 +132,8 @@ module mnd_lookup_s4
   logic                tag_hit;
 
   assign is_request = (op == OP_READ) | (op == OP_WRITE);
-  assign is_write   = req.write;
+  assign is_prefetch = (op == OP_PREFETCH);
+  assign is_write = req.write;
 
   mnd_prio_enc #(
       .N(NUM_WAYS)
@@ -298,8 +313,55 @@ module mnd_lookup_s4
   assign refetch_fixup = (op == OP_FIXUP) & (inject.fixup == FIXUP_REFETCH);
   assign refetch_wait = refetch_fixup & ~mshr_alloc_ok;
 
+  // A prefetch is decided by the first rule that applies and never replays
+  // or parks. The rules after the poison check come from registers, so the
+  // late answers only steer the last two selects.
+  logic         pf_present;
+  logic         pf_early_ok;
+  mnd_pf_drop_e pf_early_reason;
+  logic         pf_alloc;
+
+  assign pf_present = tag_match | mshr_match | inflight_line_busy | replay_marker | park_marker;
+
+  always_comb begin
+    pf_early_ok     = 1'b0;
+    pf_early_reason = PF_DROP_NONE;
+    if (!req.stamp.cfg.read_alloc) begin
+      pf_early_reason = PF_DROP_NO_ALLOC;
+    end else if (!victim_found) begin
+      pf_early_reason = PF_DROP_NO_VICTIM;
+    end else if (!pf_free_ok) begin
+      pf_early_reason = PF_DROP_MSHR_FREE;
+    end else if (mshr_waiter || waiter_ahead) begin
+      pf_early_reason = PF_DROP_MSHR_WAITER;
+    end else if (!pf_slice_room) begin
+      pf_early_reason = PF_DROP_SLICE_CAP;
+    end else if (!pf_part_room[req.stamp.part]) begin
+      pf_early_reason = PF_DROP_PART_CAP;
+    end else begin
+      pf_early_ok = 1'b1;
+    end
+  end
+
+  assign pf_alloc = is_prefetch & ~pf_present & ~poisoned & pf_early_ok;
+  assign pf_valid = valid & is_prefetch;
+
+  always_comb begin
+    pf_kind   = PF_EVT_DROPPED;
+    pf_reason = PF_DROP_NONE;
+    if (pf_present) begin
+      pf_kind = PF_EVT_PRESENT;
+    end else if (poisoned) begin
+      pf_reason = PF_DROP_POISON;
+    end else if (pf_early_ok) begin
+      pf_kind = PF_EVT_FILLED;
+    end else begin
+      pf_reason = pf_early_reason;
+    end
+  end
+
   assign go = valid & (is_request ? (~replay_request & ~park_request) :
-                                    ~(maint_replay | maint_park | refetch_wait));
+                       is_prefetch ? pf_alloc : ~(maint_replay | maint_park | refetch_wait));
   assign replay = (valid & is_request & replay_request) | maint_replay | (valid & refetch_wait);
   assign park = (valid & is_request & park_request) | maint_park;
   assign park_mshr = (valid & is_request & park_request & ~park_marker & new_miss & needs_mshr) |
@@ -321,7 +383,10 @@ module mnd_lookup_s4
   assign bypass = is_request & new_miss & ~allocate;
 
   always_comb begin
-    if (!is_request) begin
+    if (is_prefetch) begin
+      outcome = pf_alloc ? SER_MISS_ALLOC : SER_OTHER;
+      way     = pf_alloc ? victim_way : '0;
+    end else if (!is_request) begin
       outcome = scrub_go ? SER_HIT : SER_OTHER;
       way     = is_maint ? maint_way : inject.way;
     end else if (merge) begin
@@ -352,9 +417,11 @@ module mnd_lookup_s4
 
   always_comb begin
     mshr_cmd_valid = go & ((is_request & ~hit & ~(nofill & ~alloc_victim_dirty)) | fill_fixup |
-                           refetch_fixup | (is_maint & maint_writeback));
+                           refetch_fixup | (is_maint & maint_writeback) | is_prefetch);
     mshr_id = '0;
-    if (is_maint) begin
+    if (is_prefetch) begin
+      mshr_cmd = MSHR_ALLOC_FILL;
+    end else if (is_maint) begin
       mshr_cmd = MSHR_CLEAN;
     end else if (!is_request) begin
       mshr_cmd = refetch_fixup ? MSHR_REFETCH : MSHR_RETIRE;
@@ -418,7 +485,8 @@ module mnd_lookup_s4
     hit_states = states;
     for (int w = 0; w < NUM_WAYS; w++) begin
       if (hit_onehot[w]) begin
-        hit_states[w].rrpv = '0;
+        hit_states[w].rrpv       = '0;
+        hit_states[w].prefetched = 1'b0;
         if (is_write) begin
           hit_tags[w].dirty = 1'b1;
           if (restash) begin
@@ -454,15 +522,16 @@ module mnd_lookup_s4
     alloc_states = states;
     for (int w = 0; w < NUM_WAYS; w++) begin
       if (victim_onehot[w]) begin
-        alloc_tags[w].valid     = 1'b1;
-        alloc_tags[w].dirty     = full_write;
-        alloc_tags[w].owner     = req.stamp.part;
-        alloc_tags[w].tag       = line_tag(req.line, SET_BITS);
-        alloc_states[w].rrpv    = INSERT_RRPV;
-        alloc_states[w].pending = ~full_write;
-        alloc_states[w].prot    = alloc_protect;
-        alloc_states[w].readers = alloc_protect ? req.readers : '0;
-        alloc_states[w].age     = '0;
+        alloc_tags[w].valid        = 1'b1;
+        alloc_tags[w].dirty        = full_write;
+        alloc_tags[w].owner        = req.stamp.part;
+        alloc_tags[w].tag          = line_tag(req.line, SET_BITS);
+        alloc_states[w].rrpv       = INSERT_RRPV;
+        alloc_states[w].pending    = ~full_write;
+        alloc_states[w].prot       = alloc_protect;
+        alloc_states[w].readers    = alloc_protect ? req.readers : '0;
+        alloc_states[w].age        = '0;
+        alloc_states[w].prefetched = 1'b0;
       end else if (candidates[w] && valid_ways[w]) begin
         alloc_states[w].rrpv = ((MAX_RRPV - states[w].rrpv) < age_step) ? MAX_RRPV :
             states[w].rrpv + age_step;
@@ -479,9 +548,14 @@ module mnd_lookup_s4
         OP_FIXUP: begin
           if (inject.way == WAY_W'(w)) begin
             case (inject.fixup)
+              // An unused prefetch's line goes in as the set's first victim
               FIXUP_FILL_DONE: begin
-                inject_states[w].pending = 1'b0;
-                inject_tags[w].dirty     = tags[w].dirty | inject.dirty;
+                inject_states[w].pending    = 1'b0;
+                inject_states[w].prefetched = inject.prefetched;
+                if (inject.prefetched) begin
+                  inject_states[w].rrpv = MAX_RRPV;
+                end
+                inject_tags[w].dirty = tags[w].dirty | inject.dirty;
                 if (MERGE_COUNT_W'(states[w].readers) <= inject.merged_reads) begin
                   inject_states[w].prot    = 1'b0;
                   inject_states[w].readers = '0;
@@ -495,17 +569,19 @@ module mnd_lookup_s4
               // The refetch drops any stash hint, so protection that a stash
               // hit set before the error was found is cleared here.
               FIXUP_REFETCH: begin
-                inject_tags[w].dirty     = 1'b0;
-                inject_states[w].pending = 1'b1;
-                inject_states[w].prot    = 1'b0;
-                inject_states[w].readers = '0;
+                inject_tags[w].dirty        = 1'b0;
+                inject_states[w].prefetched = 1'b0;
+                inject_states[w].pending    = 1'b1;
+                inject_states[w].prot       = 1'b0;
+                inject_states[w].readers    = '0;
               end
               FIXUP_FILL_ERROR, FIXUP_INVALIDATE: begin
-                inject_tags[w].valid     = 1'b0;
-                inject_tags[w].dirty     = 1'b0;
-                inject_states[w].pending = 1'b0;
-                inject_states[w].prot    = 1'b0;
-                inject_states[w].readers = '0;
+                inject_tags[w].valid        = 1'b0;
+                inject_states[w].prefetched = 1'b0;
+                inject_tags[w].dirty        = 1'b0;
+                inject_states[w].pending    = 1'b0;
+                inject_states[w].prot       = 1'b0;
+                inject_states[w].readers    = '0;
               end
               default: begin
               end
@@ -534,6 +610,9 @@ module mnd_lookup_s4
     if (is_maint) begin
       next_tags   = maint_tags;
       next_states = maint_states;
+    end else if (is_prefetch) begin
+      next_tags   = alloc_tags;
+      next_states = alloc_states;
     end else if (!is_request) begin
       next_tags   = inject_tags;
       next_states = inject_states;
@@ -558,6 +637,10 @@ module mnd_lookup_s4
   // A merge into a bypass MSHR is served without allocating, so it counts
   // as a bypass
   assign count_valid         = go & is_request;
+
+  // A demand read hit on a line a prefetch brought in, before any other
+  // demand request used it
+  assign useful_hit          = go & hit & is_request & ~is_write & |(hit_onehot & prefetched_ways);
   assign count_hit           = hit & ~poisoned_read;
   assign count_miss          = (merge & ~mshr_match_bypass) | allocate | poisoned_read;
   assign count_bypass        = ((merge & mshr_match_bypass) | bypass) & ~poisoned_read;
