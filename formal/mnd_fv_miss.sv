@@ -258,6 +258,7 @@ module mnd_fv_miss
           victim_dirty: s5_cmd_q.victim_dirty,
           victim_line: s5_cmd_q.victim_line,
           victim_owner: s5_cmd_q.victim_owner,
+          prefetch: 1'b0,
           req: s5_cmd_q.req,
           wdata: s5_wdata
       };

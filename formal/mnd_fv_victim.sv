@@ -32,6 +32,10 @@ module mnd_fv_victim
     input logic        [             AGE_W-1:0] max_age           [NUM_PARTS],
     input logic                                 mshr_match_bypass,
     input logic                                 poisoned,
+    input logic                                 pf_free_ok,
+    input logic                                 pf_slice_room,
+    input logic        [         NUM_PARTS-1:0] pf_part_room,
+    input logic                                 waiter_ahead,
     input logic        [          NUM_WAYS-1:0] maint_selected,
     input logic                                 maint_hold_full
 );
@@ -67,6 +71,10 @@ module mnd_fv_victim
   logic             [LINE_ADDR_W-1:0] maint_line;
   logic                               maint_again;
   logic             [      WAY_W-1:0] maint_next_way;
+  logic                               pf_valid;
+  mnd_pf_evt_e                        pf_kind;
+  mnd_pf_drop_e                       pf_reason;
+  logic                               useful_hit;
 
   mnd_lookup_s4 #(
       .NUM_SETS(NUM_SETS),
@@ -96,6 +104,14 @@ module mnd_fv_victim
       .max_age            (max_age),
       .mshr_match_bypass  (mshr_match_bypass),
       .poisoned           (poisoned),
+      .pf_free_ok         (pf_free_ok),
+      .pf_slice_room      (pf_slice_room),
+      .pf_part_room       (pf_part_room),
+      .waiter_ahead       (waiter_ahead),
+      .pf_valid           (pf_valid),
+      .pf_kind            (pf_kind),
+      .pf_reason          (pf_reason),
+      .useful_hit         (useful_hit),
       .maint_selected     (maint_selected),
       .maint_hold_full    (maint_hold_full),
       .victim_owner       (victim_owner),
@@ -135,6 +151,8 @@ module mnd_fv_victim
   // match exists only on a valid way.
   always_comb begin
     assume ((match & (match - 1'b1)) == '0);
+    // A prefetch carries a read request
+    assume (op != OP_PREFETCH || (!req.write && !req.full && !req.stash));
     for (int w = 0; w < NUM_WAYS; w++) begin
       assume (!match[w] || tags[w].valid);
     end

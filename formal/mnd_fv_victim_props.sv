@@ -61,7 +61,8 @@ module mnd_fv_victim_props
         ~inflight_busy_ways[w] & (~part_en | ~tags[w].valid | (tags[w].owner == part));
   end
 
-  assign request  = (op == OP_READ) | (op == OP_WRITE);
+  // A prefetch allocates under the victim rules of a read
+  assign request  = (op == OP_READ) | (op == OP_WRITE) | (op == OP_PREFETCH);
   assign allocate = request & (outcome == SER_MISS_ALLOC);
 
   // ==========================================================================

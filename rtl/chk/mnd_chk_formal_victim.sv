@@ -88,7 +88,8 @@ module mnd_chk_formal_victim
         (next_tags[w].owner == tags[w].owner);
   end
 
-  assign request  = valid & ((op == OP_READ) | (op == OP_WRITE));
+  // A prefetch allocates under the victim rules of a read
+  assign request  = valid & ((op == OP_READ) | (op == OP_WRITE) | (op == OP_PREFETCH));
   assign allocate = request & (outcome == SER_MISS_ALLOC);
 
   // ==========================================================================
