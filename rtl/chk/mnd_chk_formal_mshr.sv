@@ -34,6 +34,7 @@ module mnd_chk_formal_mshr
     input logic          [     PORT_W-1:0] cmd_port,
     input logic          [      ROB_W-1:0] cmd_tag,
     input logic                            cmd_victim_dirty,
+    input logic                            cmd_prefetch,
     input logic          [    INDEX_W-1:0] alloc_entry,
 
     // Entries that are free, and the read targets each one holds
@@ -100,7 +101,8 @@ module mnd_chk_formal_mshr
                                 (cmd_kind == MSHR_BYPASS_WRITE));
   assign merge = cmd_valid & (cmd_kind == MSHR_MERGE);
   assign retire = cmd_valid & (cmd_kind == MSHR_RETIRE);
-  assign read_target = ~cmd_write & (alloc_fill_read | merge);
+  // A prefetch allocates with no target
+  assign read_target = ~cmd_write & ((alloc_fill_read & ~cmd_prefetch) | merge);
   assign cmd_key = {cmd_port, cmd_tag};
   assign rdata_key = {rdata_port, rdata_tag};
   assign cmd_entry = INDEX_W'(cmd_id);

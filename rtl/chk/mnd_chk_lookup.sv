@@ -53,7 +53,13 @@ module mnd_chk_lookup
     input logic             [           WAY_W-1:0]                  hit_way,
     input logic                                                     cmd_valid,
     input logic                                                     tag_write,
-    input logic                                                     init_done
+    input logic                                                     init_done,
+    // Prefetch in S4 and in S5, the slot decision, and the record's op
+    input logic                                                     s4_prefetch,
+    input logic                                                     s5_prefetch,
+    input logic                                                     decide_valid,
+    input logic                                                     rsp_give,
+    input mnd_op_e                                                  ser_op
 );
 
   // Reset and the two edges after it
@@ -68,7 +74,7 @@ module mnd_chk_lookup
   logic                allocate;
   logic [NUM_WAYS-1:0] victim;
 
-  assign allocate = s4_go & s4_request & (s4_outcome == SER_MISS_ALLOC);
+  assign allocate = s4_go & (s4_request | s4_prefetch) & (s4_outcome == SER_MISS_ALLOC);
 
   for (genvar w = 0; w < NUM_WAYS; w++) begin : g_victim
     assign victim[w] = allocate & (s4_way == WAY_W'(w));
@@ -78,13 +84,14 @@ module mnd_chk_lookup
   // Outcome
   // ==========================================================================
   a_one_outcome :
-  assert property (@(posedge clk) disable iff (reset) s4_valid |-> $onehot(
+  assert property (@(posedge clk) disable iff (reset) s4_valid && !s4_prefetch |-> $onehot(
       {s4_go, s4_replay, s4_park}
   ))
   else $error("S4 op has not exactly one of go, replay, park");
 
   a_injected_never_refused :
-  assert property (@(posedge clk) disable iff (reset) s4_valid && !s4_request && !s4_maint |-> s4_go)
+  assert property (@(posedge clk) disable iff (reset)
+      s4_valid && !s4_request && !s4_maint && !s4_prefetch |-> s4_go)
   else $error("injected operation replayed or parked");
 
   // A maintenance write-back takes a dirty line with no fill or hit in progress
@@ -104,7 +111,8 @@ module mnd_chk_lookup
   else $error("hit in way %0d that is invalid or pending", s4_way);
 
   a_go_not_in_flight :
-  assert property (@(posedge clk) disable iff (reset) s4_go && s4_request |-> !line_busy)
+  assert property (@(posedge clk) disable iff (reset)
+      s4_go && (s4_request || s4_prefetch) |-> !line_busy)
   else $error("request serialized while its line is in flight");
 
   // ==========================================================================
@@ -266,7 +274,7 @@ module mnd_chk_lookup
   else $error("write acknowledgement refused");
 
   a_ser_every_go :
-  assert property (@(posedge clk) disable iff (reset) ser_valid == s5_valid)
+  assert property (@(posedge clk) disable iff (reset) ser_valid == (s5_valid || s5_prefetch))
   else $error("serialization record missing or extra");
 
   a_dispatch_on_go :
@@ -277,5 +285,37 @@ module mnd_chk_lookup
   a_no_write_before_init :
   assert property (@(posedge clk) disable iff (reset) tag_write |-> init_done)
   else $error("row written from S5 during the initialization sweep");
+
+  // ==========================================================================
+  // Prefetch
+  // ==========================================================================
+  // A prefetch leaves S4 in its cycle and holds no slot. Unless it allocates,
+  // it writes no row and takes nothing in S5.
+  a_prefetch_not_held :
+  assert property (@(posedge clk) disable iff (reset)
+      s4_valid && s4_prefetch |-> !s4_replay && !s4_park)
+  else $error("prefetch replayed or parked");
+
+  a_prefetch_no_slot :
+  assert property (@(posedge clk) disable iff (reset)
+      s4_valid && s4_prefetch |=> !decide_valid && !rsp_give && !wack_valid)
+  else $error("prefetch decided a slot or returned response space");
+
+  a_prefetch_allocates :
+  assert property (@(posedge clk) disable iff (reset)
+      s4_go && s4_prefetch |-> allocate && !s4_hit && !s4_nofill ##1 cmd_valid && !hit_valid &&
+                               !inflight_alloc)
+  else $error("prefetch that goes is no allocation with a fill");
+
+  a_prefetch_quiet :
+  assert property (@(posedge clk) disable iff (reset)
+      s4_valid && s4_prefetch && !s4_go |=> !tag_write && !cmd_valid && !hit_valid &&
+                                            !inflight_alloc)
+  else $error("present or dropped prefetch wrote a row or dispatched");
+
+  a_prefetch_recorded :
+  assert property (@(posedge clk) disable iff (reset)
+      s5_prefetch |-> ser_valid && ser_op == OP_PREFETCH)
+  else $error("prefetch left S4 without its record");
 
 endmodule

@@ -10,7 +10,8 @@ module mnd_chk_mshr
     // Cycles an entry may stay allocated before it counts as lost
     parameter  int unsigned FREE_BOUND  = 20000,
     localparam int unsigned INDEX_W     = (NUM_MSHRS > 1) ? $clog2(NUM_MSHRS) : 1,
-    localparam int unsigned SLOT_W      = (WRITE_SLOTS > 1) ? $clog2(WRITE_SLOTS) : 1
+    localparam int unsigned SLOT_W      = (WRITE_SLOTS > 1) ? $clog2(WRITE_SLOTS) : 1,
+    localparam int unsigned TARGET_W    = 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -103,7 +104,15 @@ module mnd_chk_mshr
     input logic [NUM_MSHRS-1:0] write_issue,
 
     // Whether the pipeline keeps one entry free for refetch fix-ups
-    input logic spare_kept
+    input logic spare_kept,
+
+    // Prefetch allocations, the entries that hold a prefetch or still carry
+    // its mark, their partitions and their read targets
+    input logic                               cmd_prefetch,
+    input logic [NUM_MSHRS-1:0]               pf_hold,
+    input logic [NUM_MSHRS-1:0]               pf_mark,
+    input logic [   PART_W-1:0]               entry_part   [NUM_MSHRS],
+    input logic [NUM_MSHRS-1:0][TARGET_W-1:0] entry_targets
 );
 
   // Reset and the two edges after it
@@ -548,6 +557,61 @@ module mnd_chk_mshr
         life_start_q[alloc_entry] <= now_q;
       end
     end
+  end
+
+  // ==========================================================================
+  // Prefetch entries
+  // ==========================================================================
+  // A prefetch allocates only with pf_min_free entries free in its S4 cycle,
+  // counting the command in S5 then, and entries freed since only add to it.
+  localparam int unsigned PF_MIN_FREE = pf_min_free(NUM_MSHRS);
+  localparam int unsigned PF_SLICE_CAP = pf_slice_cap(NUM_MSHRS);
+  localparam int unsigned PF_PART_CAP = pf_part_cap(NUM_MSHRS);
+
+  int unsigned pf_part_held[NUM_PARTS];
+
+  always_comb begin
+    for (int part = 0; part < NUM_PARTS; part++) begin
+      pf_part_held[part] = 0;
+      for (int entry = 0; entry < NUM_MSHRS; entry++) begin
+        if (pf_hold[entry] && entry_part[entry] == PART_W'(part)) begin
+          pf_part_held[part]++;
+        end
+      end
+    end
+  end
+
+  a_pf_min_free :
+  assert property (@(posedge clk) disable iff (reset)
+      cmd_valid && cmd_prefetch |-> cmd_kind == MSHR_ALLOC_FILL &&
+                                    $countones(
+      entry_free
+  ) >= PF_MIN_FREE)
+  else $error("prefetch allocated with %0d entries free", $countones(entry_free));
+
+  a_pf_slice_cap :
+  assert property (@(posedge clk) disable iff (reset) $countones(pf_hold) <= PF_SLICE_CAP)
+  else $error("%0d entries hold prefetches", $countones(pf_hold));
+
+  for (genvar part = 0; part < NUM_PARTS; part++) begin : g_pf_part_cap
+    a_pf_part_cap :
+    assert property (@(posedge clk) disable iff (reset) pf_part_held[part] <= PF_PART_CAP)
+    else $error("%0d entries hold prefetches of partition %0d", pf_part_held[part], part);
+  end
+
+  for (genvar entry = 0; entry < NUM_MSHRS; entry++) begin : g_pf_entry
+    a_pf_mark_no_target :
+    assert property (@(posedge clk) disable iff (reset)
+        pf_mark[entry] |-> entry_targets[entry] == '0)
+    else $error("prefetch entry %0d holds a target before a demand merge", entry);
+
+    a_pf_mark_held :
+    assert property (@(posedge clk) disable iff (reset) pf_mark[entry] |-> pf_hold[entry])
+    else $error("prefetch mark of entry %0d without its hold", entry);
+
+    a_pf_hold_in_use :
+    assert property (@(posedge clk) disable iff (reset) pf_hold[entry] |-> !entry_free[entry])
+    else $error("free entry %0d counted as holding a prefetch", entry);
   end
 
 endmodule

@@ -26,6 +26,7 @@ bind mnd_mshr_file mnd_chk_formal_mshr #(
     .cmd_port        (mshr.cmd.req.port),
     .cmd_tag         (mshr.cmd.req.tag),
     .cmd_victim_dirty(mshr.cmd.victim_dirty),
+    .cmd_prefetch    (mshr.cmd.prefetch),
     .alloc_entry     (alloc_entry),
     .entry_free      (free),
     .entry_targets   (target_count),

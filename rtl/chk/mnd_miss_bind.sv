@@ -77,7 +77,12 @@ bind mnd_slice mnd_chk_mshr #(
     .write_recorded       (u_writeback.write_recorded),
     .write_candidate      (u_writeback.write_candidate),
     .write_issue          (u_writeback.write_issue),
-    .spare_kept           (1'b1)
+    .spare_kept           (1'b1),
+    .cmd_prefetch         (mshr.cmd.prefetch),
+    .pf_hold              (u_mshr.pf_hold_q),
+    .pf_mark              (u_mshr.pf_mark_q),
+    .entry_part           (u_mshr.part_q),
+    .entry_targets        (u_mshr.target_count)
 );
 
 // ============================================================================

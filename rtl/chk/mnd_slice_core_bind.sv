@@ -148,7 +148,12 @@ bind mnd_lookup_pipe mnd_chk_lookup #(
     .hit_way       (darray.hit.way),
     .cmd_valid     (mshr.cmd_valid),
     .tag_write     (s5_valid),
-    .init_done     (init_done)
+    .init_done     (init_done),
+    .s4_prefetch   (s4_prefetch),
+    .s5_prefetch   (s5_pf_valid),
+    .decide_valid  (sched.decide_valid),
+    .rsp_give      (rsp_credit.give_valid),
+    .ser_op        (ser.rec.op)
 );
 
 // Victim choice
