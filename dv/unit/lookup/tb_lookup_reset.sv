@@ -48,6 +48,8 @@ module tb_lookup_reset;
   mnd_err_evt_t tag_err;
   mnd_err_evt_t [1:0] data_err;
   logic init_done;
+  logic [1:0] pf_gen_held;
+  mnd_pf_evt_t pf_evt;
 
   mnd_slice_sched #(
       .NUM_PORTS(MAX_PORTS)
@@ -80,7 +82,9 @@ module tb_lookup_reset;
       .walk      (walk.pipe),
       .count_evt (count_evt),
       .err_evt   (tag_err),
-      .init_done (init_done)
+      .init_done  (init_done),
+      .pf_gen_held(pf_gen_held),
+      .pf_evt     (pf_evt)
   );
 
   mnd_data_array #(
@@ -151,6 +155,11 @@ module tb_lookup_reset;
     mshr.s4_alloc_ok     = 1'b1;
     mshr.s4_alloc_spare  = 1'b1;
     mshr.s4_poisoned     = 1'b0;
+    mshr.s4_pf_free_ok   = 1'b1;
+    mshr.s4_pf_slice_room = 1'b1;
+    mshr.s4_pf_part_room = '1;
+    mshr.cmd_pf_useful   = 1'b0;
+    mshr.cmd_pf_part     = '0;
     mshr.wake            = 1'b0;
     rsp_credit.rd_space  = '1;
     rsp_credit.wr_space  = '1;
@@ -308,6 +317,11 @@ module tb_lookup_reset;
         $error("cycle %0d: output before initialization, ser %b hit %b cmd %b wack %b give %b",
                cycle, ser.valid, darray.hit_valid, mshr.cmd_valid, wack.valid,
                rsp_credit.give_valid);
+        errors++;
+      end
+      if (pf_evt.valid !== 1'b0 || pf_gen_held !== 2'b00) begin
+        $error("cycle %0d: prefetch event %b or held generations %b before initialization", cycle,
+               pf_evt.valid, pf_gen_held);
         errors++;
       end
     end

@@ -53,6 +53,8 @@ module tb_mnd_lookup_pipe;
   mnd_err_evt_t tag_err;
   mnd_err_evt_t [1:0] data_err;
   logic init_done;
+  logic [1:0] pf_gen_held;
+  mnd_pf_evt_t pf_evt;
 
   mnd_slice_sched #(
       .NUM_PORTS(MAX_PORTS)
@@ -85,7 +87,9 @@ module tb_mnd_lookup_pipe;
       .walk      (walk.pipe),
       .count_evt (count_evt),
       .err_evt   (tag_err),
-      .init_done (init_done)
+      .init_done  (init_done),
+      .pf_gen_held(pf_gen_held),
+      .pf_evt     (pf_evt)
   );
 
   mnd_data_array #(
@@ -618,7 +622,16 @@ module tb_mnd_lookup_pipe;
     mshr.s4_alloc_spare <= (free_count > ((allocating || (mshr.cmd_valid &&
                                                           cmd.cmd == MSHR_WRITEBACK)) ? 2 : 1));
     mshr.s4_poisoned <= 1'b0;
+    // The scheduler here issues no prefetch, so the stand-in holds none
+    mshr.s4_pf_free_ok <= (free_count >= ((allocating || (mshr.cmd_valid &&
+                                                         cmd.cmd == MSHR_WRITEBACK)) ?
+                                          pf_min_free(MSHRS) + 1 : pf_min_free(MSHRS)));
+    mshr.s4_pf_slice_room <= 1'b1;
+    mshr.s4_pf_part_room <= '1;
   end
+
+  assign mshr.cmd_pf_useful = 1'b0;
+  assign mshr.cmd_pf_part   = '0;
 
   // Wake one cycle after an entry retires or frees
   logic wake_next;

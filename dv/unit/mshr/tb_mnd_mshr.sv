@@ -176,7 +176,12 @@ module tb_mnd_mshr;
       .write_recorded       (dut_writeback.write_recorded),
       .write_candidate      (dut_writeback.write_candidate),
       .write_issue          (dut_writeback.write_issue),
-      .spare_kept           (1'b0)
+      .spare_kept           (1'b0),
+      .cmd_prefetch         (mshr.cmd.prefetch),
+      .pf_hold              (dut_mshr.pf_hold_q),
+      .pf_mark              (dut_mshr.pf_mark_q),
+      .entry_part           (dut_mshr.part_q),
+      .entry_targets        (dut_mshr.target_count)
   );
 
   // ==========================================================================
