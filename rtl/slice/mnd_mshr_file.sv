@@ -670,6 +670,7 @@ module mnd_mshr_file
         end else begin
           if (free_event[entry]) begin
             pf_hold_q[entry] <= 1'b0;
+            pf_mark_q[entry] <= 1'b0;
           end
           if (merge_event[entry]) begin
             pf_mark_q[entry] <= 1'b0;
