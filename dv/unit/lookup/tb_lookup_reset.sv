@@ -70,18 +70,18 @@ module tb_lookup_reset;
       .NUM_SETS(NUM_SETS),
       .NUM_WAYS(NUM_WAYS)
   ) u_pipe (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .sched     (sched_pipe.pipe),
-      .mshr      (mshr.pipe),
-      .darray    (darray.pipe),
-      .wack      (wack.src),
-      .rsp_credit(rsp_credit.pipe),
-      .ser       (ser.pipe),
-      .cfg       (cfg.unit),
-      .walk      (walk.pipe),
-      .count_evt (count_evt),
-      .err_evt   (tag_err),
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .sched      (sched_pipe.pipe),
+      .mshr       (mshr.pipe),
+      .darray     (darray.pipe),
+      .wack       (wack.src),
+      .rsp_credit (rsp_credit.pipe),
+      .ser        (ser.pipe),
+      .cfg        (cfg.unit),
+      .walk       (walk.pipe),
+      .count_evt  (count_evt),
+      .err_evt    (tag_err),
       .init_done  (init_done),
       .pf_gen_held(pf_gen_held),
       .pf_evt     (pf_evt)
@@ -138,36 +138,36 @@ module tb_lookup_reset;
     foreach (cfg.qos_map[p, e]) cfg.qos_map[p][e] = '0;
     foreach (cfg.region[r]) cfg.region[r] = '0;
 
-    fixup_mshr.valid     = 1'b0;
-    fixup_mshr.op        = '0;
-    maint.valid          = 1'b0;
-    maint.op             = '0;
-    sweep.valid          = 1'b0;
-    sweep.op             = '0;
-    darray.miss_valid    = 1'b0;
-    darray.miss          = '0;
-    darray.vread_valid   = 1'b0;
-    darray.vread         = '0;
-    mshr.s4_match        = 1'b0;
-    mshr.s4_match_id     = '0;
-    mshr.s4_match_bypass = 1'b0;
-    mshr.s4_merge_ok     = 1'b0;
-    mshr.s4_alloc_ok     = 1'b1;
-    mshr.s4_alloc_spare  = 1'b1;
-    mshr.s4_poisoned     = 1'b0;
-    mshr.s4_pf_free_ok   = 1'b1;
+    fixup_mshr.valid      = 1'b0;
+    fixup_mshr.op         = '0;
+    maint.valid           = 1'b0;
+    maint.op              = '0;
+    sweep.valid           = 1'b0;
+    sweep.op              = '0;
+    darray.miss_valid     = 1'b0;
+    darray.miss           = '0;
+    darray.vread_valid    = 1'b0;
+    darray.vread          = '0;
+    mshr.s4_match         = 1'b0;
+    mshr.s4_match_id      = '0;
+    mshr.s4_match_bypass  = 1'b0;
+    mshr.s4_merge_ok      = 1'b0;
+    mshr.s4_alloc_ok      = 1'b1;
+    mshr.s4_alloc_spare   = 1'b1;
+    mshr.s4_poisoned      = 1'b0;
+    mshr.s4_pf_free_ok    = 1'b1;
     mshr.s4_pf_slice_room = 1'b1;
-    mshr.s4_pf_part_room = '1;
-    mshr.cmd_pf_useful   = 1'b0;
-    mshr.cmd_pf_part     = '0;
-    mshr.wake            = 1'b0;
-    rsp_credit.rd_space  = '1;
-    rsp_credit.wr_space  = '1;
-    rdata.ready          = 1'b1;
-    wack.ready           = 1'b1;
-    slice_req.valid      = 1'b0;
-    slice_req.req        = '0;
-    slice_req.wdata      = '0;
+    mshr.s4_pf_part_room  = '1;
+    mshr.cmd_pf_useful    = 1'b0;
+    mshr.cmd_pf_part      = '0;
+    mshr.wake             = 1'b0;
+    rsp_credit.rd_space   = '1;
+    rsp_credit.wr_space   = '1;
+    rdata.ready           = 1'b1;
+    wack.ready            = 1'b1;
+    slice_req.valid       = 1'b0;
+    slice_req.req         = '0;
+    slice_req.wdata       = '0;
   end
 
   // ==========================================================================

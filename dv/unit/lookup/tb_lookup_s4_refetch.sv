@@ -328,7 +328,7 @@ module tb_lookup_s4_refetch;
   // invalid candidate, else the lowest candidate with the highest RRPV.
   int unsigned pf_checks;
   int unsigned pf_filled;
-  int unsigned pf_reason_seen[mnd_pf_drop_e];
+  int unsigned pf_reason_seen  [mnd_pf_drop_e];
   int unsigned pf_present_seen;
 
   function automatic logic [NUM_WAYS-1:0] model_candidates();
@@ -385,26 +385,26 @@ module tb_lookup_s4_refetch;
   function automatic mnd_req_t prefetch_req(input logic [LINE_ADDR_W-1:0] line,
                                             input int unsigned part);
     mnd_req_t value;
-    value       = '0;
-    value.line  = line;
-    value.port  = PORT_W'($urandom_range(MAX_PORTS - 1));
-    value.stamp = stamp_of(part);
+    value           = '0;
+    value.line      = line;
+    value.port      = PORT_W'($urandom_range(MAX_PORTS - 1));
+    value.stamp     = stamp_of(part);
     value.stamp.gen = 1'($urandom);
     return value;
   endfunction
 
   // One random prefetch against a random row and random answers
   task automatic prefetch_rule_round();
-    int unsigned                     part;
-    logic        [LINE_ADDR_W-1:0] line;
-    mnd_pf_evt_e                     kind;
-    mnd_pf_drop_e                    reason;
-    int                              victim;
-    mnd_tag_t    [   NUM_WAYS-1:0] pf_tags;
-    mnd_state_t  [   NUM_WAYS-1:0] pf_states;
-    logic        [      WAY_W-1:0] pf_way;
-    logic                            pf_victim_dirty;
-    logic        [LINE_ADDR_W-1:0] pf_victim_line;
+    int unsigned                    part;
+    logic         [LINE_ADDR_W-1:0] line;
+    mnd_pf_evt_e                    kind;
+    mnd_pf_drop_e                   reason;
+    int                             victim;
+    mnd_tag_t     [   NUM_WAYS-1:0] pf_tags;
+    mnd_state_t   [   NUM_WAYS-1:0] pf_states;
+    logic         [      WAY_W-1:0] pf_way;
+    logic                           pf_victim_dirty;
+    logic         [LINE_ADDR_W-1:0] pf_victim_line;
 
     part = $urandom_range(NUM_PARTS - 1);
     for (int w = 0; w < NUM_WAYS; w++) begin
@@ -414,7 +414,7 @@ module tb_lookup_s4_refetch;
         tags[w].valid = 1'b1;
         tags[w].dirty = 1'($urandom);
         tags[w].owner = PART_W'($urandom_range(NUM_PARTS - 1));
-        tags[w].tag   = line_tag(make_line(200 + w), SET_BITS);
+        tags[w].tag = line_tag(make_line(200 + w), SET_BITS);
         states[w].rrpv = RRPV_W'($urandom);
         states[w].pending = ($urandom_range(99) < 10);
         states[w].prefetched = 1'($urandom);
@@ -426,24 +426,24 @@ module tb_lookup_s4_refetch;
     end
     line = make_line(($urandom_range(99) < 25) ? 200 + $urandom_range(NUM_WAYS - 1) : 300);
 
-    valid              = 1'b1;
-    op                 = OP_PREFETCH;
-    inject             = '0;
-    req                = prefetch_req(line, part);
-    req.stamp.part_en  = 1'($urandom);
+    valid = 1'b1;
+    op = OP_PREFETCH;
+    inject = '0;
+    req = prefetch_req(line, part);
+    req.stamp.part_en = 1'($urandom);
     req.stamp.cfg.read_alloc = ($urandom_range(99) < 90);
     req.stamp.cfg.way_mask = ($urandom_range(99) < 10) ? '0 : MAX_WAYS'($urandom);
     inflight_line_busy = ($urandom_range(99) < 8);
     inflight_busy_ways = ($urandom_range(99) < 30) ? NUM_WAYS'($urandom) : '0;
-    replay_marker      = ($urandom_range(99) < 8);
-    park_marker        = ($urandom_range(99) < 8);
-    mshr_match         = ($urandom_range(99) < 8);
-    poisoned           = ($urandom_range(99) < 10);
-    pf_free_ok         = ($urandom_range(99) < 85);
-    mshr_waiter        = ($urandom_range(99) < 8);
-    waiter_ahead       = ($urandom_range(99) < 8);
-    pf_slice_room      = ($urandom_range(99) < 85);
-    pf_part_room       = NUM_PARTS'($urandom) | NUM_PARTS'($urandom);
+    replay_marker = ($urandom_range(99) < 8);
+    park_marker = ($urandom_range(99) < 8);
+    mshr_match = ($urandom_range(99) < 8);
+    poisoned = ($urandom_range(99) < 10);
+    pf_free_ok = ($urandom_range(99) < 85);
+    mshr_waiter = ($urandom_range(99) < 8);
+    waiter_ahead = ($urandom_range(99) < 8);
+    pf_slice_room = ($urandom_range(99) < 85);
+    pf_part_room = NUM_PARTS'($urandom) | NUM_PARTS'($urandom);
     #1;
 
     pf_checks++;
@@ -451,8 +451,13 @@ module tb_lookup_s4_refetch;
     if (kind == PF_EVT_PRESENT) pf_present_seen++;
     else pf_reason_seen[reason]++;
     if (!pf_valid || pf_kind != kind || pf_reason != reason) begin
-      pf_fail($sformatf("outcome %s %s, expected %s %s", pf_kind.name(), pf_reason.name(),
-                        kind.name(), reason.name()));
+      pf_fail($sformatf(
+              "outcome %s %s, expected %s %s",
+              pf_kind.name(),
+              pf_reason.name(),
+              kind.name(),
+              reason.name()
+              ));
     end
     if (replay || park || rsp_give || wack || count_valid || useful_hit) begin
       pf_fail("replayed, parked, gave response space, acknowledged or counted");
@@ -468,13 +473,15 @@ module tb_lookup_s4_refetch;
       pf_filled++;
       victim = model_victim(model_candidates());
       if (mshr_cmd != MSHR_ALLOC_FILL || int'(way) != victim) begin
-        pf_fail($sformatf("command %s way %0d, expected MSHR_ALLOC_FILL way %0d", mshr_cmd.name(),
-                          way, victim));
+        pf_fail($sformatf(
+                "command %s way %0d, expected MSHR_ALLOC_FILL way %0d", mshr_cmd.name(), way, victim
+                ));
       end
       if (!next_tags[way].valid || next_tags[way].dirty || next_tags[way].owner != req.stamp.part ||
-          next_tags[way].tag != line_tag(line, SET_BITS) || !next_states[way].pending ||
-          next_states[way].prefetched || next_states[way].prot ||
-          next_states[way].rrpv != RRPV_W'(2)) begin
+          next_tags[way].tag != line_tag(
+              line, SET_BITS
+          ) || !next_states[way].pending || next_states[way].prefetched || next_states[way].prot ||
+              next_states[way].rrpv != RRPV_W'(2)) begin
         pf_fail("allocated way not left pending with the line, owner and RRPV 2");
       end
 
@@ -527,9 +534,9 @@ module tb_lookup_s4_refetch;
   // A prefetch fills way 0 of partition 5's mask, then demand requests use
   // the line, and every way-clearing operation drops the mark
   task automatic prefetch_life_round(input bit used_in_mshr);
-    logic [LINE_ADDR_W-1:0] line;
-    mnd_inject_t            done;
-    string                  name;
+    logic        [LINE_ADDR_W-1:0] line;
+    mnd_inject_t                   done;
+    string                         name;
     name = used_in_mshr ? "merged prefetch" : "unused prefetch";
     line = make_line(11);
     load_row(make_line(7));
@@ -555,14 +562,14 @@ module tb_lookup_s4_refetch;
       errors++;
     end
     @(posedge clk);
-    valid = 1'b0;
+    valid     = 1'b0;
 
     // A demand read of another partition uses the line once
-    valid  = 1'b1;
-    op     = OP_READ;
-    req    = request(line, 1'b0, 1'b0);
+    valid     = 1'b1;
+    op        = OP_READ;
+    req       = request(line, 1'b0, 1'b0);
     req.stamp = stamp_of(OTHER);
-    inject = '0;
+    inject    = '0;
     #1;
     if (!go || !hit || useful_hit != ~used_in_mshr) begin
       $error("%s: read hit go %b hit %b useful %b", name, go, hit, useful_hit);
@@ -584,17 +591,17 @@ module tb_lookup_s4_refetch;
   // A demand write hit clears the mark without an event, and so do the
   // fix-ups and visits that drop or refetch the line
   task automatic prefetch_clear_round();
-    logic [LINE_ADDR_W-1:0] line;
-    mnd_inject_t            clean;
+    logic        [LINE_ADDR_W-1:0] line;
+    mnd_inject_t                   clean;
     line = make_line(7);
 
     load_row(line);
     states[0].prefetched = 1'b1;
-    states[0].rrpv = RRPV_W'(3);
-    valid  = 1'b1;
-    op     = OP_WRITE;
-    req    = request(line, 1'b1, 1'b0);
-    inject = '0;
+    states[0].rrpv       = RRPV_W'(3);
+    valid                = 1'b1;
+    op                   = OP_WRITE;
+    req                  = request(line, 1'b1, 1'b0);
+    inject               = '0;
     #1;
     if (!go || !hit || useful_hit) begin
       $error("write hit on a prefetched line: go %b hit %b useful %b", go, hit, useful_hit);
@@ -630,11 +637,11 @@ module tb_lookup_s4_refetch;
     for (int kind = 0; kind < 2; kind++) begin
       load_row(line);
       states[0].prefetched = 1'b1;
-      clean          = '0;
-      clean.op       = OP_MAINT;
-      clean.maint_op = (kind == 0) ? MAINT_CLEAN : MAINT_INVALIDATE;
-      clean.set      = SET_W'(SET);
-      maint_selected = NUM_WAYS'(1);
+      clean                = '0;
+      clean.op             = OP_MAINT;
+      clean.maint_op       = (kind == 0) ? MAINT_CLEAN : MAINT_INVALIDATE;
+      clean.set            = SET_W'(SET);
+      maint_selected       = NUM_WAYS'(1);
       step(OP_MAINT, '0, clean);
       if (states[0].prefetched != (kind == 0) || tags[0].valid != (kind == 0)) begin
         $error("%s visit left valid %0d prefetched %0d", clean.maint_op.name(), tags[0].valid,

@@ -229,6 +229,13 @@ module tb_mnd_mshr;
     int          expect_merge_ok;
     int          expect_alloc_ok;
     int          expect_bypass;
+    // Prefetch of the port's partition: the limits it expects in S4 and its
+    // outcome (0 dropped, 1 filled, 2 present), -1 where any is accepted
+    bit          prefetch;
+    int          expect_free_ok;
+    int          expect_slice_room;
+    int          expect_part_room;
+    int          expect_outcome;
   } op_t;
 
   typedef enum {
@@ -297,6 +304,18 @@ module tb_mnd_mshr;
   int unsigned           count_walk_error_writes;
   int unsigned           count_slot_waits;
   int unsigned           count_poison_waits;
+  int unsigned           count_pf_alloc;
+  int unsigned           count_pf_useful;
+  int unsigned           count_pf_marked_fill;
+
+  // Prefetch entries that no demand request merged into yet, by line, and
+  // the partition of each prefetch
+  bit                    pf_mark                 [    line_t];
+  int unsigned           pf_part                 [    line_t];
+  bit                    next_pf_useful;
+  int unsigned           next_pf_part;
+  bit                    pf_useful_owed;
+  int unsigned           pf_useful_part;
 
   // Lines whose victims the array reads out uncorrectable, and lines whose
   // next read must fail because it waits for a poisoned write-back
@@ -464,6 +483,71 @@ module tb_mnd_mshr;
     count_answer_checks++;
   endfunction
 
+  // A prefetch never parks. It is present when the line is in a way, in an
+  // MSHR or behind a parked request, and otherwise dropped under the rules of
+  // the lookup or allocated as a read miss without a target.
+  function automatic bit decide_prefetch(op_t op, int way, bit match);
+    int unsigned set;
+    int          outcome;
+    int          victim;
+    string       where;
+    set   = set_of(op.line);
+    where = $sformatf("prefetch of line %h", op.line);
+    if (op.expect_free_ok >= 0 && mshr.s4_pf_free_ok != op.expect_free_ok[0]) begin
+      check_fail($sformatf("%s: s4_pf_free_ok %b", where, mshr.s4_pf_free_ok));
+    end
+    if (op.expect_slice_room >= 0 && mshr.s4_pf_slice_room != op.expect_slice_room[0]) begin
+      check_fail($sformatf("%s: s4_pf_slice_room %b", where, mshr.s4_pf_slice_room));
+    end
+    if (op.expect_part_room >= 0 && mshr.s4_pf_part_room[op.port] != op.expect_part_room[0]) begin
+      check_fail($sformatf("%s: s4_pf_part_room %b", where, mshr.s4_pf_part_room));
+    end
+
+    victim = -1;
+    for (int index = NUM_WAYS - 1; index >= 0; index--) begin
+      if (!tags[set][index].pending) victim = index;
+    end
+    for (int index = NUM_WAYS - 1; index >= 0; index--) begin
+      if (!tags[set][index].valid) victim = index;
+    end
+    if (way >= 0 || match || line_parked(op)) outcome = 2;
+    else if (victim < 0) outcome = 0;
+    else if (!mshr.s4_pf_free_ok || parked.size() != 0) outcome = 0;
+    else if (!mshr.s4_pf_slice_room || !mshr.s4_pf_part_room[op.port]) outcome = 0;
+    else outcome = 1;
+    if (op.expect_outcome >= 0 && outcome != op.expect_outcome) begin
+      check_fail($sformatf("%s: outcome %0d, expected %0d", where, outcome, op.expect_outcome));
+    end
+    if (outcome != 1) return 1'b1;
+
+    next_cmd_valid = 1'b1;
+    next_cmd.cmd = MSHR_ALLOC_FILL;
+    next_cmd.prefetch = 1'b1;
+    next_cmd.way = WAY_W'(victim);
+    next_cmd.victim_dirty = tags[set][victim].valid & tags[set][victim].dirty;
+    next_cmd.victim_line = tags[set][victim].line;
+    if (next_cmd.victim_dirty) begin
+      victim_owed[set][victim] = 1'b1;
+      victim_line[set][victim] = tags[set][victim].line;
+      count_dirty_victim++;
+    end
+    tags[set][victim] = '{valid: 1'b1, dirty: 1'b0, pending: 1'b1, line: op.line};
+    holder[op.line] = HOLDER_FILL;
+    line_has_write[op.line] = 1'b0;
+    line_write_be[op.line] = '0;
+    alloc_cycle[op.line] = now;
+    pf_mark[op.line] = 1'b1;
+    pf_part[op.line] = op.port;
+    count_pf_alloc++;
+    next_cmd.line = op.line;
+    next_cmd.set = SET_W'(set);
+    next_cmd.req = request_fields(op);
+    next_cmd.req.tag = '0;
+    next_cmd.req.beats = 2'b11;
+    next_cmd.wdata = '0;
+    return 1'b1;
+  endfunction
+
   // Returns 1 when the operation leaves S4, 0 when it parks
   function automatic bit decide(op_t op, bit match, int unsigned match_id, bit merge_ok,
                                 bit alloc_ok);
@@ -532,6 +616,8 @@ module tb_mnd_mshr;
 
     way = find_way(op.line);
 
+    if (op.prefetch) return decide_prefetch(op, way, match);
+
     // Hit in the stand-in array
     if (way >= 0 && !tags[set][way].pending) begin
       if (line_parked(op)) return 1'b0;
@@ -558,6 +644,11 @@ module tb_mnd_mshr;
       if (op.write) line_has_write[op.line] = 1'b1;
       if (op.write) line_write_be[op.line] = line_write_be[op.line] | op.be;
       next_cmd.id = MSHR_W'(match_id);
+      if (pf_mark.exists(op.line) && pf_mark[op.line]) begin
+        next_pf_useful = !op.write;
+        next_pf_part   = pf_part[op.line];
+        pf_mark[op.line] = 1'b0;
+      end
       if (op.write) begin
         count_merge_write++;
       end else begin
@@ -674,13 +765,25 @@ module tb_mnd_mshr;
       mshr.cmd_valid <= 1'b0;
       mshr.cmd       <= '0;
       s4_busy = 1'b0;
+      pf_useful_owed = 1'b0;
     end else begin
       bit  left;
       op_t op;
 
+      // The S5 command of this cycle reports a useful prefetch exactly when
+      // it is the first demand read merged into the prefetch's entry
+      if (mshr.cmd_pf_useful !== pf_useful_owed ||
+          (pf_useful_owed && mshr.cmd_pf_part != PART_W'(pf_useful_part))) begin
+        check_fail($sformatf("useful merge %b part %0d, expected %b part %0d", mshr.cmd_pf_useful,
+                             mshr.cmd_pf_part, pf_useful_owed, pf_useful_part));
+      end
+      if (pf_useful_owed) count_pf_useful++;
+
       // Decide the operation that sat in S4 this cycle
       next_cmd_valid = 1'b0;
       next_cmd = '0;
+      next_pf_useful = 1'b0;
+      next_pf_part = 0;
       if (s4_busy) begin
         if (s4_op.directed) begin
           check_answers(s4_op, mshr.s4_match, int'(mshr.s4_match_id), mshr.s4_merge_ok,
@@ -699,6 +802,8 @@ module tb_mnd_mshr;
       end
       mshr.cmd_valid <= next_cmd_valid;
       mshr.cmd       <= next_cmd;
+      pf_useful_owed = next_pf_useful;
+      pf_useful_part = next_pf_part;
 
       // Wake: parked operations go again, oldest first
       if (mshr.wake) begin
@@ -761,6 +866,19 @@ module tb_mnd_mshr;
           check_fail("injected operation is not a fix-up");
         end
         if (inject.op.fixup == FIXUP_FILL_ERROR) count_fill_error++;
+        // Only the fill-done fix-up of an entry no demand merged into marks
+        // its way prefetched
+        begin
+          bit marked;
+          marked = pf_mark.exists(inject.op.line) && pf_mark[inject.op.line] &&
+              inject.op.fixup == FIXUP_FILL_DONE;
+          if (inject.op.prefetched != marked) begin
+            check_fail($sformatf("fix-up of line %h: prefetched %b, expected %b", inject.op.line,
+                                 inject.op.prefetched, marked));
+          end
+          if (marked) count_pf_marked_fill++;
+          pf_mark[inject.op.line] = 1'b0;
+        end
         fixups.push_back(op);
       end
       inject.ready <= ($urandom_range(99) < inject_ready_percent);
@@ -1549,6 +1667,86 @@ module tb_mnd_mshr;
   // ==========================================================================
   // Phases
   // ==========================================================================
+  // Prefetches against the MSHR limits of an 8-entry file: 2 entries kept
+  // free, 2 prefetch entries in the slice and 1 per partition. Memory is
+  // slow, so no entry frees while a sequence runs.
+  function automatic op_t prefetch_op(line_t line, int unsigned part, int free_ok,
+                                      int slice_room, int part_room, int outcome);
+    op_t op;
+    op                   = directed_op(line, 1'b0);
+    op.prefetch          = 1'b1;
+    op.port              = part;
+    op.expect_free_ok    = free_ok;
+    op.expect_slice_room = slice_room;
+    op.expect_part_room  = part_room;
+    op.expect_outcome    = outcome;
+    return op;
+  endfunction
+
+  task automatic prefetch_case();
+    line_t line[8];
+    op_t   op;
+    int unsigned useful_before;
+    int unsigned marked_before;
+    int unsigned alloc_before;
+    if (pf_min_free(NUM_MSHRS) != 2 || pf_slice_cap(NUM_MSHRS) != 2 ||
+        pf_part_cap(NUM_MSHRS) != 1) begin
+      check_fail("prefetch limits of an 8-entry file are not 2, 2 and 1");
+    end
+    u_memory.min_latency = 150;
+    u_memory.max_latency = 150;
+    miss_ready_percent = 100;
+    array_delay_max = 0;
+    useful_before = count_pf_useful;
+    marked_before = count_pf_marked_fill;
+    alloc_before  = count_pf_alloc;
+    for (int index = 0; index < 8; index++) line[index] = fresh_line(index % NUM_SETS, 4'h6);
+
+    // Caps, counting the prefetch allocated in S5 of the same cycle
+    directed.push_back(prefetch_op(line[0], 0, 1, 1, 1, 1));
+    directed.push_back(prefetch_op(line[1], 0, 1, 1, 0, 0));
+    directed.push_back(prefetch_op(line[2], 1, 1, 1, 1, 1));
+    directed.push_back(prefetch_op(line[3], 2, 1, 0, 1, 0));
+    directed.push_back(prefetch_op(line[0], 3, -1, -1, -1, 2));
+
+    // The first demand read merged into line 0's entry is useful, a second
+    // one is not. A write merged into line 2's entry uses it silently.
+    directed.push_back(directed_op(line[0], 1'b0));
+    directed.push_back(directed_op(line[0], 1'b0));
+    op = directed_op(line[2], 1'b1);
+    op.be = partial_be();
+    directed.push_back(op);
+    directed.push_back(directed_op(line[2], 1'b0));
+    wait_quiet();
+    if (count_pf_useful != useful_before + 1 || count_pf_alloc != alloc_before + 2) begin
+      check_fail($sformatf("prefetch caps: %0d allocations and %0d useful merges",
+                           count_pf_alloc - alloc_before, count_pf_useful - useful_before));
+    end
+
+    // An untouched prefetch fills its way as the set's first victim, and its
+    // target-less entry frees
+    directed.push_back(prefetch_op(line[4], 1, 1, 1, 1, 1));
+    wait_quiet();
+    if (count_pf_marked_fill != marked_before + 1) begin
+      check_fail("untouched prefetch fill not marked prefetched");
+    end
+
+    // Free entries: five demand misses leave room, a sixth in S5 does not
+    for (int index = 0; index < 5; index++) begin
+      op = directed_op(fresh_line(index / 2, 4'h7), 1'b0);
+      op.force_alloc = 1;
+      directed.push_back(op);
+    end
+    directed.push_back(prefetch_op(fresh_line(2, 4'h7), 2, 1, 1, 1, 1));
+    op = directed_op(fresh_line(3, 4'h7), 1'b0);
+    op.force_alloc = 1;
+    directed.push_back(op);
+    directed.push_back(prefetch_op(fresh_line(3, 4'h8), 3, 0, 1, 1, 0));
+    wait_quiet();
+    u_memory.min_latency = 5;
+    u_memory.max_latency = 60;
+  endtask
+
   task automatic wait_cycles(int unsigned count);
     repeat (count) @(posedge clk);
   endtask
@@ -1608,6 +1806,9 @@ module tb_mnd_mshr;
     count_walk_error_writes = 0;
     count_slot_waits = 0;
     count_poison_waits = 0;
+    count_pf_alloc = 0;
+    count_pf_useful = 0;
+    count_pf_marked_fill = 0;
     reads_open = 0;
     for (int port = 0; port < NUM_PORTS; port++) begin
       port_open_tag[port] = 0;
@@ -1681,7 +1882,10 @@ module tb_mnd_mshr;
     fill_error_walk_case();
     write_slots_case();
     poisoned_writeback_case();
+    prefetch_case();
     final_check();
+    $display("prefetch allocations %0d useful merges %0d marked fills %0d", count_pf_alloc,
+             count_pf_useful, count_pf_marked_fill);
     $display("directed answers checked %0d, retire probes %0d, failed fills with writes %0d",
              count_answer_checks, count_retire_probes, count_error_writes);
     $display("alloc %0d replace %0d write-back %0d bypass r/w %0d/%0d merge r/w %0d/%0d hits %0d",
