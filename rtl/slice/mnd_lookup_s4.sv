@@ -71,12 +71,12 @@ module mnd_lookup_s4
     output logic             [     PART_W-1:0] victim_owner,
     output logic                               rsp_give,
     output logic                               wack,
-    // Maintenance write-back and revisit
     // Prefetch outcome, and a demand read hit on a prefetched line
     output logic                               pf_valid,
     output mnd_pf_evt_e                        pf_kind,
     output mnd_pf_drop_e                       pf_reason,
     output logic                               useful_hit,
+    // Maintenance write-back and revisit
     output logic                               maint_hold,
     output logic             [LINE_ADDR_W-1:0] maint_line,
     output logic                               maint_again,
