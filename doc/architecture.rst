@@ -1189,7 +1189,7 @@ users forward around it. The arrays and their macros are listed below.
      - 10 fakeregfile_64x64
    * - State rows
      - slice
-     - NUM_SETS x 240
+     - NUM_SETS x 256
      - 1R1W
      - 16 fakeregfile_128x64
      - 4 fakeregfile_64x64
