@@ -39,6 +39,7 @@ rtl/front/mnd_regfile.sv
 rtl/front/mnd_maint_engine.sv
 rtl/slice/mnd_sched_pick.sv
 rtl/slice/mnd_sched_probe.sv
+rtl/slice/mnd_sched_prefetch.sv
 rtl/slice/mnd_slice_sched.sv
 rtl/slice/mnd_tag_store.sv
 rtl/slice/mnd_inflight_table.sv
