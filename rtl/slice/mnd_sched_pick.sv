@@ -30,7 +30,7 @@ module mnd_sched_pick
     input  logic                                           issue_pick,
     output logic             [      SLOTS-1:0]             can_issue,
     output logic             [      SLOTS-1:0]             next_onehot,
-    // Registered pick
+    // Registered pick. A cycle without one is left to the prefetch FIFO.
     output logic                                           pick_valid_q,
     output logic             [      SLOTS-1:0]             pick_onehot_q,
     output logic             [     SLOT_W-1:0]             pick_slot_q,

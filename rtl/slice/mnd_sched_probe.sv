@@ -35,7 +35,8 @@ module mnd_sched_probe
   // The S3 op's line is compared with every request slot, and the pairs that
   // are older than it are kept. In S4 the answers combine these with the slot
   // states of that cycle. The decision of the op ahead is still in S5 and not
-  // yet applied, so its slot answers from that decision instead.
+  // yet applied, so its slot answers from that decision instead. A prefetch
+  // holds no slot and has no age, so every slot counts as ahead of it.
   logic [REQ_SLOTS-1:0] probe_older;
   logic [REQ_SLOTS-1:0] probe_same_line;
   logic [REQ_SLOTS-1:0] older_q;
@@ -51,7 +52,7 @@ module mnd_sched_probe
       assign column_select[i] = older[j][i] & (pipe.probe_slot == SLOT_W'(i));
     end
 
-    assign probe_older[j]     = |column_select;
+    assign probe_older[j]     = pipe.probe_prefetch | (|column_select);
     assign probe_same_line[j] = (slot_line[j] == pipe.probe_line);
   end
 
@@ -67,7 +68,7 @@ module mnd_sched_probe
       assign column_select[i] = older[REQ_SLOTS+j][i] & (pipe.probe_slot == SLOT_W'(i));
     end
 
-    assign probe_older_inject[j] = |column_select;
+    assign probe_older_inject[j] = pipe.probe_prefetch | (|column_select);
   end
 
   always_ff @(posedge clk) begin

@@ -10,16 +10,19 @@ module mnd_slice_sched
     parameter int unsigned INJECT_SLOTS   = 8,
     parameter int unsigned AGE_THRESHOLD  = 36
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-          mnd_slice_req_if.slice  slice_req,
-          mnd_inject_if.sched     fixup_mshr,
-          mnd_inject_if.sched     fixup_darray,
-          mnd_inject_if.sched     scrub,
-          mnd_inject_if.sched     maint,
-          mnd_inject_if.sched     sweep,
-          mnd_rsp_credit_if.sched rsp_credit,
-          mnd_sched_pipe_if.sched pipe
+    input  logic                         clk,
+    input  logic                         rst_n,
+           mnd_slice_req_if.slice        slice_req,
+           mnd_inject_if.sched           fixup_mshr,
+           mnd_inject_if.sched           fixup_darray,
+           mnd_inject_if.sched           scrub,
+           mnd_inject_if.sched           maint,
+           mnd_inject_if.sched           sweep,
+           mnd_rsp_credit_if.sched       rsp_credit,
+           mnd_sched_pipe_if.sched       pipe,
+    // Generations of the prefetches in the FIFO, and its time-out drops
+    output logic                   [1:0] pf_gen_held,
+    output mnd_pf_evt_t                  pf_timeout
 );
 
   // ==========================================================================
@@ -184,7 +187,8 @@ module mnd_slice_sched
   logic                         arrival_slot_found;
   logic                         arrival_space;
 
-  assign arrival_valid = slice_req.valid;
+  // A prefetch goes to its own FIFO, never to a class queue or the bypass
+  assign arrival_valid = slice_req.valid & ~slice_req.prefetch;
   assign arrival_req   = slice_req.req;
 
   // An unknown class code is served as bulk
@@ -306,6 +310,28 @@ module mnd_slice_sched
   assign sweep.ready = inject_grant[4];
 
   // ==========================================================================
+  // Prefetch FIFO
+  // ==========================================================================
+  logic     prefetch_valid;
+  mnd_req_t prefetch_req;
+  logic     prefetch_issue;
+
+  mnd_sched_prefetch #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_prefetch (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .arrival_valid(slice_req.valid & slice_req.prefetch),
+      .arrival_req  (slice_req.req),
+      .head_valid   (prefetch_valid),
+      .head_req     (prefetch_req),
+      .head_issue   (prefetch_issue),
+      .pf_credit    (slice_req.pf_credit),
+      .pf_timeout   (pf_timeout),
+      .pf_gen_held  (pf_gen_held)
+  );
+
+  // ==========================================================================
   // Issue
   // ==========================================================================
   // The pool pick is chosen one cycle ahead and registered, so the set that
@@ -353,7 +379,12 @@ module mnd_slice_sched
   assign bypass = arrival_valid & pipe.init_done & arrival_space &
       |(arrival_class_onehot & class_bypass_ok);
   assign issue_pick = pick_ok & ~bypass;
-  assign issue_valid = bypass | issue_pick;
+
+  // The prefetch is the last choice of the pick. A cycle whose registered
+  // pick found no eligible slot at any level is left to the FIFO head, and
+  // only an arrival's bypass can still take it.
+  assign prefetch_issue = ~pick_valid_q & prefetch_valid & pipe.init_done & ~bypass;
+  assign issue_valid = bypass | issue_pick | prefetch_issue;
 
   for (genvar i = 0; i < SLOTS; i++) begin : g_issue_onehot
     assign issue_onehot[i] = issue_pick & pick_onehot_q[i];
@@ -365,13 +396,17 @@ module mnd_slice_sched
   logic             issue_bypass;
   (* keep *)
   logic [SET_W-1:0] issue_arrival_set;
+  (* keep *)
+  logic [SET_W-1:0] issue_pool_set;
 
   assign issue_bypass      = bypass;
   assign issue_arrival_set = arrival_req.line[SET_W-1:0];
+  assign issue_pool_set    = pick_valid_q ? pick_set_q : prefetch_req.line[SET_W-1:0];
 
-  // Picked record, read by the registered one-hot
+  // Picked record, read by the registered one-hot. Without a pick the
+  // one-hot is empty and the prefetch head fills the request.
   always_comb begin
-    pick_req    = '0;
+    pick_req    = {$bits(mnd_req_t) {~pick_valid_q & prefetch_valid}} & prefetch_req;
     pick_inject = '0;
     for (int i = 0; i < REQ_SLOTS; i++) begin
       pick_req = pick_req | ({$bits(mnd_req_t) {pick_onehot_q[i]}} & req_q[i]);
@@ -384,10 +419,11 @@ module mnd_slice_sched
 
   assign pipe.issue_valid = issue_valid;
   assign pipe.issue_slot = bypass ? arrival_slot : pick_slot_q;
-  assign pick_op = pick_injected_q ? pick_inject.op : (pick_write_q ? OP_WRITE : OP_READ);
+  assign pick_op = ~pick_valid_q ? OP_PREFETCH : pick_injected_q ? pick_inject.op :
+      (pick_write_q ? OP_WRITE : OP_READ);
 
   assign pipe.issue_op = bypass ? (arrival_req.write ? OP_WRITE : OP_READ) : pick_op;
-  assign pipe.issue_set = issue_bypass ? issue_arrival_set : pick_set_q;
+  assign pipe.issue_set = issue_bypass ? issue_arrival_set : issue_pool_set;
   assign pipe.issue_req = bypass ? arrival_req : pick_req;
   assign pipe.issue_inject = bypass ? '0 : pick_inject;
 
@@ -464,10 +500,28 @@ module mnd_slice_sched
   logic             wake_recent;
   logic             internal_wake;
 
+  // A prefetch holds no slot, and S5 of a prefetch must change none. Its
+  // issue is followed down to S5 and any decision there is ignored, because
+  // the slot number it carried is not its own.
+  localparam int unsigned ISSUE_TO_S5 = 4;
+
+  logic [ISSUE_TO_S5-1:0] prefetch_stage_q;
+  logic                   decide_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prefetch_stage_q <= '0;
+    end else begin
+      prefetch_stage_q <= {prefetch_stage_q[ISSUE_TO_S5-2:0], prefetch_issue};
+    end
+  end
+
+  assign decide_valid = pipe.decide_valid & ~prefetch_stage_q[ISSUE_TO_S5-1];
+
   for (genvar i = 0; i < SLOTS; i++) begin : g_alloc_onehot
     assign arrival_onehot[i] = arrival_valid & arrival_slot_found & (arrival_slot == SLOT_W'(i));
     assign inject_onehot[i]  = inject_accept & (inject_slot == SLOT_W'(i));
-    assign decide_onehot[i]  = pipe.decide_valid & (pipe.decide_slot == SLOT_W'(i));
+    assign decide_onehot[i]  = decide_valid & (pipe.decide_slot == SLOT_W'(i));
   end
 
   assign alloc_onehot = arrival_onehot | inject_onehot;
@@ -584,7 +638,7 @@ module mnd_slice_sched
       queued_class = arrival_class_onehot;
     end
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      done_class[c] = pipe.decide_valid & ~pipe.decide_replay & ~pipe.decide_park &
+      done_class[c] = decide_valid & ~pipe.decide_replay & ~pipe.decide_park &
           |(decide_onehot & in_class[c]);
     end
   end
