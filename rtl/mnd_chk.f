@@ -6,6 +6,7 @@ rtl/chk/mnd_chk_onehot.sv
 rtl/chk/mnd_common_bind.sv
 rtl/chk/mnd_ram_fifo_bind.sv
 rtl/chk/mnd_chk_sched.sv
+rtl/chk/mnd_chk_sched_prefetch.sv
 rtl/chk/mnd_chk_lookup.sv
 rtl/chk/mnd_chk_data_array.sv
 rtl/chk/mnd_slice_core_bind.sv

@@ -30,6 +30,7 @@ module mnd_chk_sched
     input logic [  MAX_PORTS-1:0]      wr_space,
     input logic [      SLOTS-1:0]      pick_onehot,
     input logic [      SLOTS-1:0]      next_onehot,
+    input logic                        prefetch_issue,
     // Slot states
     input logic [      SLOTS-1:0][2:0] slot_state,
     input logic [NUM_CLASSES-1:0][7:0] held_count,
@@ -104,6 +105,46 @@ module mnd_chk_sched
   a_take_only_on_issue :
   assert property (@(posedge clk) disable iff (reset) take_valid |-> issue_valid)
   else $error("response space taken without an issue");
+
+  // ==========================================================================
+  // Prefetch issue
+  // ==========================================================================
+  // A slot that could issue in a cycle is picked for the next one, so a
+  // prefetch may take S1 only when no slot could issue in the cycle before,
+  // other than the one that left then, and no arrival bypasses now.
+  logic [SLOTS-1:0] slot_eligible;
+  logic [SLOTS-1:0] slot_left;
+  logic [      3:0] prefetch_stage;
+
+  for (genvar i = 0; i < SLOTS; i++) begin : g_eligible
+    assign slot_eligible[i] = slot_can_issue[i] & (slot_issuable[i] | (decide_valid &
+        decide_replay & (decide_slot == SLOT_W'(i))));
+    assign slot_left[i] = issue_pick & pick_onehot[i];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prefetch_stage <= '0;
+    end else begin
+      prefetch_stage <= {prefetch_stage[2:0], prefetch_issue};
+    end
+  end
+
+  a_prefetch_last :
+  assert property (@(posedge clk) disable iff (reset)
+      prefetch_issue |-> !bypass && !issue_pick && ($past(
+      slot_eligible & ~slot_left
+  ) == '0))
+  else $error("prefetch issued while another operation was eligible");
+
+  a_prefetch_takes_no_space :
+  assert property (@(posedge clk) disable iff (reset) prefetch_issue |-> !take_valid)
+  else $error("prefetch took response space");
+
+  // S5 of a prefetch decides no slot
+  a_prefetch_no_decide :
+  assert property (@(posedge clk) disable iff (reset) prefetch_stage[3] |-> !decide_valid)
+  else $error("S5 of a prefetch sent a slot decision");
 
   // ==========================================================================
   // Arrivals and credits

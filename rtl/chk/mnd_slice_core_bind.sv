@@ -28,6 +28,7 @@ bind mnd_slice_sched mnd_chk_sched #(
     .wr_space            (rsp_credit.wr_space),
     .pick_onehot         (pick_onehot_q),
     .next_onehot         (next_onehot),
+    .prefetch_issue      (prefetch_issue),
     .slot_state          (state_q),
     .held_count          ({8'(held_q[2]), 8'(held_q[1]), 8'(held_q[0])}),
     .queued_count        ({8'(queued_q[2]), 8'(queued_q[1]), 8'(queued_q[0])}),
@@ -36,6 +37,23 @@ bind mnd_slice_sched mnd_chk_sched #(
     .decide_slot         (pipe.decide_slot),
     .decide_replay       (pipe.decide_replay),
     .decide_park         (pipe.decide_park)
+);
+
+// Prefetch FIFO
+bind mnd_slice_sched mnd_chk_sched_prefetch #(
+    .ENTRIES(NUM_PORTS)
+) u_chk_prefetch (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .arrival_valid(slice_req.valid & slice_req.prefetch),
+    .arrival_req  (slice_req.req),
+    .head_issue   (prefetch_issue),
+    .issue_req    (pipe.issue_req),
+    .entry_valid  (u_prefetch.valid_q),
+    .entry_req    (u_prefetch.req_q),
+    .pf_credit    (slice_req.pf_credit),
+    .pf_timeout   (pf_timeout),
+    .pf_gen_held  (pf_gen_held)
 );
 
 // Injected operations keep valid and payload until accepted
