@@ -12,8 +12,9 @@ module tb_mnd_slice_sched;
   localparam int unsigned AGE_THRESHOLD = 36;
   localparam int unsigned WAIT_BOUND = 64;
   localparam int unsigned INJECTORS = 5;
-  localparam int unsigned MAX_IDS = 16000;
+  localparam int unsigned MAX_IDS = 24000;
   localparam int unsigned INJECT_ID_BASE = 12000;
+  localparam int unsigned PF_ID_BASE = 20000;
   localparam int unsigned RD_CAP = 8;
   localparam int unsigned WR_CAP = 4;
   localparam int unsigned MSHRS = 4;
@@ -63,6 +64,9 @@ module tb_mnd_slice_sched;
   mnd_rsp_credit_if rsp_credit ();
   mnd_sched_pipe_if sched_pipe ();
 
+  logic        [1:0] pf_gen_held;
+  mnd_pf_evt_t       pf_timeout;
+
   mnd_slice_sched #(
       .NUM_PORTS     (MAX_PORTS),
       .HOLD_PER_CLASS(HOLD_PER_CLASS),
@@ -77,7 +81,9 @@ module tb_mnd_slice_sched;
       .maint       (inject[3].sched),
       .sweep       (inject[4].sched),
       .rsp_credit  (rsp_credit.sched),
-      .pipe        (sched_pipe.sched)
+      .pipe        (sched_pipe.sched),
+      .pf_gen_held (pf_gen_held),
+      .pf_timeout  (pf_timeout)
   );
 
   initial begin
@@ -107,6 +113,7 @@ module tb_mnd_slice_sched;
   bit                        holds_mshr        [MAX_IDS];
   int                        since             [MAX_IDS];
   int                        since_level       [MAX_IDS];
+  int                        elig_since        [MAX_IDS];
   int                        slot_owner        [     64];
   int                        active            [      $];
 
@@ -122,7 +129,71 @@ module tb_mnd_slice_sched;
   int                        mshr_grant_order  [      $];
 
   function automatic bit is_inject(input int id);
-    return id >= INJECT_ID_BASE;
+    return id >= INJECT_ID_BASE && id < PF_ID_BASE;
+  endfunction
+
+  function automatic bit is_prefetch(input int id);
+    return id >= PF_ID_BASE;
+  endfunction
+
+  // ==========================================================================
+  // Prefetch model
+  // ==========================================================================
+  // A prefetch that arrives in cycle a waits in the FIFO from cycle a + 1. It
+  // is offered to S1 for PF_FIFO_TIMEOUT cycles, up to cycle a + 64, and
+  // dropped at the end of that cycle if it has not issued by then. Its drop
+  // event and its credit come from registers in the next cycle.
+  int                     next_prefetch;
+  int                     pf_port             [  MAX_IDS];
+  logic [LINE_ADDR_W-1:0] pf_line             [  MAX_IDS];
+  bit                     pf_gen              [  MAX_IDS];
+  logic [     PART_W-1:0] pf_part             [  MAX_IDS];
+  int                     pf_arrive           [  MAX_IDS];
+  int                     pf_issue_cycle      [  MAX_IDS];
+  bit                     pf_dropped          [  MAX_IDS];
+  int                     pf_send_queue       [        $];
+  int                     pf_fifo             [        $];
+  int                     pf_credits          [MAX_PORTS];
+  bit                     pf_first;
+  int                     pf_sending_id;
+  int                     pf_sent;
+  int                     pf_issued;
+  int                     pf_drops;
+  int                     pf_marker_checks;
+  int                     pf_replay_marks;
+  int                     pf_park_marks;
+  int                     pf_waiter_marks;
+  bit                     expect_timeout;
+  logic [     PART_W-1:0] expect_timeout_part;
+  logic [  MAX_PORTS-1:0] expect_pf_credit;
+
+  function automatic int new_prefetch(input int port, input logic [LINE_ADDR_W-1:0] line);
+    int id;
+    id                 = PF_ID_BASE + next_prefetch++;
+    pf_port[id]        = port;
+    pf_line[id]        = line;
+    pf_gen[id]         = $urandom_range(0, 1);
+    pf_part[id]        = PART_W'($urandom_range(0, NUM_PARTS - 1));
+    pf_arrive[id]      = -1;
+    pf_issue_cycle[id] = -1;
+    pf_dropped[id]     = 1'b0;
+    pf_send_queue.push_back(id);
+    return id;
+  endfunction
+
+  // Oldest prefetch waiting at the router whose port holds its credit
+  function automatic int prefetch_to_send();
+    foreach (pf_send_queue[i]) begin
+      int id;
+      bit older_same_port;
+      id = pf_send_queue[i];
+      older_same_port = 1'b0;
+      for (int j = 0; j < i; j++) begin
+        if (pf_port[pf_send_queue[j]] == pf_port[id]) older_same_port = 1'b1;
+      end
+      if (!older_same_port && pf_credits[pf_port[id]] > 0) return i;
+    end
+    return -1;
   endfunction
 
   // ==========================================================================
@@ -132,9 +203,10 @@ module tb_mnd_slice_sched;
   int send_queue[NUM_CLASSES][$];
 
   initial begin
-    slice_req.valid = 1'b0;
-    slice_req.req   = '0;
-    slice_req.wdata = '0;
+    slice_req.valid    = 1'b0;
+    slice_req.req      = '0;
+    slice_req.wdata    = '0;
+    slice_req.prefetch = 1'b0;
   end
 
   // Create a request and queue it for the router
@@ -155,6 +227,7 @@ module tb_mnd_slice_sched;
     holds_mshr[id]   = 1'b0;
     since[id]        = -1;
     since_level[id]  = LEVEL_NONE;
+    elig_since[id]   = -1;
     send_queue[class_index].push_back(id);
     return id;
   endfunction
@@ -182,11 +255,36 @@ module tb_mnd_slice_sched;
   endfunction
 
   always @(negedge clk) begin
-    slice_req.valid <= 1'b0;
+    slice_req.valid    <= 1'b0;
+    slice_req.prefetch <= 1'b0;
     if (rst_n) begin
       int c;
-      c = draw_class();
-      if (c >= 0) begin
+      int pf_index;
+      c        = draw_class();
+      pf_index = prefetch_to_send();
+      if (pf_index >= 0 && (c < 0 || pf_first || $urandom_range(0, 3) == 0)) begin
+        int       id;
+        mnd_req_t req;
+        id = pf_send_queue[pf_index];
+        pf_send_queue.delete(pf_index);
+        pf_credits[pf_port[id]]--;
+        pf_sending_id            = id;
+        req                      = '0;
+        req.line                 = pf_line[id];
+        req.beats                = 2'b11;
+        req.port                 = PORT_W'(pf_port[id]);
+        req.stamp.part           = pf_part[id];
+        req.stamp.gen            = pf_gen[id];
+        req.stamp.cfg.read_alloc = 1'b1;
+        req.stamp.cfg.way_mask   = '1;
+        // The class field is left at critical, which a prefetch must ignore
+        req.stamp.cfg.lat_class  = CLASS_CRIT;
+        slice_req.req      <= req;
+        slice_req.wdata    <= '0;
+        slice_req.prefetch <= 1'b1;
+        slice_req.valid    <= 1'b1;
+        pf_sent++;
+      end else if (c >= 0) begin
         begin
           int       id;
           mnd_req_t req;
@@ -213,7 +311,17 @@ module tb_mnd_slice_sched;
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int c = 0; c < NUM_CLASSES; c++) credits[c] = SLICE_QUEUE_DEPTH;
+      for (int p = 0; p < MAX_PORTS; p++) pf_credits[p] = 1;
     end else begin
+      for (int p = 0; p < MAX_PORTS; p++) begin
+        if (slice_req.pf_credit[p]) begin
+          pf_credits[p]++;
+          if (pf_credits[p] > 1) begin
+            $error("port %0d prefetch credit returned twice", p);
+            errors++;
+          end
+        end
+      end
       for (int c = 0; c < NUM_CLASSES; c++) begin
         if (slice_req.credit[c]) begin
           credits[c] = credits[c] + 1;
@@ -252,6 +360,7 @@ module tb_mnd_slice_sched;
     holds_mshr[id]   = 1'b0;
     since[id]        = -1;
     since_level[id]  = LEVEL_NONE;
+    elig_since[id]   = -1;
     // The two fix-up ports go ahead of requests
     inject_fixup[id] = (port <= 1);
     inject_port[id]  = port;
@@ -340,6 +449,7 @@ module tb_mnd_slice_sched;
     sched_pipe.probe_slot       = '0;
     sched_pipe.probe_line       = '0;
     sched_pipe.probe_write      = 1'b0;
+    sched_pipe.probe_prefetch   = 1'b0;
     sched_pipe.decide_valid     = 1'b0;
     sched_pipe.decide_slot      = '0;
     sched_pipe.decide_replay    = 1'b0;
@@ -387,6 +497,28 @@ module tb_mnd_slice_sched;
     return 1'b0;
   endfunction
 
+  // Requests of a line in the given states, of any age, for a prefetch. MSHR
+  // waiters count maintenance visits too.
+  function automatic bit any_in(input logic [LINE_ADDR_W-1:0] line, input bit same_line,
+                                input rstate_e a, input rstate_e b, input rstate_e c,
+                                input bit waiters_only);
+    foreach (active[i]) begin
+      int      other;
+      rstate_e seen;
+      other = active[i];
+      seen  = state_seen(other);
+      if ((!is_inject(
+              other
+          ) || waiters_only) && (!same_line || req_line[other] == line) &&
+              (seen == a || seen == b || seen == c) && (!waiters_only || wait_seen(
+              other
+          ))) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // MSHRs free for S4, less the one the op in S5 takes
   function automatic bit mshr_free_for_s4();
     int taken;
@@ -402,12 +534,44 @@ module tb_mnd_slice_sched;
   // Probe in S3, outcome in S4, applied from S5
   always @(negedge clk) begin
     sched_pipe.probe_valid <= stage_valid[3] && (!is_inject(stage_id[3]) || is_visit(stage_id[3]));
-    sched_pipe.probe_slot  <= 6'(stage_slot[3]);
-    sched_pipe.probe_line  <= stage_valid[3] ? req_line[stage_id[3]] : '0;
-    sched_pipe.probe_write <= stage_valid[3] ? req_write[stage_id[3]] : 1'b0;
-    sched_pipe.wake        <= 1'b0;
+    sched_pipe.probe_slot <= 6'(stage_slot[3]);
+    sched_pipe.probe_line <= !stage_valid[3] ? '0 : is_prefetch(
+        stage_id[3]
+    ) ? pf_line[stage_id[3]] : req_line[stage_id[3]];
+    sched_pipe.probe_write <= stage_valid[3] && !is_prefetch(
+        stage_id[3]
+    ) ? req_write[stage_id[3]] : 1'b0;
+    sched_pipe.probe_prefetch <= stage_valid[3] && is_prefetch(stage_id[3]);
+    sched_pipe.wake <= 1'b0;
 
-    if (rst_n && stage_valid[4]) begin
+    // A prefetch holds no slot: its markers come from every slot of its line,
+    // whatever the age, and S4 decides nothing for the scheduler
+    if (rst_n && stage_valid[4] && is_prefetch(stage_id[4])) begin
+      int id;
+      bit expect_replay_marker;
+      bit expect_park_marker;
+      bit expect_waiter;
+      id = stage_id[4];
+      expect_replay_marker =
+          any_in(pf_line[id], 1'b1, R_REPLAY, R_REPLAY_PIPE, R_REPLAY_PIPE, 1'b0);
+      expect_park_marker = any_in(pf_line[id], 1'b1, R_PARKED, R_WOKEN, R_WOKEN_PIPE, 1'b0);
+      expect_waiter = any_in(pf_line[id], 1'b0, R_PARKED, R_WOKEN, R_WOKEN_PIPE, 1'b1);
+      pf_marker_checks++;
+      if (sched_pipe.replay_marker !== expect_replay_marker ||
+          sched_pipe.park_marker !== expect_park_marker ||
+          sched_pipe.mshr_waiter !== expect_waiter) begin
+        $error("prefetch %0d in S4: markers replay %0d park %0d waiter %0d, expected %0d %0d %0d",
+               id, sched_pipe.replay_marker, sched_pipe.park_marker, sched_pipe.mshr_waiter,
+               expect_replay_marker, expect_park_marker, expect_waiter);
+        errors++;
+      end
+      if (expect_replay_marker) pf_replay_marks++;
+      if (expect_park_marker) pf_park_marks++;
+      if (expect_waiter) pf_waiter_marks++;
+      decided_replay    = 1'b0;
+      decided_park      = 1'b0;
+      decided_park_mshr = 1'b0;
+    end else if (rst_n && stage_valid[4]) begin
       int id;
       bit replay;
       bit park;
@@ -552,6 +716,39 @@ module tb_mnd_slice_sched;
       levels.delete();
       foreach (active[i]) levels.push_back(level_now(active[i], held));
 
+      // Slots held: one per request or injected operation, none per prefetch
+      if ($countones(~u_dut.is_free) != active.size()) begin
+        $error("%0d slots held for %0d operations", $countones(~u_dut.is_free), active.size());
+        errors++;
+      end
+
+      // Generations of the prefetches in the FIFO in this cycle
+      begin
+        logic [1:0] gens;
+        gens = '0;
+        foreach (pf_fifo[i]) gens[pf_gen[pf_fifo[i]]] = 1'b1;
+        if (pf_gen_held !== gens) begin
+          $error("prefetch generations held %b, expected %b", pf_gen_held, gens);
+          errors++;
+        end
+      end
+
+      // Drop events and credits of the prefetches that left in the cycle before
+      if (pf_timeout.valid !== expect_timeout || (expect_timeout &&
+          (pf_timeout.kind != PF_EVT_DROPPED || pf_timeout.reason != PF_DROP_TIMEOUT ||
+           pf_timeout.part != expect_timeout_part))) begin
+        $error("prefetch time-out event %0d kind %s reason %s part %0d, expected %0d part %0d",
+               pf_timeout.valid, pf_timeout.kind.name(), pf_timeout.reason.name(), pf_timeout.part,
+               expect_timeout, expect_timeout_part);
+        errors++;
+      end
+      if (slice_req.pf_credit !== expect_pf_credit) begin
+        $error("prefetch credits %b, expected %b", slice_req.pf_credit, expect_pf_credit);
+        errors++;
+      end
+      expect_timeout = 1'b0;
+      expect_pf_credit = '0;
+
       // Issue
       issued_id = -1;
       if (sched_pipe.issue_valid) begin
@@ -559,15 +756,73 @@ module tb_mnd_slice_sched;
           $error("issue before the initialization sweep finished");
           errors++;
         end
-        if (sched_pipe.issue_op == OP_READ || sched_pipe.issue_op == OP_WRITE) begin
+        if (sched_pipe.issue_op == OP_PREFETCH) begin
+          // Only the oldest prefetch, held since an earlier cycle, and only
+          // when no other operation has been able to issue for two cycles
+          if (pf_fifo.size() == 0) begin
+            $error("prefetch issued with none waiting in the FIFO");
+            errors++;
+          end else begin
+            int id;
+            id = pf_fifo.pop_front();
+            if (sched_pipe.issue_req.line != pf_line[id] ||
+                sched_pipe.issue_req.port != PORT_W'(pf_port[id]) ||
+                sched_pipe.issue_req.stamp.gen != pf_gen[id] ||
+                sched_pipe.issue_req.stamp.part != pf_part[id] ||
+                sched_pipe.issue_req.write || sched_pipe.issue_req.tag != '0 ||
+                sched_pipe.issue_req.axi_id != '0) begin
+              $error("issued prefetch line %h port %0d is not the oldest, %0d",
+                     sched_pipe.issue_req.line, sched_pipe.issue_req.port, id);
+              errors++;
+            end
+            pf_issue_cycle[id] = cycle;
+            expect_pf_credit[pf_port[id]] = 1'b1;
+            pf_issued++;
+            issued_id = id;
+          end
+          foreach (active[i]) begin
+            if (levels[i] != LEVEL_NONE && elig_since[active[i]] >= 0 &&
+                elig_since[active[i]] <= cycle - 2) begin
+              $error("prefetch issued while %0d could issue since cycle %0d", active[i],
+                     elig_since[active[i]]);
+              errors++;
+            end
+          end
+        end else if (sched_pipe.issue_op == OP_READ || sched_pipe.issue_op == OP_WRITE) begin
           issued_id = {sched_pipe.issue_req.axi_id, sched_pipe.issue_req.tag};
         end else begin
           issued_id = int'(sched_pipe.issue_inject.line);
         end
       end
 
+      // The oldest prefetch is dropped at the end of its last offered cycle
+      if (pf_fifo.size() != 0 && cycle - pf_arrive[pf_fifo[0]] >= PF_FIFO_TIMEOUT) begin
+        int id;
+        id = pf_fifo.pop_front();
+        pf_dropped[id] = 1'b1;
+        expect_timeout = 1'b1;
+        expect_timeout_part = pf_part[id];
+        expect_pf_credit[pf_port[id]] = 1'b1;
+        pf_drops++;
+      end
+
+      if (slice_req.valid && slice_req.prefetch) begin
+        int id;
+        id = pf_sending_id;
+        if (pf_line[id] != slice_req.req.line) begin
+          $error("prefetch stand-in lost track of prefetch %0d", id);
+          errors++;
+        end
+        pf_arrive[id] = cycle;
+        pf_fifo.push_back(id);
+        if (pf_fifo.size() > MAX_PORTS) begin
+          $error("stand-in sent a prefetch into a full FIFO");
+          errors++;
+        end
+      end
+
       // New arrival and injected acceptances take their order
-      if (slice_req.valid) begin
+      if (slice_req.valid && !slice_req.prefetch) begin
         int id;
         id               = {slice_req.req.axi_id, slice_req.req.tag};
         state[id]        = R_QUEUED;
@@ -595,7 +850,7 @@ module tb_mnd_slice_sched;
         end
       end
 
-      if (issued_id >= 0) begin
+      if (issued_id >= 0 && !is_prefetch(issued_id)) begin
         int issued_level;
         int issued_index;
         issued_index = -1;
@@ -650,16 +905,20 @@ module tb_mnd_slice_sched;
         end
       end
 
-      // Time spent able to issue at one level
+      // Time spent able to issue at one level, and at any level
       foreach (active[i]) begin
         int id;
         id = active[i];
         if (id == issued_id || i >= levels.size() || levels[i] == LEVEL_NONE) begin
           since[id]       = -1;
           since_level[id] = LEVEL_NONE;
-        end else if (since[id] < 0 || since_level[id] != levels[i]) begin
-          since[id]       = cycle;
-          since_level[id] = levels[i];
+          elig_since[id]  = -1;
+        end else begin
+          if (since[id] < 0 || since_level[id] != levels[i]) begin
+            since[id]       = cycle;
+            since_level[id] = levels[i];
+          end
+          if (elig_since[id] < 0) elig_since[id] = cycle;
         end
       end
 
@@ -669,12 +928,14 @@ module tb_mnd_slice_sched;
         else wr_count[rsp_credit.take_port]++;
         if (issued_id < 0 || is_inject(
                 issued_id
+            ) || is_prefetch(
+                issued_id
             ) || rsp_credit.take_port != req_port[issued_id] ||
                 rsp_credit.take_read == req_write[issued_id]) begin
           $error("response space taken for the wrong request");
           errors++;
         end
-      end else if (issued_id >= 0 && !is_inject(issued_id)) begin
+      end else if (issued_id >= 0 && !is_inject(issued_id) && !is_prefetch(issued_id)) begin
         $error("request %0d issued without taking response space", issued_id);
         errors++;
       end
@@ -730,27 +991,28 @@ module tb_mnd_slice_sched;
       end
 
       // Pipeline stand-in advances
-      stage_valid[5]              <= stage_valid[4];
-      stage_id[5]                 <= stage_id[4];
-      stage_slot[5]               <= stage_slot[4];
-      s5_replay                   <= decided_replay;
-      s5_park                     <= decided_park;
-      s5_park_mshr                <= decided_park_mshr;
+      stage_valid[5] <= stage_valid[4];
+      stage_id[5] <= stage_id[4];
+      stage_slot[5] <= stage_slot[4];
+      s5_replay <= decided_replay;
+      s5_park <= decided_park;
+      s5_park_mshr <= decided_park_mshr;
       // The S5 registers drive the outcome to the scheduler
-      sched_pipe.decide_valid     <= stage_valid[4];
-      sched_pipe.decide_slot      <= 6'(stage_slot[4]);
-      sched_pipe.decide_replay    <= stage_valid[4] & decided_replay;
-      sched_pipe.decide_park      <= stage_valid[4] & decided_park;
+      sched_pipe.decide_valid <= stage_valid[4] & !is_prefetch(stage_id[4]);
+      sched_pipe.decide_slot <= 6'(stage_slot[4]);
+      sched_pipe.decide_replay <= stage_valid[4] & decided_replay;
+      sched_pipe.decide_park <= stage_valid[4] & decided_park;
       sched_pipe.decide_park_mshr <= stage_valid[4] & decided_park_mshr;
-      stage_valid[4]              <= stage_valid[3];
-      stage_id[4]                 <= stage_id[3];
-      stage_slot[4]               <= stage_slot[3];
-      stage_valid[3]              <= stage_valid[2];
-      stage_id[3]                 <= stage_id[2];
-      stage_slot[3]               <= stage_slot[2];
-      stage_valid[2]              <= (issued_id >= 0);
-      stage_id[2]                 <= issued_id;
-      stage_slot[2]               <= sched_pipe.issue_slot;
+      stage_valid[4] <= stage_valid[3];
+      stage_id[4] <= stage_id[3];
+      stage_slot[4] <= stage_slot[3];
+      stage_valid[3] <= stage_valid[2];
+      stage_id[3] <= stage_id[2];
+      stage_slot[3] <= stage_slot[2];
+      stage_valid[2] <= (issued_id >= 0);
+      stage_id[2] <= issued_id;
+      // A prefetch's slot number means nothing, so the probe gets any
+      stage_slot[2] <= is_prefetch(issued_id) ? $urandom_range(0, 43) : sched_pipe.issue_slot;
 
       // Returned response space, one cycle after the outcome
       while (give_pending.size() != 0) begin
@@ -786,7 +1048,8 @@ module tb_mnd_slice_sched;
     int waited;
     waited = 0;
     while (active.size() != 0 || send_queue[0].size() != 0 || send_queue[1].size() != 0 ||
-           send_queue[2].size() != 0 || inject_pending()) begin
+           send_queue[2].size() != 0 || inject_pending() || pf_send_queue.size() != 0 ||
+           pf_fifo.size() != 0) begin
       @(posedge clk);
       waited++;
       if (waited > limit) begin
@@ -913,6 +1176,11 @@ module tb_mnd_slice_sched;
           end
           repeat ($urandom_range(0, 3)) @(posedge clk);
         end
+      end
+      begin
+        logic [LINE_ADDR_W-1:0] no_lines[4];
+        no_lines = '{default: '0};
+        prefetch_traffic(3000, no_lines, 1'b0);
       end
     join
     wait_drained(2000);
@@ -1063,6 +1331,9 @@ module tb_mnd_slice_sched;
   task automatic phase_same_line();
     logic [LINE_ADDR_W-1:0] lines[4];
     foreach (lines[i]) lines[i] = fresh_line();
+    fork
+      prefetch_traffic(600, lines, 1'b1);
+    join_none
     for (int i = 0; i < 600; i++) begin
       int    c;
       plan_e how;
@@ -1135,10 +1406,151 @@ module tb_mnd_slice_sched;
   endtask
 
   // ==========================================================================
+  // Prefetch phases
+  // ==========================================================================
+  // An idle scheduler offers each prefetch in the cycle after its arrival,
+  // never in the arrival cycle, and an arrival's bypass goes first
+  task automatic phase_prefetch_idle();
+    int ids[$];
+    int demand;
+    int late;
+    wait_drained(500);
+    pf_first = 1'b1;
+    for (int p = 0; p < MAX_PORTS; p++) ids.push_back(new_prefetch(p, fresh_line()));
+    wait_drained(500);
+    foreach (ids[i]) begin
+      if (pf_issue_cycle[ids[i]] != pf_arrive[ids[i]] + 1) begin
+        $error("prefetch %0d at an idle scheduler issued %0d cycles after arrival", ids[i],
+               pf_issue_cycle[ids[i]] - pf_arrive[ids[i]]);
+        errors++;
+      end
+    end
+
+    // A demand request arriving in the cycle after a prefetch takes the
+    // bypass, and the prefetch follows
+    late = new_prefetch(1, fresh_line());
+    @(negedge clk);
+    demand = new_request(0, 2, 1'b0, fresh_line(), PLAN_HIT, 0);
+    wait_drained(500);
+    pf_first = 1'b0;
+    if (first_issue[demand] != arrive_cycle[demand] || arrive_cycle[demand] != pf_arrive[late] + 1
+        || pf_issue_cycle[late] != pf_arrive[late] + 2) begin
+      $error("prefetch %0d (arrived %0d, issued %0d) and bypass %0d (arrived %0d, issued %0d)",
+             late, pf_arrive[late], pf_issue_cycle[late], demand, arrive_cycle[demand],
+             first_issue[demand]);
+      errors++;
+    end
+  endtask
+
+  // Requests that replay on their own lines keep the pick busy, so every
+  // prefetch waits out its 64 cycles and is dropped
+  task automatic phase_prefetch_timeout();
+    int ids[$];
+    int drops_before;
+    int issued_before;
+    wait_drained(500);
+    drops_before  = pf_drops;
+    issued_before = pf_issued;
+    for (int i = 0; i < 10; i++) begin
+      void'(new_request(i % 3, i % 4, 1'b0, fresh_line(), PLAN_REPLAY, 50));
+    end
+    repeat (40) @(posedge clk);
+    for (int i = 0; i < 2 * MAX_PORTS; i++)
+      ids.push_back(new_prefetch(i % MAX_PORTS, fresh_line()));
+    wait_drained(4000);
+    foreach (ids[i]) begin
+      if (!pf_dropped[ids[i]]) begin
+        $error("prefetch %0d issued at cycle %0d under a load that leaves no idle pick", ids[i],
+               pf_issue_cycle[ids[i]]);
+        errors++;
+      end
+    end
+    $display("prefetch time-out: %0d dropped, %0d issued", pf_drops - drops_before,
+             pf_issued - issued_before);
+    if (pf_drops - drops_before != ids.size()) begin
+      $error("%0d of %0d prefetches dropped", pf_drops - drops_before, ids.size());
+      errors++;
+    end
+  endtask
+
+  // Prefetches meet parked misses, MSHR waiters and a replaying request on
+  // their lines. They hold no slot, so a waiter or marker of any age counts.
+  task automatic phase_prefetch_markers();
+    logic [LINE_ADDR_W-1:0] parked_line;
+    logic [LINE_ADDR_W-1:0] replay_line;
+    int                     first_miss;
+    wait_drained(2000);
+    parked_line = fresh_line();
+    replay_line = fresh_line();
+    hold_mshrs  = 1'b1;
+    while (mshr_used < MSHRS) begin
+      void'(new_request(2, 0, 1'b0, fresh_line(), PLAN_MISS, 0));
+      repeat (8) @(posedge clk);
+    end
+    // A prefetch of the line before any request of it waits, then the misses
+    for (int i = 0; i < MAX_PORTS; i++)
+      void'(new_prefetch(i, (i % 2) ? parked_line : fresh_line()));
+    first_miss = next_request;
+    for (int i = 0; i < 3; i++) begin
+      void'(new_request(i, 1, 1'b0, parked_line, PLAN_MISS, 0));
+      repeat (2) @(posedge clk);
+    end
+    repeat (30) @(posedge clk);
+    for (int i = 0; i < 12; i++) begin
+      void'(new_prefetch(i % MAX_PORTS, (i % 3 == 0) ? parked_line : fresh_line()));
+      repeat ($urandom_range(0, 3)) @(posedge clk);
+    end
+    // One request replays on its line, and prefetches of the line take the
+    // cycles in which it is in the pipeline
+    void'(new_request(0, 3, 1'b0, replay_line, PLAN_REPLAY, 30));
+    for (int i = 0; i < 24; i++) begin
+      void'(new_prefetch(i % MAX_PORTS, replay_line));
+      repeat ($urandom_range(0, 2)) @(posedge clk);
+    end
+    repeat (100) @(posedge clk);
+    hold_mshrs = 1'b0;
+    wait_drained(4000);
+    $display("prefetch markers: %0d checks, replay %0d, park %0d, waiter %0d", pf_marker_checks,
+             pf_replay_marks, pf_park_marks, pf_waiter_marks);
+    if (pf_replay_marks == 0 || pf_park_marks == 0 || pf_waiter_marks == 0) begin
+      $error("prefetch markers never formed: replay %0d park %0d waiter %0d", pf_replay_marks,
+             pf_park_marks, pf_waiter_marks);
+      errors++;
+    end
+  endtask
+
+  // Prefetches of random ports and generations beside the other traffic
+  task automatic prefetch_traffic(input int cycles, input logic [LINE_ADDR_W-1:0] lines[4],
+                                  input bit use_lines);
+    int start;
+    start = cycle;
+    while (cycle < start + cycles) begin
+      if (pf_send_queue.size() < 2 && $urandom_range(0, 3) == 0) begin
+        void'(new_prefetch($urandom_range(0, MAX_PORTS - 1),
+                           use_lines ? lines[$urandom_range(0, 3)] : fresh_line()));
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
   initial begin
     errors = 0;
+    next_prefetch = 0;
+    pf_first = 1'b0;
+    pf_sending_id = -1;
+    pf_sent = 0;
+    pf_issued = 0;
+    pf_drops = 0;
+    pf_marker_checks = 0;
+    pf_replay_marks = 0;
+    pf_park_marks = 0;
+    pf_waiter_marks = 0;
+    expect_timeout = 1'b0;
+    expect_timeout_part = '0;
+    expect_pf_credit = '0;
     next_request = 1;
     next_inject = 0;
     next_order = 0;
@@ -1178,6 +1590,9 @@ module tb_mnd_slice_sched;
     phase_space_gating();
     phase_c5_wake_in_park_cycle();
     phase_visit_waiter();
+    phase_prefetch_idle();
+    phase_prefetch_timeout();
+    phase_prefetch_markers();
 
     // Everything returned
     for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -1190,7 +1605,25 @@ module tb_mnd_slice_sched;
       $error("slots %b not free at the end", ~u_dut.is_free);
       errors++;
     end
+    for (int p = 0; p < MAX_PORTS; p++) begin
+      if (pf_credits[p] != 1) begin
+        $error("port %0d ended with %0d prefetch credits", p, pf_credits[p]);
+        errors++;
+      end
+    end
+    if (pf_issued + pf_drops != next_prefetch || pf_sent != next_prefetch) begin
+      $error("%0d prefetches made, %0d sent, %0d issued, %0d dropped", next_prefetch, pf_sent,
+             pf_issued, pf_drops);
+      errors++;
+    end
+    if (pf_issued == 0 || pf_drops == 0) begin
+      $error("prefetches never both issued and dropped: %0d issued, %0d dropped", pf_issued,
+             pf_drops);
+      errors++;
+    end
     $display("scheduler: %0d issues, %0d marker checks", issued_count, marker_checks);
+    $display("prefetch: %0d sent, %0d issued, %0d dropped, %0d marker checks", pf_sent, pf_issued,
+             pf_drops, pf_marker_checks);
     if (errors != 0) $fatal(1, "scheduler test failed with %0d errors", errors);
     $display("TEST PASSED");
     $finish;

@@ -32,6 +32,7 @@ rtl/ram/mnd_ram_1r1w.sv
 -y dv/models
 rtl/slice/mnd_sched_pick.sv
 rtl/slice/mnd_sched_probe.sv
+rtl/slice/mnd_sched_prefetch.sv
 rtl/slice/mnd_slice_sched.sv
 rtl/slice/mnd_tag_store.sv
 rtl/slice/mnd_inflight_table.sv
@@ -68,6 +69,7 @@ rtl/chk/mnd_chk_fifo.sv
 rtl/chk/mnd_chk_ram_fifo.sv
 rtl/chk/mnd_chk_onehot.sv
 rtl/chk/mnd_chk_sched.sv
+rtl/chk/mnd_chk_sched_prefetch.sv
 rtl/chk/mnd_chk_lookup.sv
 rtl/chk/mnd_chk_data_array.sv
 rtl/chk/mnd_chk_mshr.sv

@@ -84,11 +84,17 @@ module tb_mnd_slice;
       for (int entry = 0; entry < QOS_MAP_ENTRIES; entry++) cfg.qos_map[port][entry] = '0;
     end
     for (int region = 0; region < NUM_REGIONS; region++) cfg.region[region] = '0;
+    for (int part = 0; part < NUM_PARTS; part++) cfg.pf_cfg[part] = '0;
     cfg.part_en     = 1'b0;
     cfg.gen         = 1'b0;
     cfg.accept      = 1'b1;
     cfg.epoch_pulse = '0;
+    cfg.pf_disable  = '0;
+    cfg.part_change = '0;
   end
+
+  // Demand traffic only
+  assign slice_req.prefetch = 1'b0;
 
   assign maint.valid = 1'b0;
   assign maint.cmd   = '0;
