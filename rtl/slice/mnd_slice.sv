@@ -88,9 +88,13 @@ module mnd_slice
   // ==========================================================================
   // Scheduler and lookup pipeline
   // ==========================================================================
-  mnd_count_evt_t pipe_count;
-  mnd_err_evt_t   pipe_err;
-  logic           init_done;
+  mnd_count_evt_t       pipe_count;
+  mnd_err_evt_t         pipe_err;
+  logic                 init_done;
+  logic           [1:0] sched_pf_gen_held;
+  logic           [1:0] pipe_pf_gen_held;
+  mnd_pf_evt_t          sched_pf_timeout;
+  mnd_pf_evt_t          pipe_pf_evt;
 
   mnd_slice_sched #(
       .NUM_PORTS(NUM_PORTS)
@@ -104,26 +108,30 @@ module mnd_slice
       .maint       (maint_inject),
       .sweep       (sweep),
       .rsp_credit  (rsp_credit),
-      .pipe        (sched_pipe)
+      .pipe        (sched_pipe),
+      .pf_gen_held (sched_pf_gen_held),
+      .pf_timeout  (sched_pf_timeout)
   );
 
   mnd_lookup_pipe #(
       .NUM_SETS(NUM_SETS),
       .NUM_WAYS(NUM_WAYS)
   ) u_pipe (
-      .clk       (clk),
-      .rst_n     (rst_pipe_n),
-      .sched     (sched_pipe),
-      .mshr      (mshr),
-      .darray    (darray),
-      .wack      (wack),
-      .rsp_credit(rsp_credit),
-      .ser       (ser),
-      .cfg       (cfg),
-      .walk      (walk),
-      .count_evt (pipe_count),
-      .err_evt   (pipe_err),
-      .init_done (init_done)
+      .clk        (clk),
+      .rst_n      (rst_pipe_n),
+      .sched      (sched_pipe),
+      .mshr       (mshr),
+      .darray     (darray),
+      .wack       (wack),
+      .rsp_credit (rsp_credit),
+      .ser        (ser),
+      .cfg        (cfg),
+      .walk       (walk),
+      .count_evt  (pipe_count),
+      .err_evt    (pipe_err),
+      .init_done  (init_done),
+      .pf_gen_held(pipe_pf_gen_held),
+      .pf_evt     (pipe_pf_evt)
   );
 
   // ==========================================================================
@@ -266,6 +274,21 @@ module mnd_slice
       .sum   (evt.err_sum)
   );
 
+  // Prefetch generations held in the FIFO and the pipeline, registered so that
+  // every unit's flags show the same previous cycle
+  logic [1:0] pf_gen_busy_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pf_gen_busy_q <= '0;
+    end else begin
+      pf_gen_busy_q <= sched_pf_gen_held | pipe_pf_gen_held;
+    end
+  end
+
+  assign evt.pf           = pipe_pf_evt;
+  assign evt.pf_timeout   = sched_pf_timeout;
+  assign evt.pf_gen_busy  = pf_gen_busy_q;
   assign evt.count        = pipe_count;
   assign evt.init_done    = init_done;
   assign evt.poison_full  = poison_full;
