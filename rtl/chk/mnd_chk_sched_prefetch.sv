@@ -9,14 +9,17 @@ module mnd_chk_sched_prefetch
 ) (
     input logic                        clk,
     input logic                        rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Whole records are passed; the checks read port, line, part and gen
+    input mnd_req_t                    arrival_req,
+    input mnd_req_t                    issue_req,
+    input mnd_req_t                    entry_req    [ENTRIES],
+    /* verilator lint_on UNUSEDSIGNAL */
     // Arrival and issue
     input logic                        arrival_valid,
-    input mnd_req_t                    arrival_req,
     input logic                        head_issue,
-    input mnd_req_t                    issue_req,
     // Entries held
     input logic        [  ENTRIES-1:0] entry_valid,
-    input mnd_req_t                    entry_req    [ENTRIES],
     // Credit, time-out and generations
     input logic        [MAX_PORTS-1:0] pf_credit,
     input mnd_pf_evt_t                 pf_timeout,
@@ -38,19 +41,19 @@ module mnd_chk_sched_prefetch
   // Entries in arrival order, each with the cycles since its arrival. An
   // entry that arrived in cycle a is aged 1 in cycle a + 1 and is offered
   // until it is aged PF_FIFO_TIMEOUT.
-  int unsigned                   count;
-  logic        [     PORT_W-1:0] ref_port      [ENTRIES];
-  logic        [LINE_ADDR_W-1:0] ref_line      [ENTRIES];
-  logic        [     PART_W-1:0] ref_part      [ENTRIES];
-  logic                          ref_gen       [ENTRIES];
-  int unsigned                   ref_age       [ENTRIES];
+  int unsigned                                  count;
+  logic        [  ENTRIES-1:0][     PORT_W-1:0] ref_port;
+  logic        [  ENTRIES-1:0][LINE_ADDR_W-1:0] ref_line;
+  logic        [  ENTRIES-1:0][     PART_W-1:0] ref_part;
+  logic        [  ENTRIES-1:0]                  ref_gen;
+  int unsigned                                  ref_age       [ENTRIES];
 
-  logic                          head_present;
-  logic                          expect_drop;
-  logic                          leave;
-  logic        [  MAX_PORTS-1:0] expect_credit;
-  logic        [            1:0] expect_gen;
-  logic                          port_held;
+  logic                                         head_present;
+  logic                                         expect_drop;
+  logic                                         leave;
+  logic        [MAX_PORTS-1:0]                  expect_credit;
+  logic        [          1:0]                  expect_gen;
+  logic                                         port_held;
 
   assign head_present = (count != 0);
   assign expect_drop  = head_present & ~head_issue & (ref_age[0] == PF_FIFO_TIMEOUT);
