@@ -93,8 +93,6 @@ module tb_mnd_slice;
     cfg.part_change = '0;
   end
 
-  // Demand traffic only
-  assign slice_req.prefetch = 1'b0;
 
   assign maint.valid = 1'b0;
   assign maint.cmd   = '0;
@@ -108,6 +106,7 @@ module tb_mnd_slice;
   int unsigned response_ready_percent;
   int          stalled_port;
   bit          traffic_on;
+  int unsigned prefetch_percent;
 
   // ==========================================================================
   // Reference model
@@ -195,6 +194,102 @@ module tb_mnd_slice;
     return request;
   endfunction
 
+  // ==========================================================================
+  // Prefetches
+  // ==========================================================================
+  // Every prefetch sent ends exactly once, as present, filled or dropped in
+  // S5 or dropped by the FIFO's wait limit, and returns its port's credit.
+  // Prefetches change timing only, so the demand model above stays exact.
+  int                pf_credits   [NUM_PORTS];
+  int unsigned       pf_sent      [NUM_PARTS];
+  int unsigned       pf_ended     [NUM_PARTS];
+  int unsigned       pf_kind_count[        8];
+  int unsigned       pf_timeouts;
+  logic        [1:0] pf_busy_seen;
+
+  function automatic bit send_prefetch();
+    int       port;
+    mnd_req_t req;
+    port = $urandom_range(NUM_PORTS - 1);
+    if (pf_credits[port] == 0) return 1'b0;
+    req                       = '0;
+    req.line                  = pool[$urandom_range(POOL_LINES-1)];
+    req.beats                 = 2'b11;
+    req.port                  = PORT_W'(port);
+    req.stamp.part            = PART_W'(port);
+    req.stamp.gen             = 1'($urandom_range(1));
+    req.stamp.cfg.way_mask    = '1;
+    req.stamp.cfg.read_alloc  = ($urandom_range(99) < allocate_percent);
+    req.stamp.cfg.write_alloc = req.stamp.cfg.read_alloc;
+    req.stamp.cfg.lat_class   = mnd_class_e'($urandom_range(NUM_CLASSES - 1));
+    slice_req.valid    <= 1'b1;
+    slice_req.prefetch <= 1'b1;
+    slice_req.req      <= req;
+    slice_req.wdata    <= '0;
+    pf_credits[port]--;
+    pf_sent[port]++;
+    return 1'b1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      // Prefetches in flight are gone with the reset
+      foreach (pf_credits[port]) pf_credits[port] = 1;
+      foreach (pf_sent[part]) begin
+        pf_sent[part]  = 0;
+        pf_ended[part] = 0;
+      end
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (slice_req.pf_credit[port]) pf_credits[port]++;
+        if (pf_credits[port] > 1) check_fail($sformatf("port %0d prefetch credit twice", port));
+      end
+      for (int port = NUM_PORTS; port < MAX_PORTS; port++) begin
+        if (slice_req.pf_credit[port]) check_fail($sformatf("credit for absent port %0d", port));
+      end
+      if (evt.pf.valid) begin
+        pf_kind_count[evt.pf.kind]++;
+        if (evt.pf.kind inside {PF_EVT_PRESENT, PF_EVT_FILLED, PF_EVT_DROPPED}) begin
+          pf_ended[evt.pf.part]++;
+        end
+      end
+      if (evt.pf_timeout.valid) begin
+        pf_timeouts++;
+        pf_ended[evt.pf_timeout.part]++;
+        if (evt.pf_timeout.kind != PF_EVT_DROPPED || evt.pf_timeout.reason != PF_DROP_TIMEOUT) begin
+          check_fail("prefetch time-out event record wrong");
+        end
+      end
+      pf_busy_seen = pf_busy_seen | evt.pf_gen_busy;
+    end
+  end
+
+  task automatic check_prefetches();
+    int waited;
+    bit ended;
+    waited = 0;
+    ended  = 1'b0;
+    while (!ended && waited < 2000) begin
+      ended = (evt.pf_gen_busy == '0);
+      foreach (pf_sent[part]) if (pf_sent[part] != pf_ended[part]) ended = 1'b0;
+      foreach (pf_credits[port]) if (pf_credits[port] != 1) ended = 1'b0;
+      wait_cycles(1);
+      waited++;
+    end
+    foreach (pf_sent[part]) begin
+      if (pf_sent[part] != pf_ended[part]) begin
+        check_fail(
+            $sformatf(
+            "partition %0d: %0d prefetches sent, %0d ended", part, pf_sent[part], pf_ended[part]));
+      end
+    end
+    foreach (pf_credits[port]) begin
+      if (pf_credits[port] != 1)
+        check_fail($sformatf("port %0d prefetch credit not returned", port));
+    end
+    if (evt.pf_gen_busy != '0) check_fail("prefetch generation busy with none outstanding");
+  endtask
+
   function automatic bit send(request_t request);
     int       tag;
     mnd_req_t req;
@@ -244,19 +339,23 @@ module tb_mnd_slice;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      slice_req.valid <= 1'b0;
-      slice_req.req   <= '0;
-      slice_req.wdata <= '0;
+      slice_req.valid    <= 1'b0;
+      slice_req.prefetch <= 1'b0;
+      slice_req.req      <= '0;
+      slice_req.wdata    <= '0;
       for (int index = 0; index < NUM_CLASSES; index++) credits[index] = SLICE_QUEUE_DEPTH;
     end else begin
       for (int index = 0; index < NUM_CLASSES; index++) begin
         if (slice_req.credit[index]) credits[index]++;
       end
-      slice_req.valid <= 1'b0;
+      slice_req.valid    <= 1'b0;
+      slice_req.prefetch <= 1'b0;
       if (directed.size() != 0) begin
         if (send(directed[0])) void'(directed.pop_front());
       end else if (traffic_on && evt.init_done && $urandom_range(99) < request_percent) begin
         void'(send(random_request()));
+      end else if (traffic_on && evt.init_done && $urandom_range(99) < prefetch_percent) begin
+        void'(send_prefetch());
       end
     end
   end
@@ -442,9 +541,10 @@ module tb_mnd_slice;
       end
 
       for (int port = 0; port < NUM_PORTS; port++) begin
-        rdata_ready[port] <= (port != stalled_port) &&
-            ($urandom_range(99) < response_ready_percent);
-        wack_ready[port]  <= ($urandom_range(99) < response_ready_percent);
+        rdata_ready[port] <= (port != stalled_port) && ($urandom_range(
+            99
+        ) < response_ready_percent);
+        wack_ready[port] <= ($urandom_range(99) < response_ready_percent);
       end
     end
   end
@@ -582,6 +682,10 @@ module tb_mnd_slice;
 
     rst_n = 1'b0;
     traffic_on = 1'b0;
+    prefetch_percent = 0;
+    pf_timeouts = 0;
+    pf_busy_seen = '0;
+    foreach (pf_kind_count[kind]) pf_kind_count[kind] = 0;
     measuring = 1'b0;
     request_percent = 60;
     write_percent = 40;
@@ -627,7 +731,9 @@ module tb_mnd_slice;
                  ));
     end
 
-    // Random traffic with backpressure and reordering memory
+    // Random traffic with backpressure and reordering memory, prefetches
+    // in the cycles without a demand request
+    prefetch_percent = 50;
     u_memory.ready_percent = 70;
     u_memory.response_percent = 70;
     u_memory.min_latency = 5;
@@ -676,6 +782,8 @@ module tb_mnd_slice;
     drain();
 
     // Every line read back
+    prefetch_percent = 0;
+    check_prefetches();
     for (int index = 0; index < POOL_LINES; index++) begin
       request_t request;
       request = random_request();
@@ -691,6 +799,14 @@ module tb_mnd_slice;
              outcome_count[SER_MISS_MERGE], outcome_count[SER_BYPASS]);
     $display("fills behind a write %0d, writes behind a write %0d", ordered_reads, ordered_writes);
     $display("no-fill allocations %0d, %0d over a dirty victim", nofill_allocs, nofill_replaces);
+    $display("prefetch events: present %0d filled %0d dropped %0d timed out %0d useful %0d",
+             pf_kind_count[PF_EVT_PRESENT], pf_kind_count[PF_EVT_FILLED],
+             pf_kind_count[PF_EVT_DROPPED], pf_timeouts,
+             pf_kind_count[PF_EVT_USEFUL_HIT] + pf_kind_count[PF_EVT_USEFUL_MERGE]);
+    if (pf_kind_count[PF_EVT_PRESENT] == 0 || pf_kind_count[PF_EVT_FILLED] == 0 ||
+        pf_kind_count[PF_EVT_DROPPED] == 0 || pf_busy_seen != 2'b11) begin
+      check_fail("prefetch outcomes or generations never reached");
+    end
     if (reads_done < 5000 || writes_done < 5000 || outcome_count[SER_MISS_MERGE] == 0 ||
         outcome_count[SER_BYPASS] == 0 || ordered_reads == 0 || ordered_writes == 0 ||
         nofill_replaces == 0) begin
