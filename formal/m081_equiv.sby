@@ -22,8 +22,8 @@ control: expect fail
 abc pdr
 
 [script]
-proof: read_slang --top mnd_fv_sched_ports mnd_pkg.sv mnd_slice_req_if.sv mnd_inject_if.sv mnd_rsp_credit_if.sv mnd_sched_pipe_if.sv mnd_onehot_to_bin.sv mnd_prio_enc.sv mnd_rr_arb.sv mnd_ram_1r1w.sv mnd_fv_regfile_64x64.sv mnd_sched_pick.sv mnd_sched_probe.sv mnd_slice_sched.sv mnd_fv_sched_ports.sv
-control: read_slang --top mnd_fv_sched_ports -G SLICE_INPUTS=0 mnd_pkg.sv mnd_slice_req_if.sv mnd_inject_if.sv mnd_rsp_credit_if.sv mnd_sched_pipe_if.sv mnd_onehot_to_bin.sv mnd_prio_enc.sv mnd_rr_arb.sv mnd_ram_1r1w.sv mnd_fv_regfile_64x64.sv mnd_sched_pick.sv mnd_sched_probe.sv mnd_slice_sched.sv mnd_fv_sched_ports.sv
+proof: read_slang --top mnd_fv_sched_ports mnd_pkg.sv mnd_slice_req_if.sv mnd_inject_if.sv mnd_rsp_credit_if.sv mnd_sched_pipe_if.sv mnd_onehot_to_bin.sv mnd_prio_enc.sv mnd_rr_arb.sv mnd_ram_1r1w.sv mnd_fv_regfile_64x64.sv mnd_sched_pick.sv mnd_sched_probe.sv mnd_sched_prefetch.sv mnd_slice_sched.sv mnd_fv_sched_ports.sv
+control: read_slang --top mnd_fv_sched_ports -G SLICE_INPUTS=0 mnd_pkg.sv mnd_slice_req_if.sv mnd_inject_if.sv mnd_rsp_credit_if.sv mnd_sched_pipe_if.sv mnd_onehot_to_bin.sv mnd_prio_enc.sv mnd_rr_arb.sv mnd_ram_1r1w.sv mnd_fv_regfile_64x64.sv mnd_sched_pick.sv mnd_sched_probe.sv mnd_sched_prefetch.sv mnd_slice_sched.sv mnd_fv_sched_ports.sv
 prep -top mnd_fv_sched_ports
 memory_map
 opt_clean
@@ -36,8 +36,8 @@ opt_clean
 rename -hide w:* c:*
 rename mnd_fv_sched_ports gold
 design -stash gold
-proof: read_slang --top mnd_fv_sched_ports mnd_pkg.sv mnd_slice_req_if.sv mnd_inject_if.sv mnd_rsp_credit_if.sv mnd_sched_pipe_if.sv mnd_onehot_to_bin.sv mnd_prio_enc.sv mnd_rr_arb.sv mnd_ram_1r1w.sv mnd_fv_regfile_64x64.sv mnd_sched_pick.sv mnd_sched_probe.sv mutant/mnd_slice_sched.sv mnd_fv_sched_ports.sv
-control: read_slang --top mnd_fv_sched_ports -G SLICE_INPUTS=0 mnd_pkg.sv mnd_slice_req_if.sv mnd_inject_if.sv mnd_rsp_credit_if.sv mnd_sched_pipe_if.sv mnd_onehot_to_bin.sv mnd_prio_enc.sv mnd_rr_arb.sv mnd_ram_1r1w.sv mnd_fv_regfile_64x64.sv mnd_sched_pick.sv mnd_sched_probe.sv mutant/mnd_slice_sched.sv mnd_fv_sched_ports.sv
+proof: read_slang --top mnd_fv_sched_ports mnd_pkg.sv mnd_slice_req_if.sv mnd_inject_if.sv mnd_rsp_credit_if.sv mnd_sched_pipe_if.sv mnd_onehot_to_bin.sv mnd_prio_enc.sv mnd_rr_arb.sv mnd_ram_1r1w.sv mnd_fv_regfile_64x64.sv mnd_sched_pick.sv mnd_sched_probe.sv mnd_sched_prefetch.sv mutant/mnd_slice_sched.sv mnd_fv_sched_ports.sv
+control: read_slang --top mnd_fv_sched_ports -G SLICE_INPUTS=0 mnd_pkg.sv mnd_slice_req_if.sv mnd_inject_if.sv mnd_rsp_credit_if.sv mnd_sched_pipe_if.sv mnd_onehot_to_bin.sv mnd_prio_enc.sv mnd_rr_arb.sv mnd_ram_1r1w.sv mnd_fv_regfile_64x64.sv mnd_sched_pick.sv mnd_sched_probe.sv mnd_sched_prefetch.sv mutant/mnd_slice_sched.sv mnd_fv_sched_ports.sv
 prep -top mnd_fv_sched_ports
 memory_map
 opt_clean
@@ -68,6 +68,7 @@ rtl/common/mnd_rr_arb.sv
 rtl/ram/mnd_ram_1r1w.sv
 rtl/slice/mnd_sched_pick.sv
 rtl/slice/mnd_sched_probe.sv
+rtl/slice/mnd_sched_prefetch.sv
 rtl/slice/mnd_slice_sched.sv
 formal/mnd_fv_regfile_64x64.sv
 formal/mnd_fv_sched_ports.sv

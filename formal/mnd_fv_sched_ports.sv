@@ -16,7 +16,11 @@ module mnd_fv_sched_ports
     input  logic                          req_valid,
     input  mnd_req_t                      req,
     input  mnd_wdata_t                    req_wdata,
+    input  logic                          req_prefetch,
     output logic        [NUM_CLASSES-1:0] req_credit,
+    output logic        [  MAX_PORTS-1:0] req_pf_credit,
+    output logic        [            1:0] pf_gen_held,
+    output mnd_pf_evt_t                   pf_timeout,
     // Injected operations: fix-up MSHR, fix-up data array, scrub, maint, sweep
     input  logic        [            4:0] inject_valid,
     input  mnd_inject_t                   inject_op       [5],
@@ -38,6 +42,7 @@ module mnd_fv_sched_ports
     input  logic        [     SLOT_W-1:0] probe_slot,
     input  logic        [LINE_ADDR_W-1:0] probe_line,
     input  logic                          probe_write,
+    input  logic                          probe_prefetch,
     output logic                          replay_marker,
     output logic                          park_marker,
     output logic                          mshr_waiter,
@@ -73,14 +78,18 @@ module mnd_fv_sched_ports
       .maint       (maint.sched),
       .sweep       (sweep.sched),
       .rsp_credit  (rsp_credit.sched),
-      .pipe        (pipe.sched)
+      .pipe        (pipe.sched),
+      .pf_gen_held (pf_gen_held),
+      .pf_timeout  (pf_timeout)
   );
 
   // Router
   assign slice_req.valid = req_valid;
   assign slice_req.req = req;
   assign slice_req.wdata = req_wdata;
+  assign slice_req.prefetch = req_prefetch;
   assign req_credit = slice_req.credit;
+  assign req_pf_credit = slice_req.pf_credit;
 
   // Injected operations
   assign fixup_mshr.valid = inject_valid[0];
@@ -115,6 +124,7 @@ module mnd_fv_sched_ports
   assign pipe.probe_slot = probe_slot;
   assign pipe.probe_line = probe_line;
   assign pipe.probe_write = probe_write;
+  assign pipe.probe_prefetch = probe_prefetch;
   assign replay_marker = pipe.replay_marker;
   assign park_marker = pipe.park_marker;
   assign mshr_waiter = pipe.mshr_waiter;

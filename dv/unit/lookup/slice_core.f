@@ -40,6 +40,7 @@ dv/models/mnd_model_sram_1r1w.sv
 dv/models/mnd_model_sram_1rw.sv
 rtl/slice/mnd_sched_pick.sv
 rtl/slice/mnd_sched_probe.sv
+rtl/slice/mnd_sched_prefetch.sv
 rtl/slice/mnd_slice_sched.sv
 rtl/slice/mnd_tag_store.sv
 rtl/slice/mnd_inflight_table.sv
@@ -62,6 +63,7 @@ rtl/chk/mnd_chk_onehot.sv
 rtl/chk/mnd_common_bind.sv
 rtl/chk/mnd_ram_fifo_bind.sv
 rtl/chk/mnd_chk_sched.sv
+rtl/chk/mnd_chk_sched_prefetch.sv
 rtl/chk/mnd_chk_lookup.sv
 rtl/chk/mnd_chk_data_array.sv
 rtl/chk/mnd_slice_core_bind.sv
