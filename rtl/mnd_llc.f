@@ -74,6 +74,7 @@ rtl/front/mnd_pa_step.sv
 rtl/front/mnd_pa_lookup.sv
 rtl/front/mnd_pa_rob.sv
 rtl/front/mnd_pa_read.sv
+rtl/front/mnd_pa_stream.sv
 rtl/front/mnd_pa_write.sv
 rtl/front/mnd_port_adapter.sv
 rtl/front/mnd_router_input.sv

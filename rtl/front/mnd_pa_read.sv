@@ -35,6 +35,10 @@ module mnd_pa_read
     input  logic     [NUM_CLASSES-1:0] line_ready,
     output mnd_req_t                   line_req  [NUM_CLASSES],
 
+    // Each read line as it enters its class line queue, for the stream table
+    output logic     train_valid,
+    output mnd_req_t train_req,
+
     // Line data from the router
     input  logic       rsp_valid,
     output logic       rsp_ready,
@@ -431,6 +435,9 @@ module mnd_pa_read
     assign unused_line_queue = ^{count, empty, full};
   end
 
+  assign train_valid = pick_valid;
+  assign train_req   = split.req;
+
   // ==========================================================================
   // Reorder buffer
   // ==========================================================================
@@ -473,6 +480,6 @@ module mnd_pa_read
   // Unused
   // ==========================================================================
   logic unused;
-  assign unused = ^{pick_index, split.req};
+  assign unused = ^{pick_index};
 
 endmodule

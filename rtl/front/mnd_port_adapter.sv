@@ -63,11 +63,15 @@ module mnd_port_adapter
     // Line requests to the router, one per latency class
     mnd_req_if.src req[NUM_CLASSES],
 
+    // Prefetches to the router
+    mnd_req_if.src pf_req,
+
     // Responses from the router
     mnd_rdata_if.dst rdata,
     mnd_wack_if.dst  wack,
 
-    output logic old_gen_busy
+    output logic       old_gen_busy,
+    output logic [1:0] pf_gen_busy
 );
 
   // ==========================================================================
@@ -77,6 +81,8 @@ module mnd_port_adapter
   logic     [NUM_CLASSES-1:0] rd_ready;
   mnd_req_t                   rd_req          [NUM_CLASSES];
   logic                       rd_old_gen_busy;
+  logic                       train_valid;
+  mnd_req_t                   train_req;
 
   mnd_pa_read #(
       .PORT_INDEX(PORT_INDEX)
@@ -102,10 +108,27 @@ module mnd_port_adapter
       .line_valid  (rd_valid),
       .line_ready  (rd_ready),
       .line_req    (rd_req),
+      .train_valid (train_valid),
+      .train_req   (train_req),
       .rsp_valid   (rdata.valid),
       .rsp_ready   (rdata.ready),
       .rsp_beat    (rdata.beat),
       .old_gen_busy(rd_old_gen_busy)
+  );
+
+  // ==========================================================================
+  // Stream prefetcher
+  // ==========================================================================
+  mnd_pa_stream #(
+      .PORT_INDEX(PORT_INDEX)
+  ) u_stream (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cfg        (cfg),
+      .train_valid(train_valid),
+      .train_req  (train_req),
+      .pf_req     (pf_req),
+      .pf_gen_busy(pf_gen_busy)
   );
 
   // ==========================================================================

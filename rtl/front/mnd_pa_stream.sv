@@ -1,0 +1,524 @@
+// ============================================================================
+// mnd_pa_stream.sv : stream table, prefetch issue and prefetch queue
+// ============================================================================
+
+module mnd_pa_stream
+  import mnd_pkg::*;
+#(
+    parameter int unsigned PORT_INDEX = 0
+) (
+    input logic           clk,
+    input logic           rst_n,
+          mnd_cfg_if.unit cfg,
+
+    // Read line requests as the burst splitter issues them
+    input logic     train_valid,
+    input mnd_req_t train_req,
+
+    // Prefetches to the router
+    mnd_req_if.src pf_req,
+
+    output logic [1:0] pf_gen_busy
+);
+
+  // ==========================================================================
+  // Types and sizes
+  // ==========================================================================
+  localparam int unsigned ENTRY_W = $clog2(PF_ENTRIES);
+  localparam int unsigned MEMBER_W = $clog2(PF_ENTRIES_PER_PART);
+  localparam int unsigned PAGE_W = LINE_ADDR_W - PAGE_LINES_W;
+  localparam int unsigned AHEAD_W = PF_DIST_W;
+  localparam int unsigned RANK_W = $clog2(PF_QUEUE_DEPTH + 1);
+  localparam int unsigned GENS = 2;
+
+  typedef enum logic [1:0] {
+    DIR_NONE = 2'd0,
+    DIR_UP   = 2'd1,
+    DIR_DOWN = 2'd2
+  } dir_e;
+
+  typedef enum logic [1:0] {
+    STEPS_NONE      = 2'd0,
+    STEPS_ONE       = 2'd1,
+    STEPS_CONFIRMED = 2'd2
+  } steps_e;
+
+  // Queued prefetch; stale is the registered result of the overtaken compare
+  typedef struct packed {
+    logic [LINE_ADDR_W-1:0] line;
+    logic [ENTRY_W-1:0]     entry;
+    mnd_stamp_t             stamp;
+    logic                   stale;
+  } slot_t;
+
+  // ==========================================================================
+  // Settings per partition
+  // ==========================================================================
+  // A partition's entries and queued prefetches are dropped while the port is
+  // held and at an epoch boundary that changes the partition's settings.
+  logic [NUM_PARTS-1:0] pf_enable;
+  logic [NUM_PARTS-1:0] part_clear;
+  logic [  AHEAD_W-1:0] distance   [NUM_PARTS];
+
+  for (genvar p = 0; p < NUM_PARTS; p++) begin : g_part_cfg
+    logic [AHEAD_W-1:0] setting;
+
+    assign setting       = cfg.pf_cfg[p].distance;
+    assign pf_enable[p]  = cfg.pf_cfg[p].enable;
+    assign part_clear[p] = ~cfg.accept | cfg.part_change[p];
+
+    // The register file delivers 1 to 32. Other values are clamped anyway.
+    always_comb begin
+      if (setting == '0) begin
+        distance[p] = AHEAD_W'(1);
+      end else if (setting > AHEAD_W'(PF_MAX_DIST)) begin
+        distance[p] = AHEAD_W'(PF_MAX_DIST);
+      end else begin
+        distance[p] = setting;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stream table
+  // ==========================================================================
+  // Pointer and limit are kept as line counts ahead of the last line. Both
+  // stay inside the last line's page, so the issue test, the page clamp and
+  // the issued line's offset are six bits wide.
+  logic   [ PF_ENTRIES-1:0] entry_valid_q;
+  logic   [LINE_ADDR_W-1:0] entry_last_q  [PF_ENTRIES];
+  dir_e                     entry_dir_q   [PF_ENTRIES];
+  steps_e                   entry_steps_q [PF_ENTRIES];
+  logic   [    AHEAD_W-1:0] entry_ahead_q [PF_ENTRIES];
+  logic   [    AHEAD_W-1:0] entry_limit_q [PF_ENTRIES];
+
+  logic   [ PF_ENTRIES-1:0] entry_write;
+  logic   [ PF_ENTRIES-1:0] entry_issued;
+  logic   [ PF_ENTRIES-1:0] has_lines;
+
+  // ==========================================================================
+  // Training register
+  // ==========================================================================
+  // Only the qualifier is formed on the splitter's issue path. The neighbour
+  // lines are formed from the register and registered again, so the table
+  // compare sees only equality tests.
+  logic                     train_valid_q;
+  logic   [     PART_W-1:0] train_part_q;
+  logic   [LINE_ADDR_W-1:0] train_line_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      train_valid_q <= 1'b0;
+    end else begin
+      train_valid_q <= train_valid & train_req.stamp.cfg.read_alloc &
+          pf_enable[train_req.stamp.part] & ~part_clear[train_req.stamp.part];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (train_valid) begin
+      train_part_q <= train_req.stamp.part;
+      train_line_q <= train_req.line;
+    end
+  end
+
+  // ==========================================================================
+  // Candidate register
+  // ==========================================================================
+  // An entry moving up one or two lines holds the line below by one or two,
+  // and one moving down holds the line above.
+  logic                   cand_valid_q;
+  logic [     PART_W-1:0] cand_part_q;
+  logic [LINE_ADDR_W-1:0] cand_line_q;
+  logic [LINE_ADDR_W-1:0] cand_below_one_q;
+  logic [LINE_ADDR_W-1:0] cand_below_two_q;
+  logic [LINE_ADDR_W-1:0] cand_above_one_q;
+  logic [LINE_ADDR_W-1:0] cand_above_two_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cand_valid_q <= 1'b0;
+    end else begin
+      cand_valid_q <= train_valid_q & ~part_clear[train_part_q];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (train_valid_q) begin
+      cand_part_q      <= train_part_q;
+      cand_line_q      <= train_line_q;
+      cand_below_one_q <= train_line_q - LINE_ADDR_W'(1);
+      cand_below_two_q <= train_line_q - LINE_ADDR_W'(2);
+      cand_above_one_q <= train_line_q + LINE_ADDR_W'(1);
+      cand_above_two_q <= train_line_q + LINE_ADDR_W'(2);
+    end
+  end
+
+  // ==========================================================================
+  // Compare with the partition's entries
+  // ==========================================================================
+  logic   [PF_ENTRIES_PER_PART-1:0] member_match;
+  logic   [PF_ENTRIES_PER_PART-1:0] member_same;
+  logic   [PF_ENTRIES_PER_PART-1:0] member_up;
+  logic   [PF_ENTRIES_PER_PART-1:0] member_two;
+  steps_e                           member_steps [PF_ENTRIES_PER_PART];
+
+  for (genvar m = 0; m < PF_ENTRIES_PER_PART; m++) begin : g_member
+    logic [    ENTRY_W-1:0] index;
+    logic                   valid;
+    logic [LINE_ADDR_W-1:0] last;
+    dir_e                   dir;
+    logic                   up_one;
+    logic                   up_two;
+    logic                   down_one;
+    logic                   down_two;
+    logic                   up;
+    logic                   down;
+
+    assign index           = {cand_part_q, MEMBER_W'(m)};
+    assign valid           = entry_valid_q[index];
+    assign last            = entry_last_q[index];
+    assign dir             = entry_dir_q[index];
+    assign member_steps[m] = entry_steps_q[index];
+
+    assign member_same[m]  = (last == cand_line_q);
+    assign up_one          = (last == cand_below_one_q);
+    assign up_two          = (last == cand_below_two_q);
+    assign down_one        = (last == cand_above_one_q);
+    assign down_two        = (last == cand_above_two_q);
+
+    // An entry with no direction yet matches either way
+    assign up              = (dir != DIR_DOWN) & (up_one | up_two);
+    assign down            = (dir != DIR_UP) & (down_one | down_two);
+
+    assign member_match[m] = valid & (member_same[m] | up | down);
+    assign member_up[m]    = up;
+    assign member_two[m]   = up ? up_two : down_two;
+  end
+
+  // ==========================================================================
+  // Winner and victim
+  // ==========================================================================
+  logic   [PF_ENTRIES_PER_PART-1:0] winner;
+  logic                             hit;
+  logic   [           MEMBER_W-1:0] winner_index;
+  logic   [PF_ENTRIES_PER_PART-1:0] lru          [NUM_PARTS];
+  logic   [PF_ENTRIES_PER_PART-1:0] touch;
+  logic                             cand_write;
+  logic                             win_same;
+  logic                             win_up;
+  logic                             win_two;
+  steps_e                           win_steps;
+
+  mnd_prio_enc #(
+      .N(PF_ENTRIES_PER_PART)
+  ) u_winner (
+      .bits  (member_match),
+      .onehot(winner),
+      .index (winner_index),
+      .valid (hit)
+  );
+
+  assign cand_write = cand_valid_q & ~part_clear[cand_part_q];
+  assign touch = {PF_ENTRIES_PER_PART{cand_write}} & (hit ? winner : lru[cand_part_q]);
+
+  for (genvar p = 0; p < NUM_PARTS; p++) begin : g_lru
+    mnd_age_matrix #(
+        .N(PF_ENTRIES_PER_PART)
+    ) u_age (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .alloc   (touch & {PF_ENTRIES_PER_PART{cand_part_q == PART_W'(p)}}),
+        .eligible('1),
+        .oldest  (lru[p])
+    );
+  end
+
+  always_comb begin
+    win_same  = |(winner & member_same);
+    win_up    = |(winner & member_up);
+    win_two   = |(winner & member_two);
+    win_steps = STEPS_NONE;
+    for (int m = 0; m < PF_ENTRIES_PER_PART; m++) begin
+      win_steps = steps_e'(win_steps | ({2{winner[m]}} & member_steps[m]));
+    end
+  end
+
+  // ==========================================================================
+  // Entry update
+  // ==========================================================================
+  // A line with no match takes the victim with no direction. A step sets the
+  // direction and a count of one, and a second step confirms the entry.
+  // Every confirmed advance sets the limit to the distance clamped to the
+  // page, and moves the pointer to the line after the demand line when the
+  // step has reached it.
+  dir_e                 new_dir;
+  steps_e               new_steps;
+  logic                 advance_confirmed;
+  logic   [AHEAD_W-1:0] step;
+  logic   [AHEAD_W-1:0] room;
+  logic   [AHEAD_W-1:0] new_limit;
+  logic   [AHEAD_W-1:0] part_distance;
+
+  always_comb begin
+    if (!hit) begin
+      new_dir   = DIR_NONE;
+      new_steps = STEPS_NONE;
+    end else begin
+      new_dir   = win_up ? DIR_UP : DIR_DOWN;
+      new_steps = (win_steps == STEPS_NONE) ? STEPS_ONE : STEPS_CONFIRMED;
+    end
+  end
+
+  assign advance_confirmed = hit & (win_steps == STEPS_CONFIRMED);
+  assign step = win_two ? AHEAD_W'(2) : AHEAD_W'(1);
+
+  assign part_distance = distance[cand_part_q];
+  assign room = win_up ? ~cand_line_q[PAGE_LINES_W-1:0] : cand_line_q[PAGE_LINES_W-1:0];
+  assign new_limit = (room < part_distance) ? room : part_distance;
+
+  for (genvar e = 0; e < PF_ENTRIES; e++) begin : g_entry
+    localparam int unsigned PART = e / PF_ENTRIES_PER_PART;
+    localparam int unsigned MEMBER = e % PF_ENTRIES_PER_PART;
+
+    logic [AHEAD_W-1:0] ahead;
+    logic [AHEAD_W-1:0] ahead_next;
+
+    assign entry_write[e] = touch[MEMBER] & ~win_same & (cand_part_q == PART_W'(PART));
+
+    assign has_lines[e] = entry_valid_q[e] & (entry_steps_q[e] == STEPS_CONFIRMED) &
+        (entry_ahead_q[e] <= entry_limit_q[e]);
+
+    // A line issued in the cycle of an advance counts before the step
+    assign ahead = entry_ahead_q[e] + AHEAD_W'(entry_issued[e]);
+
+    always_comb begin
+      if (!entry_write[e]) begin
+        ahead_next = ahead;
+      end else if (advance_confirmed && ahead > step) begin
+        ahead_next = ahead - step;
+      end else begin
+        ahead_next = AHEAD_W'(1);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        entry_valid_q[e] <= 1'b0;
+        entry_dir_q[e]   <= DIR_NONE;
+        entry_steps_q[e] <= STEPS_NONE;
+      end else if (part_clear[PART]) begin
+        entry_valid_q[e] <= 1'b0;
+        entry_dir_q[e]   <= DIR_NONE;
+        entry_steps_q[e] <= STEPS_NONE;
+      end else if (entry_write[e]) begin
+        entry_valid_q[e] <= 1'b1;
+        entry_dir_q[e]   <= new_dir;
+        entry_steps_q[e] <= new_steps;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (entry_write[e]) begin
+        entry_last_q[e]  <= cand_line_q;
+        entry_limit_q[e] <= new_limit;
+      end
+      entry_ahead_q[e] <= ahead_next;
+    end
+  end
+
+  // ==========================================================================
+  // Issue
+  // ==========================================================================
+  // Entries with lines to issue take turns, one line per cycle. Nothing is
+  // issued into a full queue, whatever leaves it in the same cycle.
+  logic  [  PF_ENTRIES-1:0] grant;
+  logic  [     ENTRY_W-1:0] grant_index;
+  logic                     grant_any;
+  logic  [      PART_W-1:0] issue_part;
+  logic                     queue_full;
+  logic                     push;
+  logic  [ LINE_ADDR_W-1:0] issue_last;
+  logic  [     AHEAD_W-1:0] issue_ahead;
+  logic                     issue_up;
+  logic  [PAGE_LINES_W-1:0] issue_offset;
+  slot_t                    issue_slot;
+
+  mnd_rr_arb #(
+      .N(PF_ENTRIES)
+  ) u_issue_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (has_lines),
+      .advance    (push),
+      .grant      (grant),
+      .grant_index(grant_index),
+      .any        (grant_any)
+  );
+
+  assign issue_part = grant_index[ENTRY_W-1-:PART_W];
+  assign push = grant_any & ~queue_full & ~part_clear[issue_part];
+  assign entry_issued = grant & {PF_ENTRIES{push}};
+
+  always_comb begin
+    issue_last  = '0;
+    issue_ahead = '0;
+    issue_up    = 1'b0;
+    for (int e = 0; e < PF_ENTRIES; e++) begin
+      issue_last  = issue_last | ({LINE_ADDR_W{grant[e]}} & entry_last_q[e]);
+      issue_ahead = issue_ahead | ({AHEAD_W{grant[e]}} & entry_ahead_q[e]);
+      issue_up    = issue_up | (grant[e] & (entry_dir_q[e] == DIR_UP));
+    end
+  end
+
+  // The limit keeps the issued line in the last line's page
+  assign issue_offset = issue_up ?
+      issue_last[PAGE_LINES_W-1:0] + PAGE_LINES_W'(issue_ahead) :
+      issue_last[PAGE_LINES_W-1:0] - PAGE_LINES_W'(issue_ahead);
+
+  // Stamp from the settings of the issue cycle
+  assign issue_slot.line = {issue_last[LINE_ADDR_W-1-:PAGE_W], issue_offset};
+  assign issue_slot.entry = grant_index;
+  assign issue_slot.stamp.part = issue_part;
+  assign issue_slot.stamp.cfg = cfg.part_cfg[issue_part];
+  assign issue_slot.stamp.part_en = cfg.part_en;
+  assign issue_slot.stamp.gen = cfg.gen;
+  assign issue_slot.stale = 1'b0;
+
+  // ==========================================================================
+  // Prefetch queue
+  // ==========================================================================
+  // Slot 0 is the register offered to the router, and an offered prefetch
+  // stays until it is taken. Behind it, slots are filled in order and close
+  // up when one leaves, so the valid flags always form a prefix.
+  logic  [PF_QUEUE_DEPTH-1:0] slot_valid_q;
+  slot_t                      slot_q          [  PF_QUEUE_DEPTH];
+  logic  [  PF_QUEUE_DEPTH:0] keep;
+  slot_t                      source          [PF_QUEUE_DEPTH+1];
+  logic  [        RANK_W-1:0] rank            [PF_QUEUE_DEPTH+1];
+  logic  [PF_QUEUE_DEPTH-1:0] slot_valid_next;
+  slot_t                      slot_next       [  PF_QUEUE_DEPTH];
+
+  assign queue_full = slot_valid_q[PF_QUEUE_DEPTH-1];
+
+  assign keep[0]    = slot_valid_q[0] & ~pf_req.ready;
+  assign source[0]  = slot_q[0];
+
+  // Overtaken compare, registered in the stale flag. A prefetch is still
+  // wanted while its entry is confirmed and its last line lies behind the
+  // prefetch in the same page. A replaced or cleared entry is unconfirmed
+  // for at least one cycle, and the prefetch is discarded after it.
+  for (genvar s = 1; s < PF_QUEUE_DEPTH; s++) begin : g_slot_compare
+    logic [    ENTRY_W-1:0] entry;
+    logic [LINE_ADDR_W-1:0] last;
+    logic                   same_page;
+    logic                   ahead_up;
+    logic                   ahead_down;
+    logic                   beyond;
+
+    assign entry = slot_q[s].entry;
+    assign last = entry_last_q[entry];
+    assign same_page = (slot_q[s].line[LINE_ADDR_W-1-:PAGE_W] == last[LINE_ADDR_W-1-:PAGE_W]);
+    assign ahead_up = (slot_q[s].line[PAGE_LINES_W-1:0] > last[PAGE_LINES_W-1:0]);
+    assign ahead_down = (slot_q[s].line[PAGE_LINES_W-1:0] < last[PAGE_LINES_W-1:0]);
+    assign beyond = entry_valid_q[entry] & (entry_steps_q[entry] == STEPS_CONFIRMED) &
+        same_page & (((entry_dir_q[entry] == DIR_UP) & ahead_up) |
+                     ((entry_dir_q[entry] == DIR_DOWN) & ahead_down));
+
+    assign keep[s] = slot_valid_q[s] & ~slot_q[s].stale & ~part_clear[slot_q[s].stamp.part];
+
+    always_comb begin
+      source[s]       = slot_q[s];
+      source[s].stale = ~beyond;
+    end
+  end
+
+  assign keep[PF_QUEUE_DEPTH]   = push;
+  assign source[PF_QUEUE_DEPTH] = issue_slot;
+
+  // Each kept prefetch moves to the slot given by the kept ones ahead of it
+  always_comb begin
+    rank[0] = '0;
+    for (int i = 1; i <= PF_QUEUE_DEPTH; i++) begin
+      rank[i] = rank[i-1] + RANK_W'(keep[i-1]);
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < PF_QUEUE_DEPTH; s++) begin
+      slot_valid_next[s] = 1'b0;
+      slot_next[s]       = '0;
+      for (int i = s; i <= PF_QUEUE_DEPTH; i++) begin
+        if (keep[i] && rank[i] == RANK_W'(s)) begin
+          slot_valid_next[s] = 1'b1;
+          slot_next[s]       = slot_next[s] | source[i];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_valid_q <= '0;
+    end else begin
+      slot_valid_q <= slot_valid_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < PF_QUEUE_DEPTH; s++) begin
+      if (slot_valid_next[s]) begin
+        slot_q[s] <= slot_next[s];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Router side
+  // ==========================================================================
+  mnd_req_t head;
+
+  always_comb begin
+    head            = '0;
+    head.line       = slot_q[0].line;
+    head.write      = 1'b0;
+    head.beats      = '1;
+    head.first_beat = 1'b0;
+    head.port       = PORT_W'(PORT_INDEX);
+    head.stamp      = slot_q[0].stamp;
+  end
+
+  assign pf_req.valid = slot_valid_q[0];
+  assign pf_req.req   = head;
+  assign pf_req.wdata = '0;
+
+  // ==========================================================================
+  // Generation flags
+  // ==========================================================================
+  logic [GENS-1:0] gen_held;
+
+  for (genvar g = 0; g < GENS; g++) begin : g_gen
+    logic [PF_QUEUE_DEPTH-1:0] held;
+
+    for (genvar s = 0; s < PF_QUEUE_DEPTH; s++) begin : g_slot
+      assign held[s] = slot_valid_q[s] & (slot_q[s].stamp.gen == 1'(g));
+    end
+
+    assign gen_held[g] = |held;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pf_gen_busy <= '0;
+    end else begin
+      pf_gen_busy <= gen_held;
+    end
+  end
+
+  // ==========================================================================
+  // Unused
+  // ==========================================================================
+  logic unused;
+  assign unused = ^{train_req, winner_index, slot_q[0].stale, slot_q[0].entry};
+
+endmodule
