@@ -105,3 +105,40 @@ bind mnd_router_rsp mnd_chk_valid_ready #(
     .ready  (port_wack.ready),
     .payload(port_wack.ack)
 );
+
+// Stream table and prefetch queue
+bind mnd_pa_stream mnd_chk_pa_stream #(
+    .PORT_INDEX(PORT_INDEX)
+) u_chk_pa_stream (
+    .clk(clk),
+    .rst_n(rst_n),
+    .accept(cfg.accept),
+    .part_change(cfg.part_change),
+    .entry_valid(entry_valid_q),
+    .entry_last(entry_last_q),
+    .cand_valid(cand_valid_q),
+    .cand_part(cand_part_q),
+    .slot_valid(slot_valid_q),
+    .slot_entry({slot_q[3].entry, slot_q[2].entry, slot_q[1].entry, slot_q[0].entry}),
+    .slot_part({
+      slot_q[3].stamp.part, slot_q[2].stamp.part, slot_q[1].stamp.part, slot_q[0].stamp.part
+    }),
+    .slot_gen({slot_q[3].stamp.gen, slot_q[2].stamp.gen, slot_q[1].stamp.gen, slot_q[0].stamp.gen}),
+    .push(push),
+    .keep(keep),
+    .pf_valid(pf_req.valid),
+    .pf_ready(pf_req.ready),
+    .pf_req(pf_req.req),
+    .pf_gen_busy(pf_gen_busy)
+);
+
+// Prefetches to the router
+bind mnd_pa_stream mnd_chk_valid_ready #(
+    .WIDTH($bits(mnd_pkg::mnd_req_t))
+) u_chk_pf_req (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (pf_req.valid),
+    .ready  (pf_req.ready),
+    .payload(pf_req.req)
+);
