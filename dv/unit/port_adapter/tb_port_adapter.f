@@ -8,6 +8,7 @@ rtl/common/mnd_prio_enc.sv
 rtl/common/mnd_fifo_count.sv
 rtl/common/mnd_fifo.sv
 rtl/common/mnd_rr_arb.sv
+rtl/common/mnd_age_matrix.sv
 rtl/ram/mnd_ram_1r1w.sv
 dv/models/mnd_model_sram_1r1w.sv
 dv/models/fakeregfile_128x64.sv
@@ -18,6 +19,7 @@ rtl/front/mnd_pa_step.sv
 rtl/front/mnd_pa_lookup.sv
 rtl/front/mnd_pa_rob.sv
 rtl/front/mnd_pa_read.sv
+rtl/front/mnd_pa_stream.sv
 rtl/front/mnd_pa_write.sv
 rtl/front/mnd_port_adapter.sv
 rtl/chk/mnd_chk_reset_window.sv
@@ -26,6 +28,7 @@ rtl/chk/mnd_chk_fifo.sv
 rtl/chk/mnd_chk_onehot.sv
 rtl/chk/mnd_common_bind.sv
 rtl/chk/mnd_chk_port_adapter.sv
+rtl/chk/mnd_chk_pa_stream.sv
 rtl/chk/mnd_chk_router.sv
 rtl/chk/mnd_front_bind.sv
 dv/unit/port_adapter/tb_port_adapter.sv

@@ -102,6 +102,7 @@ module tb_port_adapter;
   // ==========================================================================
   mnd_cfg_if cfg ();
   mnd_req_if req[NUM_CLASSES] ();
+  mnd_req_if pf_req ();
   mnd_rdata_if rdata ();
   mnd_wack_if wack ();
 
@@ -139,6 +140,7 @@ module tb_port_adapter;
   logic               s_rvalid;
   logic               s_rready;
   logic               old_gen_busy;
+  logic [        1:0] pf_gen_busy;
 
   mnd_port_adapter #(
       .PORT_INDEX(PORT)
@@ -186,9 +188,11 @@ module tb_port_adapter;
       .s_rvalid    (s_rvalid),
       .s_rready    (s_rready),
       .req         (req),
+      .pf_req      (pf_req),
       .rdata       (rdata),
       .wack        (wack),
-      .old_gen_busy(old_gen_busy)
+      .old_gen_busy(old_gen_busy),
+      .pf_gen_busy (pf_gen_busy)
   );
 
   // ==========================================================================
@@ -199,11 +203,13 @@ module tb_port_adapter;
   logic                       part_en;
   logic                       gen;
   logic                       accept;
+  mnd_pf_cfg_t                pf_cfg  [      NUM_PARTS];
 
   always_comb begin
     for (int p = 0; p < NUM_PARTS; p++) begin
       cfg.part_cfg[p] = part_cfg[p];
       cfg.max_age[p]  = part_cfg[p].max_age;
+      cfg.pf_cfg[p]   = pf_cfg[p];
     end
     for (int port = 0; port < MAX_PORTS; port++) begin
       for (int e = 0; e < QOS_MAP_ENTRIES; e++) begin
@@ -218,6 +224,8 @@ module tb_port_adapter;
     cfg.gen         = gen;
     cfg.accept      = accept;
     cfg.epoch_pulse = '0;
+    cfg.pf_disable  = '0;
+    cfg.part_change = '0;
   end
 
   function automatic void randomize_settings();
@@ -229,6 +237,8 @@ module tb_port_adapter;
       part_cfg[p].prot_cap    = PROT_CAP_W'($urandom());
       part_cfg[p].max_age     = AGE_W'($urandom());
       part_cfg[p].lat_class   = mnd_class_e'($urandom_range(2));
+      pf_cfg[p].enable        = 1'($urandom());
+      pf_cfg[p].distance      = PF_DIST_W'($urandom_range(PF_MAX_DIST, 1));
     end
     for (int e = 0; e < QOS_MAP_ENTRIES; e++) begin
       qos_map[e] = PART_W'($urandom());
@@ -421,6 +431,7 @@ module tb_port_adapter;
   int unsigned rready_pct;
   int unsigned bready_pct;
   int unsigned req_ready_pct;
+  int unsigned pf_ready_pct;
   int unsigned addr_gap_max;
   int unsigned w_gap_pct;
   int unsigned delay_max;
@@ -708,6 +719,7 @@ module tb_port_adapter;
     int          index;
     int unsigned roll;
     index = -1;
+    if (!r.write) demand_page[page_key(r.stamp.part, r.line)] = 1'b1;
     if (r.write) begin
       for (int i = 0; i < write_by_id[r.axi_id].size(); i++) begin
         t = write_by_id[r.axi_id][i];
@@ -820,6 +832,69 @@ module tb_port_adapter;
         end
         req_ready[c] <= ($urandom_range(99) < req_ready_pct);
       end
+    end
+  end
+
+  // ==========================================================================
+  // Slice side: prefetches
+  // ==========================================================================
+  // A prefetch must lie in a page that its partition has read. During a
+  // stream phase its stamp must be the stream's, and its lines are counted.
+  logic                     pf_ready;
+  bit                       demand_page   [longint unsigned];
+  int unsigned              pf_count      [longint unsigned];
+  int unsigned              pf_taken;
+  int unsigned              pf_taken_held;
+  bit                       stream_active;
+  logic        [PART_W-1:0] stream_part;
+  logic                     accept_q;
+  logic        [       1:0] head_gen_q;
+
+  assign pf_req.ready = pf_ready;
+
+  function automatic longint unsigned page_key(logic [PART_W-1:0] part,
+                                               logic [LINE_ADDR_W-1:0] line);
+    return (longint'(part) << LINE_ADDR_W) | longint'(line >> PAGE_LINES_W);
+  endfunction
+
+  function automatic void check_prefetch(mnd_req_t r);
+    if (r.write || r.beats != '1 || r.first_beat || r.full || r.stash || r.readers != '0 ||
+        r.tag != '0 || r.axi_id != '0 || r.port != PORT_W'(PORT)) begin
+      fail($sformatf("prefetch of line %h has wrong fixed fields", r.line));
+    end
+    if (!demand_page.exists(page_key(r.stamp.part, r.line))) begin
+      fail($sformatf(
+           "prefetch of line %h in a page that partition %0d has not read", r.line, r.stamp.part));
+    end
+    if (stream_active && (r.stamp.part != stream_part || r.stamp.cfg != part_cfg[stream_part] ||
+                          r.stamp.part_en != part_en || r.stamp.gen != gen)) begin
+      fail($sformatf("prefetch of line %h carries a stamp other than the stream's", r.line));
+    end
+    if (pf_count.exists(r.line)) pf_count[r.line]++;
+    else pf_count[r.line] = 1;
+    pf_taken++;
+  endfunction
+
+  always @(posedge clk) begin
+    accept_q <= accept;
+    if (reset_req) begin
+      pf_ready   <= 1'b0;
+      head_gen_q <= '0;
+    end else begin
+      if (pf_req.valid && pf_ready) begin
+        check_prefetch(pf_req.req);
+        if (!accept && !accept_q) pf_taken_held++;
+      end
+      // The flags show the queue of the cycle before
+      if ((pf_gen_busy & head_gen_q) != head_gen_q) begin
+        fail($sformatf(
+             "pf_gen_busy %b misses generation flags %b of the prefetch offered",
+             pf_gen_busy,
+             head_gen_q
+             ));
+      end
+      head_gen_q <= pf_req.valid ? 2'(1 << pf_req.req.stamp.gen) : '0;
+      pf_ready   <= ($urandom_range(99) < pf_ready_pct);
     end
   end
 
@@ -963,6 +1038,7 @@ module tb_port_adapter;
     rready_pct    = rready;
     bready_pct    = bready;
     req_ready_pct = req_ready;
+    pf_ready_pct  = req_ready;
     addr_gap_max  = gap;
     w_gap_pct     = w_gap;
     delay_min     = dmin;
@@ -1357,13 +1433,107 @@ module tb_port_adapter;
       plan(make_txn(1'b0, $urandom_range(15), 64'h10_0000_0000));
       plan(make_txn(1'b1, $urandom_range(15), 64'h20_0000_0000));
     end
+    pf_taken_held = 0;
     repeat (300) @(negedge clk);
     if (ar_handshakes != 0 || aw_handshakes != 0) begin
       fail($sformatf("%0d AR and %0d AW accepted while accept was low", ar_handshakes, aw_handshakes
            ));
     end
+    // With the router always ready, no prefetch can still wait from before
+    if (pf_taken_held != 0) begin
+      fail($sformatf("%0d prefetches taken while accept was low", pf_taken_held));
+    end
     accept = 1'b1;
     wait_idle("accept gating");
+  endtask
+
+  // ==========================================================================
+  // Directed: stream prefetch
+  // ==========================================================================
+  // One stream of single-line reads in a fresh page, stepping by stride lines.
+  // Once the reads stop, every line after the last read up to the distance,
+  // clamped to the page, must have been prefetched exactly once. Prefetching
+  // starts after the confirming read, the third, and no line is prefetched
+  // twice.
+  task automatic wait_prefetch_drain(string name);
+    longint      start;
+    int unsigned quiet;
+    start = cycle;
+    quiet = 0;
+    while (quiet < 8) begin
+      @(posedge clk);
+      quiet = (pf_req.valid || pf_gen_busy != '0) ? 0 : quiet + 1;
+      if (cycle - start > PHASE_TIMEOUT) begin
+        $fatal(1, "%s: prefetch queue not drained after %0d cycles", name, PHASE_TIMEOUT);
+      end
+    end
+  endtask
+
+  task automatic stream_phase(string name, bit down, longint unsigned page,
+                              int unsigned first_offset, int unsigned reads, int unsigned stride,
+                              int unsigned distance, int unsigned router_pct);
+    Txn              t;
+    longint unsigned page_first;
+    longint unsigned line;
+    longint unsigned last;
+    longint unsigned want_low;
+    longint unsigned want_high;
+    longint unsigned allow_low;
+    longint unsigned allow_high;
+    int unsigned     taken_before;
+    set_knobs(100, 100, 100, 0, 0, 1, 10, 0);
+    pf_ready_pct = router_pct;
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      part_cfg[p].read_alloc = 1'b1;
+      pf_cfg[p].enable       = 1'b1;
+      pf_cfg[p].distance     = PF_DIST_W'(distance);
+    end
+
+    // A held port clears the table of earlier streams
+    @(negedge clk);
+    accept = 1'b0;
+    repeat (4) @(negedge clk);
+    accept = 1'b1;
+    wait_prefetch_drain(name);
+    pf_count.delete();
+    taken_before = pf_taken;
+
+    page_first   = page << PAGE_LINES_W;
+    line         = page_first + first_offset;
+    for (int k = 0; k < reads; k++) begin
+      t    = make_line_read(5, line, 2, 1);
+      last = line;
+      if (k == 0) stream_part = t.stamp.part;
+      plan(t);
+      line = down ? line - stride : line + stride;
+    end
+    stream_active = 1'b1;
+    wait_idle(name);
+    wait_prefetch_drain(name);
+    stream_active = 1'b0;
+
+    if (down) begin
+      want_high  = last - 1;
+      want_low   = (last - page_first > distance) ? last - distance : page_first;
+      allow_high = page_first + first_offset - 2 * stride - 1;
+      allow_low  = want_low;
+    end else begin
+      want_low   = last + 1;
+      want_high  = (page_first + 63 - last > distance) ? last + distance : page_first + 63;
+      allow_low  = page_first + first_offset + 2 * stride + 1;
+      allow_high = want_high;
+    end
+    for (longint unsigned l = want_low; l <= want_high; l++) begin
+      if (!pf_count.exists(l)) fail($sformatf("%s: line %h not prefetched", name, l));
+    end
+    foreach (pf_count[l]) begin
+      if (pf_count[l] != 1)
+        fail($sformatf("%s: line %h prefetched %0d times", name, l, pf_count[l]));
+      if (l < allow_low || l > allow_high) begin
+        fail($sformatf("%s: line %h prefetched outside %h to %h", name, l, allow_low, allow_high));
+      end
+    end
+    $display("[%0d] %s: %0d prefetches", cycle, name, pf_taken - taken_before);
   endtask
 
   // ==========================================================================
@@ -1502,6 +1672,9 @@ module tb_port_adapter;
     r_beats_checked  = 0;
     ar_handshakes    = 0;
     aw_handshakes    = 0;
+    pf_taken         = 0;
+    pf_taken_held    = 0;
+    stream_active    = 1'b0;
     accept           = 1'b1;
     gen              = 1'b0;
     rst_n            = 1'b0;
@@ -1543,6 +1716,10 @@ module tb_port_adapter;
     limit_phase();
     class_rule_phase();
     accept_phase();
+    stream_phase("stream up", 1'b0, 64'h0AB_CDE0, 4, 24, 1, 8, 100);
+    stream_phase("stream down to the page start", 1'b1, 64'h0AB_CDE1, 30, 20, 1, 32, 100);
+    stream_phase("stream up by two lines to the page end", 1'b0, 64'h0AB_CDE2, 20, 18, 2, 24, 100);
+    stream_phase("stream down, slow router", 1'b1, 64'h0AB_CDE3, 60, 30, 1, 6, 20);
     generation_phase();
     generation_wait_phase();
 
