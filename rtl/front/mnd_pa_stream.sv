@@ -94,7 +94,9 @@ module mnd_pa_stream
 
   logic   [ PF_ENTRIES-1:0] entry_write;
   logic   [ PF_ENTRIES-1:0] entry_issued;
-  logic   [ PF_ENTRIES-1:0] has_lines;
+  logic   [ PF_ENTRIES-1:0] has_lines_q;
+  logic   [ PF_ENTRIES-1:0] grant;
+  logic                     queue_full;
 
   // ==========================================================================
   // Training register
@@ -207,7 +209,6 @@ module mnd_pa_stream
   logic                             cand_write;
   logic                             win_same;
   logic                             win_up;
-  logic                             win_two;
   steps_e                           win_steps;
 
   mnd_prio_enc #(
@@ -237,7 +238,6 @@ module mnd_pa_stream
   always_comb begin
     win_same  = |(winner & member_same);
     win_up    = |(winner & member_up);
-    win_two   = |(winner & member_two);
     win_steps = STEPS_NONE;
     for (int m = 0; m < PF_ENTRIES_PER_PART; m++) begin
       win_steps = steps_e'(win_steps | ({2{winner[m]}} & member_steps[m]));
@@ -254,11 +254,9 @@ module mnd_pa_stream
   // step has reached it.
   dir_e                 new_dir;
   steps_e               new_steps;
-  logic                 advance_confirmed;
-  logic   [AHEAD_W-1:0] step;
-  logic   [AHEAD_W-1:0] room;
-  logic   [AHEAD_W-1:0] new_limit;
   logic   [AHEAD_W-1:0] part_distance;
+  logic   [AHEAD_W-1:0] limit_up;
+  logic   [AHEAD_W-1:0] limit_down;
 
   always_comb begin
     if (!hit) begin
@@ -270,60 +268,118 @@ module mnd_pa_stream
     end
   end
 
-  assign advance_confirmed = hit & (win_steps == STEPS_CONFIRMED);
-  assign step = win_two ? AHEAD_W'(2) : AHEAD_W'(1);
-
   assign part_distance = distance[cand_part_q];
-  assign room = win_up ? ~cand_line_q[PAGE_LINES_W-1:0] : cand_line_q[PAGE_LINES_W-1:0];
-  assign new_limit = (room < part_distance) ? room : part_distance;
+  assign limit_up = (~cand_line_q[PAGE_LINES_W-1:0] < part_distance) ?
+      ~cand_line_q[PAGE_LINES_W-1:0] : part_distance;
+  assign limit_down = (cand_line_q[PAGE_LINES_W-1:0] < part_distance) ?
+      cand_line_q[PAGE_LINES_W-1:0] : part_distance;
 
+  // Each member's outcome is formed as if it wins, beside the priority pick,
+  // which then only selects the entry that is written.
+  logic [PF_ENTRIES_PER_PART-1:0] member_confirms;
+  logic [PF_ENTRIES_PER_PART-1:0] member_confirmed;
+  logic [            AHEAD_W-1:0] member_step      [PF_ENTRIES_PER_PART];
+  logic [            AHEAD_W-1:0] member_limit     [PF_ENTRIES_PER_PART];
+
+  for (genvar m = 0; m < PF_ENTRIES_PER_PART; m++) begin : g_member_outcome
+    assign member_confirms[m] = member_match[m] & ~member_same[m] & (member_steps[m] != STEPS_NONE);
+    assign member_confirmed[m] = (member_steps[m] == STEPS_CONFIRMED);
+    assign member_step[m] = member_two[m] ? AHEAD_W'(2) : AHEAD_W'(1);
+    assign member_limit[m] = member_up[m] ? limit_up : limit_down;
+  end
+
+  // A confirmed entry's pointer moves back by the step, and to the line after
+  // the demand line when the step has reached it.
+  function automatic logic [AHEAD_W-1:0] pointer_after(
+      input logic [AHEAD_W-1:0] ahead, input logic confirmed, input logic [AHEAD_W-1:0] lines);
+    if (confirmed && ahead > lines) begin
+      return ahead - lines;
+    end else begin
+      return AHEAD_W'(1);
+    end
+  endfunction
+
+  // The issue grant and the write settle late in the cycle, so the next
+  // pointer and issue flag are formed for each outcome and they only select.
+  // The issue flag holds pointer <= limit for a confirmed valid entry.
   for (genvar e = 0; e < PF_ENTRIES; e++) begin : g_entry
     localparam int unsigned PART = e / PF_ENTRIES_PER_PART;
     localparam int unsigned MEMBER = e % PF_ENTRIES_PER_PART;
 
-    logic [AHEAD_W-1:0] ahead;
-    logic [AHEAD_W-1:0] ahead_next;
+    logic                 valid_next;
+    steps_e               steps_next;
+    logic   [AHEAD_W-1:0] ahead_bumped;
+    logic   [AHEAD_W-1:0] written_plain;
+    logic   [AHEAD_W-1:0] written_bumped;
+    logic                 written_lines_plain;
+    logic                 written_lines_bumped;
+    logic                 lines_bumped;
 
-    assign entry_write[e] = touch[MEMBER] & ~win_same & (cand_part_q == PART_W'(PART));
-
-    assign has_lines[e] = entry_valid_q[e] & (entry_steps_q[e] == STEPS_CONFIRMED) &
-        (entry_ahead_q[e] <= entry_limit_q[e]);
-
-    // A line issued in the cycle of an advance counts before the step
-    assign ahead = entry_ahead_q[e] + AHEAD_W'(entry_issued[e]);
+    assign entry_write[e]  = touch[MEMBER] & ~win_same & (cand_part_q == PART_W'(PART));
+    assign entry_issued[e] = grant[e] & ~queue_full & ~part_clear[PART];
 
     always_comb begin
-      if (!entry_write[e]) begin
-        ahead_next = ahead;
-      end else if (advance_confirmed && ahead > step) begin
-        ahead_next = ahead - step;
+      if (part_clear[PART]) begin
+        valid_next = 1'b0;
+        steps_next = STEPS_NONE;
+      end else if (entry_write[e]) begin
+        valid_next = 1'b1;
+        steps_next = new_steps;
       end else begin
-        ahead_next = AHEAD_W'(1);
+        valid_next = entry_valid_q[e];
+        steps_next = entry_steps_q[e];
+      end
+    end
+
+    // A line issued in the cycle of an advance counts before the step
+    assign ahead_bumped = entry_ahead_q[e] + 1'b1;
+    assign written_plain = pointer_after(
+        entry_ahead_q[e], member_confirmed[MEMBER], member_step[MEMBER]
+    );
+    assign written_bumped = pointer_after(
+        ahead_bumped, member_confirmed[MEMBER], member_step[MEMBER]
+    );
+    assign written_lines_plain = member_confirms[MEMBER] & (written_plain <= member_limit[MEMBER]);
+    assign written_lines_bumped = member_confirms[MEMBER] &
+        (written_bumped <= member_limit[MEMBER]);
+    assign lines_bumped = has_lines_q[e] & (entry_ahead_q[e] < entry_limit_q[e]);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        entry_valid_q[e] <= 1'b0;
+        entry_steps_q[e] <= STEPS_NONE;
+        has_lines_q[e]   <= 1'b0;
+      end else begin
+        entry_valid_q[e] <= valid_next;
+        entry_steps_q[e] <= steps_next;
+        if (part_clear[PART]) begin
+          has_lines_q[e] <= 1'b0;
+        end else if (entry_write[e]) begin
+          has_lines_q[e] <= entry_issued[e] ? written_lines_bumped : written_lines_plain;
+        end else begin
+          has_lines_q[e] <= entry_issued[e] ? lines_bumped : has_lines_q[e];
+        end
       end
     end
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        entry_valid_q[e] <= 1'b0;
-        entry_dir_q[e]   <= DIR_NONE;
-        entry_steps_q[e] <= STEPS_NONE;
+        entry_dir_q[e] <= DIR_NONE;
       end else if (part_clear[PART]) begin
-        entry_valid_q[e] <= 1'b0;
-        entry_dir_q[e]   <= DIR_NONE;
-        entry_steps_q[e] <= STEPS_NONE;
+        entry_dir_q[e] <= DIR_NONE;
       end else if (entry_write[e]) begin
-        entry_valid_q[e] <= 1'b1;
-        entry_dir_q[e]   <= new_dir;
-        entry_steps_q[e] <= new_steps;
+        entry_dir_q[e] <= new_dir;
       end
     end
 
     always_ff @(posedge clk) begin
       if (entry_write[e]) begin
         entry_last_q[e]  <= cand_line_q;
-        entry_limit_q[e] <= new_limit;
+        entry_limit_q[e] <= member_limit[MEMBER];
+        entry_ahead_q[e] <= entry_issued[e] ? written_bumped : written_plain;
+      end else if (entry_issued[e]) begin
+        entry_ahead_q[e] <= ahead_bumped;
       end
-      entry_ahead_q[e] <= ahead_next;
     end
   end
 
@@ -332,11 +388,9 @@ module mnd_pa_stream
   // ==========================================================================
   // Entries with lines to issue take turns, one line per cycle. Nothing is
   // issued into a full queue, whatever leaves it in the same cycle.
-  logic  [  PF_ENTRIES-1:0] grant;
   logic  [     ENTRY_W-1:0] grant_index;
   logic                     grant_any;
   logic  [      PART_W-1:0] issue_part;
-  logic                     queue_full;
   logic                     push;
   logic  [ LINE_ADDR_W-1:0] issue_last;
   logic  [     AHEAD_W-1:0] issue_ahead;
@@ -349,7 +403,7 @@ module mnd_pa_stream
   ) u_issue_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (has_lines),
+      .req        (has_lines_q),
       .advance    (push),
       .grant      (grant),
       .grant_index(grant_index),
@@ -357,8 +411,7 @@ module mnd_pa_stream
   );
 
   assign issue_part = grant_index[ENTRY_W-1-:PART_W];
-  assign push = grant_any & ~queue_full & ~part_clear[issue_part];
-  assign entry_issued = grant & {PF_ENTRIES{push}};
+  assign push = |entry_issued;
 
   always_comb begin
     issue_last  = '0;
@@ -519,6 +572,6 @@ module mnd_pa_stream
   // Unused
   // ==========================================================================
   logic unused;
-  assign unused = ^{train_req, winner_index, slot_q[0].stale, slot_q[0].entry};
+  assign unused = ^{train_req, winner_index, grant_any, slot_q[0].stale, slot_q[0].entry};
 
 endmodule
