@@ -20,6 +20,7 @@ rtl/chk/mnd_chk_mem_xbar.sv
 rtl/chk/mnd_chk_refetch.sv
 rtl/chk/mnd_miss_bind.sv
 rtl/chk/mnd_chk_port_adapter.sv
+rtl/chk/mnd_chk_pa_stream.sv
 rtl/chk/mnd_chk_router.sv
 rtl/chk/mnd_chk_router_pf.sv
 rtl/chk/mnd_front_bind.sv
