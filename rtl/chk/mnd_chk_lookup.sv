@@ -290,7 +290,8 @@ module mnd_chk_lookup
   // Prefetch
   // ==========================================================================
   // A prefetch leaves S4 in its cycle and holds no slot. Unless it allocates,
-  // it writes no row and takes nothing in S5.
+  // it takes nothing in S5, and the only row it writes is the one it found,
+  // which it writes back when S2 found an error in it.
   a_prefetch_not_held :
   assert property (@(posedge clk) disable iff (reset)
       s4_valid && s4_prefetch |-> !s4_replay && !s4_park)
@@ -309,9 +310,14 @@ module mnd_chk_lookup
 
   a_prefetch_quiet :
   assert property (@(posedge clk) disable iff (reset)
-      s4_valid && s4_prefetch && !s4_go |=> !tag_write && !cmd_valid && !hit_valid &&
-                                            !inflight_alloc)
-  else $error("present or dropped prefetch wrote a row or dispatched");
+      s4_valid && s4_prefetch && !s4_go |=> !cmd_valid && !hit_valid && !inflight_alloc)
+  else $error("present or dropped prefetch dispatched");
+
+  a_prefetch_row_as_found :
+  assert property (@(posedge clk) disable iff (reset)
+      s4_valid && s4_prefetch && !s4_go |-> s4_next_tags == s4_tags &&
+                                            s4_next_states == s4_states)
+  else $error("present or dropped prefetch changed its row");
 
   a_prefetch_recorded :
   assert property (@(posedge clk) disable iff (reset)

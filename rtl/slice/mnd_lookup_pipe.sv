@@ -78,6 +78,7 @@ module mnd_lookup_pipe
   logic        [   NUM_WAYS-1:0] s3_own_sel;
   logic                          s3_cap_room;
   logic                          s3_cap_room_held;
+  logic                          s3_row_error;
   logic        [            1:0] s2_pf_gen;
 
   mnd_lookup_read #(
@@ -110,6 +111,7 @@ module mnd_lookup_pipe
       .s3_own_sel      (s3_own_sel),
       .s3_cap_room     (s3_cap_room),
       .s3_cap_room_held(s3_cap_room_held),
+      .s3_row_error    (s3_row_error),
       .s2_pf_gen       (s2_pf_gen),
       .err_evt         (err_evt),
       .init_done       (init_done)
@@ -133,6 +135,9 @@ module mnd_lookup_pipe
   logic        [   NUM_WAYS-1:0] s4_match_q;
   logic                          s4_cap_room_q;
   logic                          s4_cap_room_held_q;
+  logic                          s4_row_error_q;
+  logic                          s4_row_error;
+  logic                          s4_pf_repair;
   logic                          s4_forward;
   logic                          s4_forward_q;
   mnd_tag_t    [   NUM_WAYS-1:0] s4_tags;
@@ -146,9 +151,11 @@ module mnd_lookup_pipe
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      s4_valid <= 1'b0;
+      s4_valid       <= 1'b0;
+      s4_row_error_q <= 1'b0;
     end else begin
-      s4_valid <= s3_valid;
+      s4_valid       <= s3_valid;
+      s4_row_error_q <= s3_row_error;
     end
   end
 
@@ -187,6 +194,12 @@ module mnd_lookup_pipe
   assign s4_match   = s4_forward ? row_match(s5_tags, line_tag(s4_line, SET_BITS)) : s4_match_q;
   assign s4_request = (s4_op == OP_READ) | (s4_op == OP_WRITE);
   assign s4_prefetch = (s4_op == OP_PREFETCH);
+  assign s4_row_error = s4_row_error_q & ~s4_forward;
+
+  // A present or dropped prefetch writes back a row in which its S2 found an
+  // error, as every lookup does, so the error is reported once. S4 hands it
+  // the row as found and S5 dispatches nothing for it.
+  assign s4_pf_repair = s4_valid & s4_prefetch & s4_row_error;
 
   // The only tag that S5 changes is the one it allocates, so the walk
   // selection of that way is the one the allocating op carried.
@@ -446,8 +459,8 @@ module mnd_lookup_pipe
       s3_forward_q <= 1'b0;
       s4_forward_q <= 1'b0;
     end else begin
-      s3_forward_q <= s4_go & (s4_set == s2_set);
-      s4_forward_q <= s4_go & (s4_set == s3_set);
+      s3_forward_q <= (s4_go | s4_pf_repair) & (s4_set == s2_set);
+      s4_forward_q <= (s4_go | s4_pf_repair) & (s4_set == s3_set);
     end
   end
 
@@ -468,7 +481,7 @@ module mnd_lookup_pipe
     end else begin
       s5_pf_valid            <= s4_pf_valid;
       s5_useful_hit          <= s4_useful_hit;
-      s5_valid               <= s4_go;
+      s5_valid               <= s4_go | s4_pf_repair;
       s5_inflight_alloc      <= s4_go & (s4_hit | s4_nofill | s4_maint_hold);
       s5_hit                 <= s4_go & s4_hit;
       s5_nofill              <= s4_go & s4_nofill;
@@ -621,7 +634,7 @@ module mnd_lookup_pipe
   assign rsp_credit.give_read = ~s5_req.write;
 
   // Serialization record
-  // Every prefetch is recorded, and only one that allocates writes its rows
+  // Every prefetch is recorded
   assign ser.valid = s5_valid | s5_pf_valid;
   assign ser.rec.op = s5_op;
   assign ser.rec.outcome = s5_outcome;

@@ -39,6 +39,8 @@ module mnd_lookup_read
     output logic                  [   NUM_WAYS-1:0] s3_own_sel,
     output logic                                    s3_cap_room,
     output logic                                    s3_cap_room_held,
+    // S2 found an error in the row, and no S5 write has replaced it since
+    output logic                                    s3_row_error,
     // Generation of a prefetch in the S2 registers
     output logic                  [            1:0] s2_pf_gen,
     output mnd_err_evt_t                            err_evt,
@@ -184,15 +186,18 @@ module mnd_lookup_read
   // ==========================================================================
   mnd_tag_t   [NUM_WAYS-1:0] s3_tags_q;
   mnd_state_t [NUM_WAYS-1:0] s3_states_q;
+  logic                      s3_row_error_q;
   logic                      s3_forward;
   logic                      s3_request;
   logic                      s3_prefetch;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      s3_valid <= 1'b0;
+      s3_valid       <= 1'b0;
+      s3_row_error_q <= 1'b0;
     end else begin
-      s3_valid <= s2_valid;
+      s3_valid       <= s2_valid;
+      s3_row_error_q <= s2_error;
     end
   end
 
@@ -211,6 +216,10 @@ module mnd_lookup_read
   assign s3_tags    = s3_forward ? s5_tags : s3_tags_q;
   assign s3_states  = s3_forward ? s5_states : s3_states_q;
   assign s3_match   = row_match(s3_tags, line_tag(s3_line, SET_BITS));
+
+  // Any S5 write stores whole rows with fresh check bits, so a forwarded row
+  // needs no repair
+  assign s3_row_error = s3_row_error_q & ~s3_forward;
   assign s3_request = (s3_op == OP_READ) | (s3_op == OP_WRITE);
   assign s3_prefetch = (s3_op == OP_PREFETCH);
 

@@ -611,8 +611,8 @@ module mnd_lookup_s4
       next_tags   = maint_tags;
       next_states = maint_states;
     end else if (is_prefetch) begin
-      next_tags   = alloc_tags;
-      next_states = alloc_states;
+      next_tags   = pf_alloc ? alloc_tags : tags;
+      next_states = pf_alloc ? alloc_states : states;
     end else if (!is_request) begin
       next_tags   = inject_tags;
       next_states = inject_states;
