@@ -1459,13 +1459,16 @@ stream entry every cycle and registers the result. A prefetch whose line is no
 longer beyond its entry's last line, in the entry's direction, has been
 overtaken by the demand stream and is discarded before it leaves, as is one
 whose stream entry has since been replaced or cleared. Because the compare is
-registered, a prefetch overtaken in the cycle in which it leaves is sent. It
-is then dropped as present or merged into by the demand read, which costs a
-lookup and changes nothing else.
+registered, and the table is trained from a register, a prefetch can still
+leave up to four cycles after the line request that overtakes it left the
+burst splitter. It is then dropped as present or merged into by the demand
+read, which costs a lookup and changes nothing else.
 
 While cfg.accept is low (initialization and a remap's hold), the table is kept
-clear, the queue is emptied and nothing is issued, so no prefetch reaches the
-router while a remap holds the ports. At an epoch boundary at which partition
+clear, the queue is emptied and nothing new is issued. A prefetch already
+offered to the router stays until the router takes it, because a valid request
+is never withdrawn. It carries the old generation, so the remap's drain waits
+for it, and the router's table copy is still the old one when it arrives. At an epoch boundary at which partition
 p's active settings change (cfg.part_change[p]), the entries of p are cleared
 and p's prefetches in the queue are discarded. A discarded prefetch is not
 counted, because only the router's acceptance counts a prefetch as issued.

@@ -1054,11 +1054,12 @@ prefetches at one port in any 88 cycles, and further lines of its streams
 wait. A prefetch is stamped when the port issues it, with its partition's
 active settings, CTRL.PART_EN and the current generation, and it is served
 under that stamp. A prefetch whose line the demand stream has overtaken is
-not issued, except one overtaken in the cycle in which it leaves the port,
-which is issued and is then present or merged into. While a port is held
-for a remap, and at an epoch boundary of a partition whose active settings
-change, the port forgets the streams concerned and the prefetches it has not
-yet issued.
+not issued, except that one can still be issued up to four cycles after the
+read line request that overtook it was split from its burst, and it is then
+present or merged into. While a port is held for a remap, and at an epoch
+boundary of a partition whose active settings change, the port forgets the
+streams concerned and the prefetches it has not yet offered to the router.
+A prefetch already offered is issued when the router takes it.
 
 A prefetch is issued when the router accepts it. Every issued prefetch
 then ends exactly once, in one of the outcomes below, in this order of
@@ -1544,8 +1545,10 @@ errors are counted (section 8.1).
      - The line is written back without an entry. STATUS.POISON_FULL is set.
      - POISON_FULL
    * - Double-bit error in a tag or state entry
-     - The way reads as invalid with a cleared state, and the row write of the
-       next operation of the set that leaves S4 stores it invalid. Its data is
+     - The way reads as invalid, and the row write of the next operation of
+       the set that leaves S4 stores it invalid. A double-bit error in the
+       state entry also clears the state. One in the tag entry alone leaves
+       the state as stored, so a fill pending for the way keeps it. Its data is
        lost if it was dirty. The request that found it is served as a miss.
        Because the dirty bit is not trusted, the loss is reported as
        TAG_UNCORR and not as LOST_DATA.

@@ -348,8 +348,9 @@ module tb_lookup_prefetch;
   // The prefetch finds the upset, reports it once, writes the row back once
   // and changes nothing else. A corrected row goes back exactly as stored
   // before the upset. An uncorrectable entry goes back as an invalid way with
-  // a cleared state, and every other entry as stored. The next lookup of the
-  // set then finds no error.
+  // a cleared state after a state error, or with its state as stored after a
+  // tag error, and every other entry as stored. The next lookup of the set
+  // then finds no error.
   task automatic run_upset(input string name, input logic [LINE_ADDR_W-1:0] line,
                            input upset_e entry, input bit double, input int way,
                            input mnd_pf_evt_e kind, input mnd_pf_drop_e reason);
@@ -393,8 +394,14 @@ module tb_lookup_prefetch;
         if (written_tag.valid || written_tag.dirty) begin
           fail($sformatf("%s: uncorrectable way written back as %p", case_name, written_tag));
         end
-        if (written_state.pending || written_state.prot || written_state.readers != '0 ||
-            written_state.age != '0 || written_state.prefetched) begin
+        if (entry == UPSET_TAG) begin
+          if (states_after[w*STATE_ENTRY_W+:STATE_ENTRY_W] !=
+              states_before[w*STATE_ENTRY_W+:STATE_ENTRY_W]) begin
+            fail($sformatf("%s: state entry of the invalid way changed", case_name));
+          end
+        end else if (written_state.pending || written_state.prot ||
+                     written_state.readers != '0 || written_state.age != '0 ||
+                     written_state.prefetched) begin
           fail($sformatf(
                "%s: uncorrectable way written back without a cleared state, %p",
                case_name,
