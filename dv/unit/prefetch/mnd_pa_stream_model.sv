@@ -83,6 +83,7 @@ package mnd_pa_stream_model_pkg;
     int              replacements = 0;
     int              advances = 0;
     int              double_steps = 0;
+    int              jumps = 0;
     int              confirmations = 0;
     int              same_lines = 0;
     int              page_clamps = 0;
@@ -113,17 +114,31 @@ package mnd_pa_stream_model_pkg;
       return target;
     endfunction
 
-    function automatic bit line_matches(mnd_stream_entry entry, longint line);
+    // 0: no match, 1: match, 2: depends on lines still in the queue. A
+    // confirmed entry also takes a line ahead that it has already issued,
+    // that is one not beyond its next-prefetch pointer. Lines seen leaving
+    // lie behind the pointer, and the pointer never passes limit + 1.
+    function automatic int line_matches(mnd_stream_entry entry, longint line);
       longint delta = line - entry.last;
-      if (delta == 0) return 1'b1;
+      if (delta == 0) return 1;
       if (entry.dir == 0) return delta >= -2 && delta <= 2;
-      return entry.dir * delta >= 1 && entry.dir * delta <= 2;
+      if (entry.dir * delta >= 1 && entry.dir * delta <= 2) return 1;
+      if (!entry.confirmed || entry.dir * delta < 0) return 0;
+      if (entry.dir * (line - entry.issued_upto) <= 0) return 1;
+      if (entry.dir * (line - entry.limit) >= 2) return 0;
+      return 2;
     endfunction
 
-    // Number of live entries of the partition that the line matches
-    function automatic int match_count(int part, longint line);
+    // Live entries of the partition that the line surely matches, and
+    // whether the outcome depends on what the queue holds
+    function automatic int match_count(int part, longint line, output bit unsure);
       int count = 0;
-      for (int i = 0; i < order[part].size(); i++) if (line_matches(order[part][i], line)) count++;
+      unsure = 1'b0;
+      for (int i = 0; i < order[part].size(); i++) begin
+        int verdict = line_matches(order[part][i], line);
+        if (verdict == 1) count++;
+        if (verdict == 2) unsure = 1'b1;
+      end
       return count;
     endfunction
 
@@ -159,7 +174,9 @@ package mnd_pa_stream_model_pkg;
       int count = 0;
       trainings++;
       for (int i = 0; i < order[part].size(); i++) begin
-        if (line_matches(order[part][i], line)) begin
+        int verdict = line_matches(order[part][i], line);
+        if (verdict == 2) ambiguous++;
+        if (verdict == 1) begin
           count++;
           if (hit == null) hit = order[part][i];
         end
@@ -193,6 +210,7 @@ package mnd_pa_stream_model_pkg;
         touch(part, hit);
         if (hit.dir == 0) hit.dir = line > hit.last ? 1 : -1;
         if (hit.dir * (line - hit.last) == 2) double_steps++;
+        if (hit.dir * (line - hit.last) > 2) jumps++;
         if (page_first(line) != page_first(hit.last)) page_crossings++;
         hit.last = line;
         if (hit.steps < 2) hit.steps++;
@@ -320,8 +338,8 @@ package mnd_pa_stream_model_pkg;
     function automatic void report();
       $display("model: %0d trainings, %0d allocations, %0d replacements, %0d advances (%0d of two lines), %0d same-line",
                trainings, allocations, replacements, advances, double_steps, same_lines);
-      $display("model: %0d confirmations, %0d page clamps, %0d page crossings, %0d prefetches, %0d gaps",
-               confirmations, page_clamps, page_crossings, accepted, gaps);
+      $display("model: %0d confirmations, %0d advances over issued lines, %0d page clamps, %0d page crossings, %0d prefetches, %0d gaps",
+               confirmations, jumps, page_clamps, page_crossings, accepted, gaps);
     endfunction
   endclass
 

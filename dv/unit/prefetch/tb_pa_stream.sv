@@ -15,7 +15,8 @@ module tb_pa_stream;
   localparam int unsigned PORT = 2;
   localparam longint WATCHDOG_CYCLES = 1_500_000;
   localparam int DRAIN_LIMIT = 4000;
-  localparam int QUIET_CYCLES = 64;
+  // Longer than the stamp window, so a paced partition has resumed
+  localparam int QUIET_CYCLES = PF_WINDOW + 16;
   // Lines of the region each random stream keeps to
   localparam longint REGION_LINES = 4096;
   localparam longint STREAM_BASE = 64'h0_0100_0000;
@@ -139,6 +140,9 @@ module tb_pa_stream;
   } leave_t;
 
   leave_t          left_log    [$];
+  // Earliest possible stamp cycle of each prefetch in left_log that matched
+  longint          stamp_from  [$];
+  int              stamp_part  [$];
 
   // Last cycle with a handshake or a valid prefetch
   longint          last_busy_cycle;
@@ -158,6 +162,19 @@ module tb_pa_stream;
       end
     end
     return 1'b0;
+  endfunction
+
+  // Prefetches of a partition whose stamps surely fall in the PF_WINDOW
+  // cycles before this one stay within the window limit
+  function automatic void check_window(int part, longint c);
+    int count = 0;
+    stamp_part.push_back(part);
+    for (int i = stamp_from.size() - 1; i >= 0 && i >= stamp_from.size() - 200; i--) begin
+      if (stamp_part[i] == part && stamp_from[i] >= c - PF_WINDOW) count++;
+    end
+    if (count > PF_WINDOW_LIMIT) begin
+      fail($sformatf("partition %0d stamped %0d prefetches within %0d cycles", part, count, PF_WINDOW));
+    end
   endfunction
 
   function automatic void check_leave(longint c, mnd_req_t req);
@@ -188,6 +205,8 @@ module tb_pa_stream;
                        line, req.stamp.part_en, req.stamp.gen, req.stamp.cfg, from, c - 1, part));
       end
       record.entry = entry.id;
+      stamp_from.push_back(from);
+      check_window(part, c);
     end
     if (trace) begin
       $display("trace %0d: prefetch line %09h partition %0d gen %b part_en %b entry %0d", c, line,
@@ -296,8 +315,10 @@ module tb_pa_stream;
     train_valid = 1'b1;
     train_req   = make_read(part, line, read_alloc);
     if (trains(part, read_alloc)) begin
-      if (model.match_count(part, line) > 1) begin
-        $fatal(1, "stimulus: line %09h matches several entries of partition %0d", line, part);
+      bit unsure;
+      if (model.match_count(part, line, unsure) > 1 || unsure) begin
+        $fatal(1, "stimulus: line %09h of partition %0d matches several entries or depends on the queue",
+               line, part);
       end
       model.train(cycle, part, line, int'(active_pf[part].distance));
       trained_reads++;
@@ -536,17 +557,24 @@ module tb_pa_stream;
     lines = range_of(base + 8, base + 10);
     expect_lines("window: limits 9, 10, 10", start, 3, lines);
 
-    // A gap of three lines is a new stream
+    // A line ahead that the entry has already issued advances it
+    start = mark();
+    demand(3, base + 9);
+    drain("window: issued line three ahead");
+    lines = range_of(base + 11, base + 13);
+    expect_lines("window: a read of an issued line advances the entry", start, 3, lines);
+
+    // A line past the limit and the pointer starts a new entry
     start = mark();
     lines.delete();
-    demand(3, base + 9);
-    demand(3, base + 10);
-    drain("window: gap of three");
-    expect_lines("window: a gap of three starts a new entry", start, 3, lines);
-    demand(3, base + 11);
+    demand(3, base + 17);
+    demand(3, base + 18);
+    drain("window: past the pointer");
+    expect_lines("window: a line past the pointer starts a new entry", start, 3, lines);
+    demand(3, base + 19);
     drain("window: second stream confirmed");
-    lines = range_of(base + 12, base + 15);
-    expect_lines("window: second stream confirmed at line 11", start, 3, lines);
+    lines = range_of(base + 20, base + 23);
+    expect_lines("window: second stream confirmed at line 19", start, 3, lines);
   endtask
 
   // Four streams of a partition, touched in a known order; a fifth line takes
@@ -758,7 +786,8 @@ module tb_pa_stream;
     end
   endtask
 
-  // One prefetch a cycle from a confirmed stream, and turns between entries
+  // One prefetch a cycle from a confirmed stream up to the stamp window's
+  // limit, the rest once the first stamps leave the window
   task automatic case_rate();
     longint page = fresh_page() + 8;
     longint page_a = fresh_page() + 8;
@@ -766,21 +795,30 @@ module tb_pa_stream;
     int     start;
     int     runs = 0;
     set_prefetch(5, 1'b1, 32);
+    set_prefetch(6, 1'b1, 32);
     ready_percent = 100;
     start = mark();
     demand_run(5, page, 1, 3);
     drain("rate");
     if (left_since(start, 5) == 32) begin
-      longint span = left_log[$].cycle - left_log[start].cycle;
-      if (span > 31 + 4) fail($sformatf("rate: 32 prefetches took %0d cycles", span + 1));
+      longint first = left_log[start].cycle;
+      longint burst = left_log[start + PF_WINDOW_LIMIT - 1].cycle - first;
+      longint resume = left_log[start + PF_WINDOW_LIMIT].cycle - first;
+      if (burst > PF_WINDOW_LIMIT - 1 + 4) begin
+        fail($sformatf("rate: the first %0d prefetches took %0d cycles", PF_WINDOW_LIMIT, burst + 1));
+      end
+      if (resume < PF_WINDOW - 2 || resume > PF_WINDOW + 6) begin
+        fail($sformatf("rate: prefetch %0d left %0d cycles after the first, the window is %0d cycles",
+                       PF_WINDOW_LIMIT + 1, resume, PF_WINDOW));
+      end
     end else begin
       fail($sformatf("rate: %0d prefetches, expected 32", left_since(start, 5)));
     end
 
-    // Two streams with lines due take turns
+    // Streams of two partitions with lines due take turns
     ready_percent = 0;
     demand_run(5, page_a, 1, 3);
-    demand_run(5, page_b, 1, 3);
+    demand_run(6, page_b, 1, 3);
     idle(20);
     start = mark();
     ready_percent = 100;
@@ -829,8 +867,9 @@ module tb_pa_stream;
   // A read that either continues one entry or starts one away from every
   // other, so that no two entries of a partition share lines
   function automatic bit fits(int part, longint line);
-    int count = model.match_count(part, line);
-    return count == 1 || (count == 0 && !model.near_entry(part, line, PF_MAX_DIST + 8));
+    bit unsure;
+    int count = model.match_count(part, line, unsure);
+    return !unsure && (count == 1 || (count == 0 && !model.near_entry(part, line, PF_MAX_DIST + 8)));
   endfunction
 
   task automatic random_traffic(int unsigned cycles);
