@@ -34,6 +34,26 @@ function automatic register_t make_register(string name, int unsigned address, i
   return entry;
 endfunction
 
+// Prefetch counter of a partition; the register header gives its base and
+// stride
+function automatic int unsigned mnd_pf_cnt_reg(int partition, int counter);
+  return regs("MND_PF_CNT_BASE") + partition * regs("MND_PF_CNT_STRIDE") + counter;
+endfunction
+
+// PREFETCH as stored: DISTANCE is clamped to 1 .. MND_PREFETCH_DISTANCE_MAX
+function automatic int unsigned prefetch_stored(int unsigned written);
+  int unsigned shift = regs("MND_PREFETCH_DISTANCE_SHIFT");
+  int unsigned distance = (written >> shift) & regs("MND_PREFETCH_DISTANCE_MASK");
+  if (distance == 0) distance = 1;
+  if (distance > regs("MND_PREFETCH_DISTANCE_MAX")) distance = regs("MND_PREFETCH_DISTANCE_MAX");
+  return (written & regs("MND_PREFETCH_ENABLE")) | (distance << shift);
+endfunction
+
+function automatic bit is_prefetch_setting(string name);
+  return name.len() > 9 && name.substr(name.len() - 9, name.len() - 1) == "_PREFETCH" &&
+      name.substr(name.len() - 16 < 0 ? 0 : name.len() - 16, name.len() - 1) != "_ACTIVE_PREFETCH";
+endfunction
+
 // Every mapped register with its reset value after initialization, the bits
 // a plain write changes, its access type and whether reads must be secure
 function automatic void register_list(ref register_t list[$]);
@@ -107,7 +127,21 @@ function automatic void register_list(ref register_t list[$]);
   ) << regs(
       "MND_REGION_CTRL_SLICE_SHIFT"
   ));
+  int unsigned prefetch_mask = regs(
+      "MND_PREFETCH_ENABLE"
+  ) | (regs(
+      "MND_PREFETCH_DISTANCE_MASK"
+  ) << regs(
+      "MND_PREFETCH_DISTANCE_SHIFT"
+  ));
   int unsigned qos_mask = 0;
+  string prefetch_counters[5] = '{
+      "MND_PF_CNT_ISSUED",
+      "MND_PF_CNT_PRESENT",
+      "MND_PF_CNT_FILLED",
+      "MND_PF_CNT_DROPPED",
+      "MND_PF_CNT_USEFUL"
+  };
   string counters[6] = '{
       "MND_CNT_HIT",
       "MND_CNT_MISS",
@@ -147,6 +181,8 @@ function automatic void register_list(ref register_t list[$]);
                  ));
   list.push_back(make_register("MAINT_SEL", regs("MND_MAINT_SEL"), 0, sel_mask, ACCESS_RW, 0));
   list.push_back(make_register("REMAP_CTRL", regs("MND_REMAP_CTRL"), 0, 0, ACCESS_CMD, 0));
+  list.push_back(make_register("PF_DISABLE", regs("MND_PF_DISABLE"), 0,
+                               (1 << regs("MND_REGIONS")) - 1, ACCESS_RW, 0));
   list.push_back(make_register("ERRLOG_STATUS", regs("MND_ERRLOG_STATUS"), 0, 0, ACCESS_W1C, 1));
   list.push_back(make_register("ERRLOG_ADDR_LO", regs("MND_ERRLOG_ADDR_LO"), 0, 0, ACCESS_RO, 1));
   list.push_back(make_register("ERRLOG_ADDR_HI", regs("MND_ERRLOG_ADDR_HI"), 0, 0, ACCESS_RO, 1));
@@ -225,6 +261,48 @@ function automatic void register_list(ref register_t list[$]);
         make_register(
         $sformatf("PART%0d_EPOCH", p), mnd_part_reg(p, regs("MND_PART_EPOCH")), 0, 0, ACCESS_RO, 1
         ));
+    list.push_back(make_register(
+                   $sformatf(
+                       "PART%0d_PREFETCH", p
+                   ),
+                   mnd_part_reg(
+                       p, regs("MND_PART_PREFETCH")
+                   ),
+                   regs(
+                       "MND_PART_PREFETCH_RESET"
+                   ),
+                   prefetch_mask,
+                   ACCESS_RW,
+                   1
+                   ));
+    list.push_back(make_register(
+                   $sformatf(
+                       "PART%0d_ACTIVE_PREFETCH", p
+                   ),
+                   mnd_part_reg(
+                       p, regs("MND_PART_ACTIVE_PREFETCH")
+                   ),
+                   regs(
+                       "MND_PART_PREFETCH_RESET"
+                   ),
+                   0,
+                   ACCESS_RO,
+                   1
+                   ));
+    foreach (prefetch_counters[c]) begin
+      list.push_back(make_register(
+                     $sformatf(
+                         "PART%0d_%s", p, prefetch_counters[c].substr(8, prefetch_counters[c].len() - 1)
+                     ),
+                     mnd_pf_cnt_reg(
+                         p, regs(prefetch_counters[c])
+                     ),
+                     0,
+                     0,
+                     ACCESS_WC,
+                     1
+                     ));
+    end
     foreach (counters[c]) begin
       list.push_back(make_register(
                      $sformatf(
@@ -384,6 +462,77 @@ task automatic apb_expect(bit write, int unsigned address, int unsigned data, bi
   end
 endtask
 
+// PREFETCH stores DISTANCE clamped to 1 .. 32, the value in force reads back
+// the same after a commit and an epoch boundary, and a commit that changes
+// only PREFETCH is a change of the active settings, so GEN toggles exactly
+// when the stored value differs from the one in force
+task automatic check_prefetch_distance();
+  int unsigned shift = regs("MND_PREFETCH_DISTANCE_SHIFT");
+  int unsigned written[7] = '{0, 1, 17, 32, 33, 63, 0};
+  int unsigned status;
+  int unsigned value;
+  int unsigned gen_before;
+  int          part;
+  for (int k = 0; k < 7; k++) begin
+    int unsigned word = (written[k] << shift) | (k % 2 == 0 ? regs("MND_PREFETCH_ENABLE") : 0);
+    int unsigned stored = prefetch_stored(word);
+    part = k % int'(regs("MND_PARTITIONS"));
+    apb_write(mnd_part_reg(part, regs("MND_PART_PREFETCH")), word);
+    apb_read(mnd_part_reg(part, regs("MND_PART_PREFETCH")), value);
+    if (value != stored) begin
+      tb_error($sformatf("APB: PART%0d_PREFETCH reads %08h after writing DISTANCE %0d, expected %08h",
+                         part, value, written[k], stored));
+    end
+    apb_read(mnd_part_reg(part, regs("MND_PART_ACTIVE_PREFETCH")), value);
+    if (value != regs("MND_PART_PREFETCH_RESET")) begin
+      tb_error($sformatf("APB: PART%0d_ACTIVE_PREFETCH %08h changed before its epoch boundary",
+                         part, value));
+    end
+    apb_read(regs("MND_STATUS"), status);
+    gen_before = status & regs("MND_STATUS_GEN");
+    apb_write(regs("MND_COMMIT"), 1 << part);
+    apb_write(regs("MND_EPOCH_ADVANCE"), 1 << part);
+    repeat (16) @(posedge clk);
+    apb_read(mnd_part_reg(part, regs("MND_PART_ACTIVE_PREFETCH")), value);
+    if (value != stored) begin
+      tb_error($sformatf("APB: PART%0d_ACTIVE_PREFETCH reads %08h after DISTANCE %0d was committed, expected %08h",
+                         part, value, written[k], stored));
+    end
+    apb_read(regs("MND_STATUS"), status);
+    if (((status & regs("MND_STATUS_GEN")) != gen_before) != (stored != regs("MND_PART_PREFETCH_RESET"))) begin
+      tb_error($sformatf("APB: a commit of PART%0d_PREFETCH %08h over %08h %s STATUS.GEN", part, stored,
+                         regs("MND_PART_PREFETCH_RESET"),
+                         stored != regs("MND_PART_PREFETCH_RESET") ? "did not toggle" : "toggled"));
+    end
+
+    // The same setting written again; DISTANCE 63 stores 32 when 32 is in force
+    apb_read(regs("MND_STATUS"), status);
+    gen_before = status & regs("MND_STATUS_GEN");
+    if ((stored >> shift) == regs("MND_PREFETCH_DISTANCE_MAX")) word = stored | (32'h3F << shift);
+    else word = stored;
+    apb_write(mnd_part_reg(part, regs("MND_PART_PREFETCH")), word);
+    apb_write(regs("MND_COMMIT"), 1 << part);
+    apb_write(regs("MND_EPOCH_ADVANCE"), 1 << part);
+    repeat (16) @(posedge clk);
+    apb_read(regs("MND_STATUS"), status);
+    if ((status & regs("MND_STATUS_GEN")) != gen_before) begin
+      tb_error($sformatf("APB: a commit of PART%0d_PREFETCH that left %08h in force toggled STATUS.GEN",
+                         part, stored));
+    end
+
+    apb_write(mnd_part_reg(part, regs("MND_PART_PREFETCH")), regs("MND_PART_PREFETCH_RESET"));
+    apb_write(regs("MND_COMMIT"), 1 << part);
+    apb_write(regs("MND_EPOCH_ADVANCE"), 1 << part);
+    repeat (16) @(posedge clk);
+    apb_read(mnd_part_reg(part, regs("MND_PART_ACTIVE_PREFETCH")), value);
+    if (value != regs("MND_PART_PREFETCH_RESET")) begin
+      tb_error($sformatf("APB: PART%0d_ACTIVE_PREFETCH reads %08h after the reset value was committed",
+                         part, value));
+    end
+  end
+  $display("APB: PREFETCH DISTANCE clamp checked through commit and epoch boundary");
+endtask
+
 // Reset values, plain read and write of every register, the special access
 // types, byte strobes, unmapped and misaligned addresses
 task automatic test_apb_regs();
@@ -408,6 +557,7 @@ task automatic test_apb_regs();
   // Plain read and write
   foreach (list[i]) begin
     int unsigned pattern;
+    int unsigned expected;
     if (list[i].access != ACCESS_RW) continue;
     for (int round = 0; round < 2; round++) begin
       pattern = round == 0 ? 32'hA5A5_5A5A : 32'h5A5A_A5A5;
@@ -418,13 +568,15 @@ task automatic test_apb_regs();
       end
       apb_expect(1, list[i].address, pattern, 1, 0, list[i].name, value);
       apb_expect(0, list[i].address, 0, 1, 0, list[i].name, value);
-      if (value != (pattern & list[i].rw_mask)) begin
+      expected = pattern & list[i].rw_mask;
+      if (is_prefetch_setting(list[i].name)) expected = prefetch_stored(pattern);
+      if (value != expected) begin
         tb_error($sformatf(
                  "APB: %s reads %08h after writing %08h, expected %08h",
                  list[i].name,
                  value,
                  pattern,
-                 pattern & list[i].rw_mask
+                 expected
                  ));
       end
     end
@@ -491,6 +643,7 @@ task automatic test_apb_regs();
   end
   apb_read(regs("MND_EPOCH_ADVANCE"), value);
   if (value != 0) tb_error($sformatf("APB: EPOCH_ADVANCE reads %08h", value));
+  check_prefetch_distance();
   foreach (list[i]) begin
     if (list[i].access != ACCESS_WC) continue;
     apb_expect(1, list[i].address, 32'h1234_5678, 1, 0, list[i].name, value);
@@ -530,6 +683,26 @@ task automatic test_apb_secure();
     send(0, make_line_write(
          addr_of(line_addr_t'(34'h08_0000_000) + line_addr_t'((k + 1) * 67)), k, 0));
   wait_all_idle();
+
+  // A stream with partition 0's prefetcher on makes its prefetch counters
+  // nonzero, then the prefetch settings leave their reset values
+  apb_write(mnd_part_reg(0, regs("MND_PART_PREFETCH")),
+            regs("MND_PREFETCH_ENABLE") | (8 << regs("MND_PREFETCH_DISTANCE_SHIFT")));
+  apb_write(regs("MND_COMMIT"), 1);
+  apb_write(regs("MND_EPOCH_ADVANCE"), 1);
+  repeat (16) @(posedge clk);
+  for (int k = 0; k < 24; k++) begin
+    send(0, make_line_read(addr_of(line_addr_t'(34'h0C_0000_000) + line_addr_t'(k)), k % 16, 0));
+    repeat (4) @(posedge clk);
+  end
+  wait_all_idle();
+  repeat (600) @(posedge clk);
+  apb_read(mnd_pf_cnt_reg(0, regs("MND_PF_CNT_ISSUED")), value);
+  require(value != 0, "APB: a stream with prefetching on issued no prefetch, PF_ISSUED reads 0");
+  apb_write(regs("MND_PF_DISABLE"), 32'h0000_00F0);
+  apb_write(mnd_part_reg(3, regs("MND_PART_PREFETCH")),
+            regs("MND_PREFETCH_ENABLE") | (10 << regs("MND_PREFETCH_DISTANCE_SHIFT")));
+
   apb_write(mnd_part_reg(2, regs("MND_PART_EPOCH_TIMER")), 32'h0001_0000);
   apb_write(regs("MND_IRQ_ENABLE"), 32'h5);
   apb_write(regs("MND_MAINT_SEL"), 32'h0003_0012);
