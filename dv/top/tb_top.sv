@@ -836,6 +836,7 @@ module tb_top
   `include "tests/mnd_test_errors.svh"
   `include "tests/mnd_test_reset.svh"
   `include "tests/mnd_test_apb.svh"
+  `include "tests/mnd_test_prefetch_perf.svh"
   `include "tests/mnd_test_latency.svh"
   `include "tests/mnd_test_classes.svh"
   `include "tests/mnd_test_remap.svh"
@@ -899,6 +900,7 @@ module tb_top
       "class_queues":         test_class_queues();
       "sched_wait":           test_sched_wait();
       "port_order":           test_port_order();
+      "pf_stream":            test_pf_stream();
 `endif
 `ifdef MND_TESTS_MAINT
       "remap_hold":           test_remap_hold();

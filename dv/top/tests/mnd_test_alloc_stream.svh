@@ -279,6 +279,7 @@ task automatic test_alloc_miss_rate();
   standard_setup();
   wait_maint_idle();
   pin_region(3, base, (7 * passes + 1) * count * LINE_BYTES / 4096 + 1, slice);
+  prefetch_rerun_setup();
   set_memories(58, 58, 100, 0);
   set_requesters(100, 0, 0);
   miss_watch_slice = slice;

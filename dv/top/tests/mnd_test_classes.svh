@@ -233,7 +233,16 @@ task automatic test_sched_wait();
   standard_setup();
   set_memories(30, 30, 100, 0);
   set_requesters(100, 0, 0);
-  lines_in_slice(target, 512, addr_of(fresh_line()), hot);
+  // With +PREFETCH the hot lines are consecutive lines of a region pinned to
+  // the slice, and the bulk reads walk them in order as a stream
+  if (prefetch_rerun) begin
+    addr_t hot_base = 40'h2A_0000_0000;
+    pin_region(5, hot_base, 512 * LINE_BYTES / 4096, target);
+    prefetch_rerun_setup();
+    for (int k = 0; k < 512; k++) hot.push_back(line_of(hot_base) + line_addr_t'(k));
+  end else begin
+    lines_in_slice(target, 512, addr_of(fresh_line()), hot);
+  end
   foreach (hot[i]) begin
     mnd_axi_master_state master = get_master(other_port(i));
     while (master.pending >= 16) @(posedge clk);
@@ -273,6 +282,7 @@ task automatic test_sched_wait();
   for (int k = 0; k < samples; k++) begin
     mnd_axi_txn txn = make_line_read(addr_of(hot[$urandom_range(hot.size()-1)]), 5, 0);
     int open_critical = 0;
+    if (prefetch_rerun) txn = make_line_read(addr_of(hot[k % hot.size()]), 5, 0);
     for (int p = 0; p < NUM_PORTS; p++) if (p != bulk) open_critical += get_master(p).pending;
     backlog.push_back(open_critical);
     send(bulk, txn);

@@ -130,6 +130,7 @@ task automatic test_isolation_thrash();
   commit_partition(2, 16'hFF00, stash_policy(1, 1, 0, 0, 0, regs("MND_CLASS_REALTIME")));
   set_part_en(1'b1);
   set_requesters(100, 0, 0);
+  isolation_prefetch_setup();
   draw_thrash_trace(40'h10_0000_0000, reads > warm_reads_drawn ? reads : warm_reads_drawn,
                     trace_load);
 
@@ -178,7 +179,7 @@ task automatic test_isolation_thrash();
   if (rate_difference < 0) rate_difference = -rate_difference;
   $display("isolation_thrash: hit rate difference %0d bp, p99 hit latency difference %0d cycles",
            rate_difference, shared_p99 - alone_p99);
-  report_target("isolation_thrash_hit_rate_difference_bp", rate_difference, 200);
-  report_target("isolation_thrash_p99_hit_latency_increase", shared_p99 - alone_p99 < 0 ? 0 :
-                shared_p99 - alone_p99, 4);
+  isolation_report("isolation_thrash_hit_rate_difference_bp", rate_difference, 200);
+  isolation_report("isolation_thrash_p99_hit_latency_increase", shared_p99 - alone_p99 < 0 ? 0 :
+                   shared_p99 - alone_p99, 4);
 endtask

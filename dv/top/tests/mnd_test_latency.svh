@@ -80,14 +80,30 @@ endtask
 addr_t load_base = 40'h20_0000_0000;
 int unsigned load_lines = 32768;
 
+// With +PREFETCH every second read of a port that is not critical continues
+// a unit-stride stream of 64 lines from a page boundary of a footprint the
+// cache does not hold, so the prefetcher has streams to follow.
+addr_t stream_base = 40'h28_0000_0000;
+
 task automatic load_port(int port, int partition, bit unique_ids);
   mnd_axi_master_state master = get_master(port);
   real next_issue = real'(cycle);
   int kind = 0;
+  int stream_left = 0;
+  addr_t stream_next = stream_base + addr_t'(port) * 40'h1_0000_0000;
   while (!stop_traffic) begin
     addr_t      address = load_base + addr_t'($urandom_range(load_lines - 1) * LINE_BYTES);
     mnd_axi_txn txn;
     int         id;
+    if (prefetch_rerun && !unique_ids && kind == 1) begin
+      if (stream_left == 0) begin
+        stream_next = (stream_next + 40'h4_0000) & ~addr_t'(4095);
+        stream_left = 64;
+      end
+      address = stream_next;
+      stream_next += LINE_BYTES;
+      stream_left--;
+    end
     // Exponential gaps with a mean of two beats at 0.6 beats per cycle
     next_issue += -$ln(1.0 - real'($urandom_range(999_999)) / 1.0e6) * (2.0 / 0.6);
     while (real'(cycle) < next_issue) @(posedge clk);
@@ -116,6 +132,7 @@ task automatic test_lat_loaded();
   longint stop;
   void'($value$plusargs("LOAD_SAMPLES=%d", minimum));
   standard_setup();
+  prefetch_rerun_setup();
   set_memories(58, 58, 100, 0);
   set_requesters(100, 0, 0);
 

@@ -390,6 +390,7 @@ task automatic loaded_measure(string name, int unsigned lines, int unsigned warm
   int unsigned written_back = 0;
   int unsigned misses;
   void'($value$plusargs("LOAD_SAMPLES=%d", minimum));
+  prefetch_rerun_setup();
   load_lines = lines;
   set_memories(58, 58, 100, 0);
   set_requesters(100, 0, 0);

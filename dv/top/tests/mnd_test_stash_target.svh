@@ -161,6 +161,9 @@ task automatic stash_target_setup(int slice, addr_t base, int unsigned lines);
   set_part_en(1'b1);
   pin_region(3, base, (lines * LINE_BYTES + 4095) / 4096, slice);
   set_requesters(100, 0, 0);
+  // The stash region refuses prefetches unless +PF_DISABLE_CLEAR
+  if (prefetch_rerun && !$test$plusargs("PF_DISABLE_CLEAR")) apb_write(regs("MND_PF_DISABLE"), 1 << 3);
+  prefetch_rerun_setup();
 endtask
 
 // ============================================================================
@@ -256,7 +259,11 @@ task automatic test_stash_target();
   require(lag_max < 8 * NUM_SETS, $sformatf(
           "stash_target: the NPU lagged by %0d lines, the target allows fewer than %0d", lag_max,
           8 * NUM_SETS));
-  report_target_min("stash_read_hit_rate_bp", int'(longint'(hits) * 10000 / count), 9800);
+  if (prefetch_rerun && $test$plusargs("PF_DISABLE_CLEAR")) begin
+    report_figure("stash_read_hit_rate_bp_pf_disable_clear", int'(longint'(hits) * 10000 / count));
+  end else begin
+    report_target_min("stash_read_hit_rate_bp", int'(longint'(hits) * 10000 / count), 9800);
+  end
 endtask
 
 // ============================================================================
@@ -348,6 +355,7 @@ task automatic test_isolation();
   commit_partition(2, 16'hFF00, stash_policy(1, 1, 0, 0, 0, 2));
   set_part_en(1'b1);
   set_requesters(100, 0, 0);
+  isolation_prefetch_setup();
   draw_trace(40'h10_0000_0000, trace_load);
 
   start = cycle;
@@ -383,9 +391,9 @@ task automatic test_isolation();
   if (rate_difference < 0) rate_difference = -rate_difference;
   $display("isolation: hit rate difference %0d bp, p99 hit latency difference %0d cycles",
            rate_difference, shared_p99 - alone_p99);
-  report_target("isolation_hit_rate_difference_bp", rate_difference, 200);
-  report_target("isolation_p99_hit_latency_increase", shared_p99 - alone_p99 < 0 ? 0 :
-                shared_p99 - alone_p99, 4);
+  isolation_report("isolation_hit_rate_difference_bp", rate_difference, 200);
+  isolation_report("isolation_p99_hit_latency_increase", shared_p99 - alone_p99 < 0 ? 0 :
+                   shared_p99 - alone_p99, 4);
 endtask
 
 // ============================================================================
