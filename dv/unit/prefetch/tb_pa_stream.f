@@ -14,5 +14,9 @@ rtl/chk/mnd_chk_valid_ready.sv
 rtl/chk/mnd_chk_fifo.sv
 rtl/chk/mnd_chk_onehot.sv
 rtl/chk/mnd_common_bind.sv
+rtl/chk/mnd_chk_port_adapter.sv
+rtl/chk/mnd_chk_pa_stream.sv
+rtl/chk/mnd_chk_router.sv
+rtl/chk/mnd_front_bind.sv
 dv/unit/prefetch/mnd_pa_stream_model.sv
 dv/unit/prefetch/tb_pa_stream.sv
