@@ -256,8 +256,10 @@ package mnd_pa_stream_model_pkg;
       int     now_step = entry.step_at(cycle);
       longint passed = line - entry.dir;
       if (over_step >= 0 && entry.dir * (line - entry.step_last[over_step]) <= 0) begin
-        return $sformatf("line %09h left after the demand stream reached %09h, %s", line,
-                         entry.step_last[over_step], entry.describe());
+        int first = over_step;
+        while (first > 0 && entry.dir * (line - entry.step_last[first-1]) <= 0) first--;
+        return $sformatf("line %09h left after the demand stream reached %09h in a read of cycle %0d, %s",
+                         line, entry.step_last[over_step], entry.step_cycle[first], entry.describe());
       end
       // Lines passed over must have been overtaken by then
       if (passed != entry.issued_upto && entry.dir * (passed - entry.step_last[now_step]) > 0) begin

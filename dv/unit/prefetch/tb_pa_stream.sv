@@ -24,6 +24,7 @@ module tb_pa_stream;
 
   int unsigned random_cycles = 300000;
   bit          trace = 1'b0;
+  int          error_print_limit = 20;
 
   // ==========================================================================
   // Clock, reset, cycle count
@@ -48,7 +49,7 @@ module tb_pa_stream;
 
   function automatic void fail(string text);
     errors++;
-    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, text);
+    if (errors <= error_print_limit) $display("ERROR cycle %0d: %s", cycle, text);
   endfunction
 
   // ==========================================================================
@@ -189,7 +190,12 @@ module tb_pa_stream;
       fail($sformatf("prefetch of line %09h: write %b port %0d tag %0d id %0d, expected 0, %0d, 0, 0",
                      line, req.write, req.port, req.tag, req.axi_id, PORT));
     end
-    if (!seen_accept[c]) fail($sformatf("prefetch of line %09h left while cfg.accept was low", line));
+    // The first cycle of a hold is left out: cfg.accept comes from a register
+    // of the register file, and gating pf_req.valid with it in the same cycle
+    // would pass a signal through the unit (architecture section 2.1)
+    if (!seen_accept[c] && c >= 1 && !seen_accept[c-1]) begin
+      fail($sformatf("prefetch of line %09h left in the second cycle or later of cfg.accept low", line));
+    end
 
     entry = model.accept(c, part, line, why);
     if (entry == null) begin
@@ -365,6 +371,7 @@ module tb_pa_stream;
     part_change = '0;
     accept      = 1'b0;
     model.clear_all(cycle - 1);
+    if (trace) $display("trace %0d: cfg.accept low for %0d cycles", cycle, cycles);
     for (int i = 1; i < cycles; i++) begin
       @(negedge clk);
       // Demand reads already accepted still arrive during the hold
@@ -963,6 +970,7 @@ module tb_pa_stream;
     foreach (last_change[p]) last_change[p] = -1;
     void'($value$plusargs("CYCLES=%d", random_cycles));
     trace = $test$plusargs("TRACE");
+    void'($value$plusargs("ERROR_LIMIT=%d", error_print_limit));
 
     for (int p = 0; p < NUM_PARTS; p++) begin
       active_cfg[p] = random_part_cfg();
