@@ -249,8 +249,11 @@ module tb_pa_stream;
         fail($sformatf("pf_gen_busy %b after a prefetch of generation %0d was at the head",
                        pf_gen_busy, prev_gen));
       end
-      if (c >= 2 && !seen_accept[c-1] && !seen_accept[c-2] && pf_gen_busy !== 2'b00) begin
-        fail($sformatf("pf_gen_busy %b with cfg.accept low for two cycles", pf_gen_busy));
+      // The queue is empty from the second cycle of a hold, which the flag
+      // shows one cycle later
+      if (c >= 3 && !seen_accept[c-1] && !seen_accept[c-2] && !seen_accept[c-3] &&
+          pf_gen_busy !== 2'b00) begin
+        fail($sformatf("pf_gen_busy %b with cfg.accept low for three cycles", pf_gen_busy));
       end
       if (c >= 1 && !seen_accept[c-1] && !accept && pf_req.valid !== 1'b0) begin
         fail("prefetch valid in the second cycle of cfg.accept low, the queue must be empty");
