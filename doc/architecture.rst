@@ -1090,8 +1090,9 @@ active set and pulses epoch_pulse. A change that affects admission sets a
 pending generation flip, which happens once the ports report no transaction
 of the previous generation outstanding. Counter increments from all slices are
 registered once and summed, so several slices can count in one cycle.
-An APB read is decoded in the setup phase, where each of the six register
-groups (global, partition, QoS map, region, counter, poison) registers its
+An APB read is decoded in the setup phase, where each of the seven register
+groups (global, partition, QoS map, region, counter, poison, prefetch
+counter) registers its
 own read value and the decode registers which group answers. The access
 phase only selects that group's value onto PRDATA, so transfers keep zero
 wait states.
@@ -1188,7 +1189,7 @@ users forward around it. The arrays and their macros are listed below.
      - 10 fakeregfile_64x64
    * - State rows
      - slice
-     - NUM_SETS x 240
+     - NUM_SETS x 256
      - 1R1W
      - 16 fakeregfile_128x64
      - 4 fakeregfile_64x64
@@ -1458,13 +1459,16 @@ stream entry every cycle and registers the result. A prefetch whose line is no
 longer beyond its entry's last line, in the entry's direction, has been
 overtaken by the demand stream and is discarded before it leaves, as is one
 whose stream entry has since been replaced or cleared. Because the compare is
-registered, a prefetch overtaken in the cycle in which it leaves is sent. It
-is then dropped as present or merged into by the demand read, which costs a
-lookup and changes nothing else.
+registered, and the table is trained from a register, a prefetch can still
+leave up to four cycles after the line request that overtakes it left the
+burst splitter. It is then dropped as present or merged into by the demand
+read, which costs a lookup and changes nothing else.
 
 While cfg.accept is low (initialization and a remap's hold), the table is kept
-clear, the queue is emptied and nothing is issued, so no prefetch reaches the
-router while a remap holds the ports. At an epoch boundary at which partition
+clear, the queue is emptied and nothing new is issued. A prefetch already
+offered to the router stays until the router takes it, because a valid request
+is never withdrawn. It carries the old generation, so the remap's drain waits
+for it, and the router's table copy is still the old one when it arrives. At an epoch boundary at which partition
 p's active settings change (cfg.part_change[p]), the entries of p are cleared
 and p's prefetches in the queue are discarded. A discarded prefetch is not
 counted, because only the router's acceptance counts a prefetch as issued.
@@ -1583,14 +1587,16 @@ same previous cycle, so a prefetch that moves from one unit to the next at an
 edge is counted by exactly one unit in the flags of every cycle.
 
 The register file takes a prefetch of the generation before the current one
-as outstanding for STATUS.DRAIN_BUSY and for the toggle rule. It registers
-every flag once more at its input, whether the flag comes from a port
-adapter, the router or a slice, so all flags reach the drain logic two
-cycles after the state they show and a prefetch that crosses a unit boundary
-at an edge is counted in every cycle. A prefetch stamped in the cycle before
-a toggle enters its queue at the toggle's edge and reaches the drain logic
-two cycles later, so the register file trusts the prefetch flags only from
-the second cycle after a toggle. A prefetch that has
+as outstanding for STATUS.DRAIN_BUSY and for the toggle rule. It takes every
+flag straight from the unit's register, with no input register of its own,
+whether the flag comes from a port adapter, the router or a slice, so all
+flags reach the drain logic one cycle after the state they show and a
+prefetch that crosses a unit boundary at an edge is counted in every cycle.
+A slice drives its flag from one register over its FIFO and S1 to S4. A
+prefetch stamped in the cycle before a toggle enters its queue at the
+toggle's edge and shows in the flags one cycle later, so the register file
+trusts the prefetch flags only from the second cycle after a toggle and
+reads DRAIN_BUSY as 1 in the cycle after it. A prefetch that has
 left S5 with an MSHR is an in-flight fill, which the reclaim walk's snapshot
 and the remap's clean step already wait for. Reclaim walks and remaps
 therefore never meet a prefetch admitted under the old settings, and a 1-bit

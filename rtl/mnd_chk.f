@@ -6,6 +6,7 @@ rtl/chk/mnd_chk_onehot.sv
 rtl/chk/mnd_common_bind.sv
 rtl/chk/mnd_ram_fifo_bind.sv
 rtl/chk/mnd_chk_sched.sv
+rtl/chk/mnd_chk_sched_prefetch.sv
 rtl/chk/mnd_chk_lookup.sv
 rtl/chk/mnd_chk_data_array.sv
 rtl/chk/mnd_slice_core_bind.sv
@@ -19,7 +20,9 @@ rtl/chk/mnd_chk_mem_xbar.sv
 rtl/chk/mnd_chk_refetch.sv
 rtl/chk/mnd_miss_bind.sv
 rtl/chk/mnd_chk_port_adapter.sv
+rtl/chk/mnd_chk_pa_stream.sv
 rtl/chk/mnd_chk_router.sv
+rtl/chk/mnd_chk_router_pf.sv
 rtl/chk/mnd_front_bind.sv
 rtl/chk/mnd_chk_walker.sv
 rtl/chk/mnd_chk_maint_engine.sv
