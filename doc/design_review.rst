@@ -40,6 +40,8 @@ parked requests, the FIFO time-out under critical hits, PART_EN and mask
 commits while a stream issues, remaps and resets mid-stream, fill errors with
 merged reads, the stash region with and without its disable bit, and the
 coverage budget, which a small cycle model of the plan's rules recomputed.
+Row 82 is a disagreement between the specification and the release design
+that a unit test of the prefetcher found.
 
 2 Findings
 ==========
@@ -844,3 +846,12 @@ and the test or run that covers it.
      - Prefetches are left out of that count, because they never replay or
        park.
      - core_sched
+   * - 82
+     - The specification said that a double-bit error in a tag entry clears
+       the way's state, but the tag store keeps the state of a way whose tag
+       alone is uncorrectable. Clearing it would also clear a pending fill's
+       mark and let another miss take the way while the fill is in flight.
+     - Specification gap
+     - The specification states that a tag-only error keeps the state and
+       a state error clears it. The design is unchanged.
+     - core_lookup_prefetch
