@@ -1460,8 +1460,9 @@ longer beyond its entry's last line, in the entry's direction, has been
 overtaken by the demand stream and is discarded before it leaves, as is one
 whose stream entry has since been replaced or cleared. Because the compare is
 registered, and the table is trained from a register, a prefetch can still
-leave up to four cycles after the line request that overtakes it left the
-burst splitter. It is then dropped as present or merged into by the demand
+reach the head of the queue up to four cycles after the line request that
+overtakes it left the burst splitter, and the head stays offered until the
+router takes it. It is then dropped as present or merged into by the demand
 read, which costs a lookup and changes nothing else.
 
 While cfg.accept is low (initialization and a remap's hold), the table is kept

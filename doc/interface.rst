@@ -1054,9 +1054,9 @@ prefetches at one port in any 88 cycles, and further lines of its streams
 wait. A prefetch is stamped when the port issues it, with its partition's
 active settings, CTRL.PART_EN and the current generation, and it is served
 under that stamp. A prefetch whose line the demand stream has overtaken is
-not issued, except that one can still be issued up to four cycles after the
-read line request that overtook it was split from its burst, and it is then
-present or merged into. While a port is held for a remap, and at an epoch
+not offered to the router later than four cycles after the read line request
+that overtook it was split from its burst. One offered before then stays
+offered until the router takes it, and it is then present or merged into. While a port is held for a remap, and at an epoch
 boundary of a partition whose active settings change, the port forgets the
 streams concerned and the prefetches it has not yet offered to the router.
 A prefetch already offered is issued when the router takes it.
