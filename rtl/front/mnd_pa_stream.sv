@@ -30,6 +30,7 @@ module mnd_pa_stream
   localparam int unsigned AHEAD_W = PF_DIST_W;
   localparam int unsigned RANK_W = $clog2(PF_QUEUE_DEPTH + 1);
   localparam int unsigned GENS = 2;
+  localparam int unsigned COUNT_W = $clog2(PF_WINDOW_LIMIT + 1);
 
   typedef enum logic [1:0] {
     DIR_NONE = 2'd0,
@@ -97,6 +98,7 @@ module mnd_pa_stream
   logic   [ PF_ENTRIES-1:0] has_lines_q;
   logic   [ PF_ENTRIES-1:0] grant;
   logic                     queue_full;
+  logic   [  NUM_PARTS-1:0] window_full_q;
 
   // ==========================================================================
   // Training register
@@ -157,12 +159,34 @@ module mnd_pa_stream
   end
 
   // ==========================================================================
+  // Distance from each entry's last line
+  // ==========================================================================
+  // Formed for every entry from its own registers, beside the partition
+  // select. The gap is the candidate's offset from the last line in the
+  // entry's direction, modulo the page. The pointer stays inside the last
+  // line's page, so rest > 0 only for a line of that page at or behind the
+  // pointer, and for a step into the next page rest is never above 0.
+  logic [PF_ENTRIES-1:0] entry_behind;
+  logic [   AHEAD_W:0] entry_rest [PF_ENTRIES];
+
+  for (genvar e = 0; e < PF_ENTRIES; e++) begin : g_entry_gap
+    logic [PAGE_LINES_W-1:0] last_offset;
+    logic [PAGE_LINES_W-1:0] gap;
+
+    assign last_offset = entry_last_q[e][PAGE_LINES_W-1:0];
+    assign gap = (entry_dir_q[e] == DIR_UP) ? cand_line_q[PAGE_LINES_W-1:0] - last_offset :
+        last_offset - cand_line_q[PAGE_LINES_W-1:0];
+    assign entry_rest[e] = {1'b0, entry_ahead_q[e]} - (AHEAD_W + 1)'(gap);
+    assign entry_behind[e] = (entry_steps_q[e] == STEPS_CONFIRMED) & ~entry_rest[e][AHEAD_W] &
+        (entry_rest[e] != '0);
+  end
+
+  // ==========================================================================
   // Compare with the partition's entries
   // ==========================================================================
   logic   [PF_ENTRIES_PER_PART-1:0] member_match;
   logic   [PF_ENTRIES_PER_PART-1:0] member_same;
   logic   [PF_ENTRIES_PER_PART-1:0] member_up;
-  logic   [PF_ENTRIES_PER_PART-1:0] member_two;
   steps_e                           member_steps [PF_ENTRIES_PER_PART];
 
   for (genvar m = 0; m < PF_ENTRIES_PER_PART; m++) begin : g_member
@@ -174,6 +198,8 @@ module mnd_pa_stream
     logic                   up_two;
     logic                   down_one;
     logic                   down_two;
+    logic                   same_page;
+    logic                   issued;
     logic                   up;
     logic                   down;
 
@@ -188,14 +214,17 @@ module mnd_pa_stream
     assign up_two          = (last == cand_below_two_q);
     assign down_one        = (last == cand_above_one_q);
     assign down_two        = (last == cand_above_two_q);
+    assign same_page       = (last[LINE_ADDR_W-1-:PAGE_W] == cand_line_q[LINE_ADDR_W-1-:PAGE_W]);
+
+    // A confirmed entry also takes a line it has already issued
+    assign issued          = same_page & entry_behind[index];
 
     // An entry with no direction yet matches either way
     assign up              = (dir != DIR_DOWN) & (up_one | up_two);
     assign down            = (dir != DIR_UP) & (down_one | down_two);
 
-    assign member_match[m] = valid & (member_same[m] | up | down);
-    assign member_up[m]    = up;
-    assign member_two[m]   = up ? up_two : down_two;
+    assign member_match[m] = valid & (member_same[m] | up | down | issued);
+    assign member_up[m]    = up | (issued & (dir == DIR_UP));
   end
 
   // ==========================================================================
@@ -252,11 +281,8 @@ module mnd_pa_stream
   // Every confirmed advance sets the limit to the distance clamped to the
   // page, and moves the pointer to the line after the demand line when the
   // step has reached it.
-  dir_e                 new_dir;
-  steps_e               new_steps;
-  logic   [AHEAD_W-1:0] part_distance;
-  logic   [AHEAD_W-1:0] limit_up;
-  logic   [AHEAD_W-1:0] limit_down;
+  dir_e   new_dir;
+  steps_e new_steps;
 
   always_comb begin
     if (!hit) begin
@@ -268,36 +294,23 @@ module mnd_pa_stream
     end
   end
 
-  assign part_distance = distance[cand_part_q];
-  assign limit_up = (~cand_line_q[PAGE_LINES_W-1:0] < part_distance) ?
-      ~cand_line_q[PAGE_LINES_W-1:0] : part_distance;
-  assign limit_down = (cand_line_q[PAGE_LINES_W-1:0] < part_distance) ?
-      cand_line_q[PAGE_LINES_W-1:0] : part_distance;
+  // Limit of an advance for each partition, as a count ahead of the line
+  logic [AHEAD_W-1:0] limit_up  [NUM_PARTS];
+  logic [AHEAD_W-1:0] limit_down[NUM_PARTS];
 
-  // Each member's outcome is formed as if it wins, beside the priority pick,
-  // which then only selects the entry that is written.
+  for (genvar p = 0; p < NUM_PARTS; p++) begin : g_part_limit
+    logic [PAGE_LINES_W-1:0] offset;
+
+    assign offset = cand_line_q[PAGE_LINES_W-1:0];
+    assign limit_up[p] = (AHEAD_W'(~offset) < distance[p]) ? AHEAD_W'(~offset) : distance[p];
+    assign limit_down[p] = (AHEAD_W'(offset) < distance[p]) ? AHEAD_W'(offset) : distance[p];
+  end
+
   logic [PF_ENTRIES_PER_PART-1:0] member_confirms;
-  logic [PF_ENTRIES_PER_PART-1:0] member_confirmed;
-  logic [            AHEAD_W-1:0] member_step      [PF_ENTRIES_PER_PART];
-  logic [            AHEAD_W-1:0] member_limit     [PF_ENTRIES_PER_PART];
 
   for (genvar m = 0; m < PF_ENTRIES_PER_PART; m++) begin : g_member_outcome
     assign member_confirms[m] = member_match[m] & ~member_same[m] & (member_steps[m] != STEPS_NONE);
-    assign member_confirmed[m] = (member_steps[m] == STEPS_CONFIRMED);
-    assign member_step[m] = member_two[m] ? AHEAD_W'(2) : AHEAD_W'(1);
-    assign member_limit[m] = member_up[m] ? limit_up : limit_down;
   end
-
-  // A confirmed entry's pointer moves back by the step, and to the line after
-  // the demand line when the step has reached it.
-  function automatic logic [AHEAD_W-1:0] pointer_after(
-      input logic [AHEAD_W-1:0] ahead, input logic confirmed, input logic [AHEAD_W-1:0] lines);
-    if (confirmed && ahead > lines) begin
-      return ahead - lines;
-    end else begin
-      return AHEAD_W'(1);
-    end
-  endfunction
 
   // The issue grant and the write settle late in the cycle, so the next
   // pointer and issue flag are formed for each outcome and they only select.
@@ -308,6 +321,10 @@ module mnd_pa_stream
 
     logic                 valid_next;
     steps_e               steps_next;
+    logic                 confirmed;
+    logic   [  AHEAD_W:0] rest;
+    logic   [AHEAD_W-1:0] rest_bumped;
+    logic   [AHEAD_W-1:0] limit;
     logic   [AHEAD_W-1:0] ahead_bumped;
     logic   [AHEAD_W-1:0] written_plain;
     logic   [AHEAD_W-1:0] written_bumped;
@@ -331,17 +348,18 @@ module mnd_pa_stream
       end
     end
 
-    // A line issued in the cycle of an advance counts before the step
+    // A line issued in the cycle of an advance counts before the step. A
+    // confirmed entry keeps a pointer that lies beyond the new last line, and
+    // otherwise the pointer moves to the line after it.
+    assign confirmed = (entry_steps_q[e] == STEPS_CONFIRMED);
+    assign rest = entry_rest[e];
+    assign rest_bumped = rest[AHEAD_W-1:0] + 1'b1;
+    assign limit = (entry_dir_q[e] == DIR_UP) ? limit_up[PART] : limit_down[PART];
     assign ahead_bumped = entry_ahead_q[e] + 1'b1;
-    assign written_plain = pointer_after(
-        entry_ahead_q[e], member_confirmed[MEMBER], member_step[MEMBER]
-    );
-    assign written_bumped = pointer_after(
-        ahead_bumped, member_confirmed[MEMBER], member_step[MEMBER]
-    );
-    assign written_lines_plain = member_confirms[MEMBER] & (written_plain <= member_limit[MEMBER]);
-    assign written_lines_bumped = member_confirms[MEMBER] &
-        (written_bumped <= member_limit[MEMBER]);
+    assign written_plain = entry_behind[e] ? rest[AHEAD_W-1:0] : AHEAD_W'(1);
+    assign written_bumped = (confirmed & ~rest[AHEAD_W]) ? rest_bumped : AHEAD_W'(1);
+    assign written_lines_plain = member_confirms[MEMBER] & (written_plain <= limit);
+    assign written_lines_bumped = member_confirms[MEMBER] & (written_bumped <= limit);
     assign lines_bumped = has_lines_q[e] & (entry_ahead_q[e] < entry_limit_q[e]);
 
     always_ff @(posedge clk) begin
@@ -375,7 +393,7 @@ module mnd_pa_stream
     always_ff @(posedge clk) begin
       if (entry_write[e]) begin
         entry_last_q[e]  <= cand_line_q;
-        entry_limit_q[e] <= member_limit[MEMBER];
+        entry_limit_q[e] <= limit;
         entry_ahead_q[e] <= entry_issued[e] ? written_bumped : written_plain;
       end else if (entry_issued[e]) begin
         entry_ahead_q[e] <= ahead_bumped;
@@ -398,12 +416,19 @@ module mnd_pa_stream
   logic  [PAGE_LINES_W-1:0] issue_offset;
   slot_t                    issue_slot;
 
+  logic  [  PF_ENTRIES-1:0] issue_req;
+
+  // A partition at its stamp limit waits, and the others go on
+  for (genvar e = 0; e < PF_ENTRIES; e++) begin : g_issue_req
+    assign issue_req[e] = has_lines_q[e] & ~window_full_q[e/PF_ENTRIES_PER_PART];
+  end
+
   mnd_rr_arb #(
       .N(PF_ENTRIES)
   ) u_issue_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (has_lines_q),
+      .req        (issue_req),
       .advance    (push),
       .grant      (grant),
       .grant_index(grant_index),
@@ -437,6 +462,59 @@ module mnd_pa_stream
   assign issue_slot.stamp.part_en = cfg.part_en;
   assign issue_slot.stamp.gen = cfg.gen;
   assign issue_slot.stale = 1'b0;
+
+  // ==========================================================================
+  // Stamp window
+  // ==========================================================================
+  // Each stage holds the partition of one stamp, and a partition's count
+  // falls as its stamp leaves the last stage. The full flag is formed from
+  // the next count, so a stamp that reaches the limit blocks the next cycle.
+  logic [PF_WINDOW-1:0] stamp_valid_q;
+  logic [   PART_W-1:0] stamp_part_q  [PF_WINDOW];
+  logic [  COUNT_W-1:0] window_count_q[NUM_PARTS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stamp_valid_q <= '0;
+    end else begin
+      stamp_valid_q <= {stamp_valid_q[PF_WINDOW-2:0], push};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stamp_part_q[0] <= issue_part;
+    for (int i = 1; i < PF_WINDOW; i++) begin
+      stamp_part_q[i] <= stamp_part_q[i-1];
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PARTS; p++) begin : g_window
+    logic               enter;
+    logic               leave;
+    logic [COUNT_W-1:0] count_next;
+
+    assign enter = push & (issue_part == PART_W'(p));
+    assign leave = stamp_valid_q[PF_WINDOW-1] & (stamp_part_q[PF_WINDOW-1] == PART_W'(p));
+
+    always_comb begin
+      count_next = window_count_q[p];
+      if (enter && !leave) begin
+        count_next = window_count_q[p] + 1'b1;
+      end else if (leave && !enter) begin
+        count_next = window_count_q[p] - 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        window_count_q[p] <= '0;
+        window_full_q[p]  <= 1'b0;
+      end else begin
+        window_count_q[p] <= count_next;
+        window_full_q[p]  <= (count_next >= COUNT_W'(PF_WINDOW_LIMIT));
+      end
+    end
+  end
 
   // ==========================================================================
   // Prefetch queue
