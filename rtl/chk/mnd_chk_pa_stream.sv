@@ -170,4 +170,167 @@ module mnd_chk_pa_stream
     else $error("stream entry %0d trained by a request of partition %0d", e, $past(cand_part));
   end
 
+  // ==========================================================================
+  // Stamp window
+  // ==========================================================================
+  // The pushed prefetch lands behind the slots kept in its cycle, so its
+  // partition is read there one cycle later. The checker keeps its own
+  // window of the last PF_WINDOW stamps.
+  localparam int unsigned RANK_W = $clog2(PF_QUEUE_DEPTH + 1);
+  localparam int unsigned COUNT_W = $clog2(PF_WINDOW + 1);
+
+  logic                 push_q;
+  logic [   RANK_W-1:0] push_rank_q;
+  logic [PF_WINDOW-1:0] seen_valid;
+  logic [   PART_W-1:0] seen_part   [PF_WINDOW];
+  logic [   PART_W-1:0] stamp_part;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      push_q <= 1'b0;
+    end else begin
+      push_q <= push;
+    end
+    push_rank_q <= RANK_W'($countones(keep[PF_QUEUE_DEPTH-1:0]));
+  end
+
+  assign stamp_part = slot_part[push_rank_q];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seen_valid <= '0;
+    end else begin
+      seen_valid <= {seen_valid[PF_WINDOW-2:0], push_q};
+    end
+    seen_part[0] <= stamp_part;
+    for (int i = 1; i < PF_WINDOW; i++) begin
+      seen_part[i] <= seen_part[i-1];
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PARTS; p++) begin : g_window
+    logic [COUNT_W-1:0] count;
+
+    // Stamps of the partition in the PF_WINDOW cycles up to this one
+    always_comb begin
+      count = COUNT_W'(push_q && stamp_part == PART_W'(p));
+      for (int i = 0; i < PF_WINDOW - 1; i++) begin
+        count += COUNT_W'(seen_valid[i] && seen_part[i] == PART_W'(p));
+      end
+    end
+
+    a_window_limit :
+    assert property (@(posedge clk) disable iff (reset) count <= COUNT_W'(PF_WINDOW_LIMIT))
+    else
+      $error("partition %0d stamped %0d prefetches in %0d cycles", p, $sampled(count), PF_WINDOW);
+  end
+
+  // ==========================================================================
+  // No line issued twice
+  // ==========================================================================
+  // Within one life of an entry its pointer never moves back, so the lines
+  // that leave for it run strictly one way. A change of the last line is
+  // taken as the same life only when the entry must have matched it: a
+  // step of one or two, or a line at or behind one it has already sent.
+  // Anything else starts a new life, and prefetches still queued from the
+  // old life are marked and left out.
+  logic [    PF_ENTRIES-1:0] life_end;
+  logic [    PF_ENTRIES-1:0] sent_valid_q;
+  logic [    PF_ENTRIES-1:0] sent_dir_q;
+  logic [    PF_ENTRIES-1:0] sent_up_q;
+  logic [   LINE_ADDR_W-1:0] sent_line_q   [PF_ENTRIES];
+  logic [   LINE_ADDR_W-1:0] last_q        [PF_ENTRIES];
+  logic [    PF_ENTRIES-1:0] valid_q;
+  logic [PF_QUEUE_DEPTH-1:0] slot_old;
+  logic [PF_QUEUE_DEPTH-1:0] slot_old_q;
+  logic [PF_QUEUE_DEPTH-1:0] slot_old_next;
+
+  for (genvar e = 0; e < PF_ENTRIES; e++) begin : g_life
+    logic [LINE_ADDR_W-1:0] step;
+    logic [LINE_ADDR_W-1:0] reach;
+    logic                   kept;
+    logic                   leave;
+    logic [LINE_ADDR_W-1:0] line;
+    logic                   beyond;
+
+    // Distance of the new last line and of the furthest sent line
+    assign step = sent_up_q[e] ? entry_last[e] - last_q[e] : last_q[e] - entry_last[e];
+    assign reach = sent_up_q[e] ? sent_line_q[e] - last_q[e] : last_q[e] - sent_line_q[e];
+    assign kept  = sent_dir_q[e] && step != '0 &&
+        (step <= LINE_ADDR_W'(2) || (reach < (LINE_ADDR_W'(1) << PAGE_LINES_W) && step <= reach));
+
+    assign life_end[e] = valid_q[e] != entry_valid[e] ||
+        (entry_valid[e] && last_q[e] != entry_last[e] && !kept);
+
+    assign line = pf_req.line;
+    assign leave = pf_valid && pf_ready && slot_entry[0] == ENTRY_W'(e) && !slot_old[0];
+    assign beyond = sent_up_q[e] ? line > sent_line_q[e] : line < sent_line_q[e];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        valid_q[e]      <= 1'b0;
+        sent_valid_q[e] <= 1'b0;
+        sent_dir_q[e]   <= 1'b0;
+      end else begin
+        valid_q[e] <= entry_valid[e];
+        if (life_end[e]) begin
+          sent_valid_q[e] <= 1'b0;
+          sent_dir_q[e]   <= 1'b0;
+        end else if (leave) begin
+          sent_valid_q[e] <= 1'b1;
+          sent_dir_q[e]   <= sent_dir_q[e] | sent_valid_q[e];
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      last_q[e] <= entry_last[e];
+      if (leave && !life_end[e]) begin
+        sent_line_q[e] <= line;
+        if (!sent_dir_q[e]) begin
+          sent_up_q[e] <= line > sent_line_q[e];
+        end
+      end
+    end
+
+    a_no_repeat :
+    assert property (@(posedge clk) disable iff (reset) leave && !life_end[e] && sent_valid_q[e] |->
+                     line != sent_line_q[e] && (!sent_dir_q[e] || beyond))
+    else
+      $error(
+          "stream entry %0d sent line %h again or behind line %h",
+          e,
+          $sampled(
+              line
+          ),
+          $sampled(
+              sent_line_q[e]
+          )
+      );
+  end
+
+  // Marks of queued prefetches move with the slots
+  always_comb begin
+    int unsigned rank;
+    for (int s = 0; s < PF_QUEUE_DEPTH; s++) begin
+      slot_old[s] = slot_old_q[s] | life_end[slot_entry[s]];
+    end
+    slot_old_next = '0;
+    rank = 0;
+    for (int s = 0; s < PF_QUEUE_DEPTH; s++) begin
+      if (keep[s]) begin
+        slot_old_next[rank] = slot_old[s];
+        rank++;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_old_q <= '0;
+    end else begin
+      slot_old_q <= slot_old_next;
+    end
+  end
+
 endmodule
