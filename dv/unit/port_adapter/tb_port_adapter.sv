@@ -852,6 +852,14 @@ module tb_port_adapter;
 
   assign pf_req.ready = pf_ready;
 
+  typedef struct {
+    longint                 cycle;
+    logic [PART_W-1:0]      part;
+    logic [LINE_ADDR_W-1:0] line;
+  } Taken;
+
+  Taken pf_log[$];
+
   function automatic longint unsigned page_key(logic [PART_W-1:0] part,
                                                logic [LINE_ADDR_W-1:0] line);
     return (longint'(part) << LINE_ADDR_W) | longint'(line >> PAGE_LINES_W);
@@ -873,6 +881,7 @@ module tb_port_adapter;
     if (pf_count.exists(r.line)) pf_count[r.line]++;
     else pf_count[r.line] = 1;
     pf_taken++;
+    pf_log.push_back('{cycle: cycle, part: r.stamp.part, line: r.line});
   endfunction
 
   always @(posedge clk) begin
@@ -1460,7 +1469,8 @@ module tb_port_adapter;
     int unsigned quiet;
     start = cycle;
     quiet = 0;
-    while (quiet < 8) begin
+    // A partition at its stamp limit pauses for up to PF_WINDOW cycles
+    while (quiet < PF_WINDOW + 8) begin
       @(posedge clk);
       quiet = (pf_req.valid || pf_gen_busy != '0) ? 0 : quiet + 1;
       if (cycle - start > PHASE_TIMEOUT) begin
@@ -1534,6 +1544,210 @@ module tb_port_adapter;
       end
     end
     $display("[%0d] %s: %0d prefetches", cycle, name, pf_taken - taken_before);
+  endtask
+
+
+  // ==========================================================================
+  // Directed: stamp window and advance over issued lines
+  // ==========================================================================
+  // Settings of the stream phases, with every partition prefetching
+  task automatic window_setup(string name, int unsigned distance);
+    set_knobs(100, 100, 100, 0, 0, 1, 10, 0);
+    pf_ready_pct = 100;
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      part_cfg[p].read_alloc = 1'b1;
+      pf_cfg[p].enable       = 1'b1;
+      pf_cfg[p].distance     = PF_DIST_W'(distance);
+    end
+    @(negedge clk);
+    accept = 1'b0;
+    repeat (4) @(negedge clk);
+    accept = 1'b1;
+    wait_prefetch_drain(name);
+    pf_count.delete();
+    pf_log.delete();
+  endtask
+
+  // Stamps of one partition in any PF_WINDOW cycles, from the prefetches
+  // taken at once by a router that is always ready
+  function automatic int unsigned window_peak(logic [PART_W-1:0] part);
+    int unsigned peak = 0;
+    foreach (pf_log[i]) begin
+      int unsigned count = 0;
+      if (pf_log[i].part != part) continue;
+      for (int j = i; j < pf_log.size() && pf_log[j].cycle < pf_log[i].cycle + PF_WINDOW; j++) begin
+        if (pf_log[j].part == part) count++;
+      end
+      if (count > peak) peak = count;
+    end
+    return peak;
+  endfunction
+
+  function automatic int unsigned taken_of(logic [PART_W-1:0] part);
+    int unsigned count = 0;
+    foreach (pf_log[i]) if (pf_log[i].part == part) count++;
+    return count;
+  endfunction
+
+  function automatic void check_once(string name);
+    foreach (pf_count[l]) begin
+      if (pf_count[l] != 1)
+        fail($sformatf("%s: line %h prefetched %0d times", name, l, pf_count[l]));
+    end
+  endfunction
+
+  // Three reads at one line per cycle confirm a stream of distance 32 at
+  // the page start. The first 24 lines leave at once, the rest only after
+  // the first stamps have left the window.
+  task automatic window_pause_phase();
+    Txn                           t;
+    longint unsigned              first;
+    logic            [PART_W-1:0] part;
+    window_setup("stamp window pause", 32);
+    first = 64'h0AC_0000 << PAGE_LINES_W;
+    for (int k = 0; k < 3; k++) begin
+      t = make_line_read(5, first + k, 2, 1);
+      if (k == 0) part = t.stamp.part;
+      plan(t);
+    end
+    wait_idle("stamp window pause");
+    wait_prefetch_drain("stamp window pause");
+
+    for (longint unsigned l = first + 3; l <= first + 34; l++) begin
+      if (!pf_count.exists(l)) fail($sformatf("stamp window pause: line %h not prefetched", l));
+    end
+    check_once("stamp window pause");
+    if (taken_of(part) != 32) begin
+      fail($sformatf("stamp window pause: %0d prefetches, expected 32", taken_of(part)));
+    end else begin
+      longint burst = pf_log[PF_WINDOW_LIMIT-1].cycle - pf_log[0].cycle;
+      longint resume = pf_log[PF_WINDOW_LIMIT].cycle - pf_log[0].cycle;
+      if (burst > PF_WINDOW_LIMIT + 2) begin
+        fail($sformatf(
+             "stamp window pause: the first %0d prefetches took %0d cycles",
+             PF_WINDOW_LIMIT,
+             burst + 1
+             ));
+      end
+      if (resume < PF_WINDOW || resume > PF_WINDOW + 4) begin
+        fail($sformatf(
+             "stamp window pause: prefetch %0d left %0d cycles after the first",
+             PF_WINDOW_LIMIT + 1,
+             resume
+             ));
+      end
+    end
+    if (window_peak(part) > PF_WINDOW_LIMIT) begin
+      fail($sformatf(
+           "stamp window pause: %0d prefetches in %0d cycles", window_peak(part), PF_WINDOW));
+    end
+    $display("[%0d] stamp window pause: %0d prefetches", cycle, pf_log.size());
+  endtask
+
+  // A partition at its limit does not hold back another partition
+  task automatic window_partitions_phase();
+    Txn                           t;
+    longint unsigned              page_a;
+    longint unsigned              page_b;
+    logic            [PART_W-1:0] part_a;
+    logic            [PART_W-1:0] part_b;
+    int unsigned                  qos_b;
+    longint                       pause_end;
+    int unsigned                  b_in_pause;
+    window_setup("stamp window, two partitions", 32);
+    page_a = 64'h0AC_0001 << PAGE_LINES_W;
+    page_b = 64'h0AC_0002 << PAGE_LINES_W;
+    part_a = qos_map[{PART_ID_W'(1), QOS_W'(2)}];
+    qos_b  = 16;
+    for (int q = 0; q < (1 << QOS_W); q++) begin
+      if (qos_map[{PART_ID_W'(1), QOS_W'(q)}] != part_a) qos_b = q;
+    end
+    if (qos_b == 16) begin
+      fail("stamp window, two partitions: every QoS value maps to one partition");
+      return;
+    end
+    part_b = qos_map[{PART_ID_W'(1), QOS_W'(qos_b)}];
+
+    // B starts as soon as A's first prefetch is taken
+    for (int k = 0; k < 3; k++) plan(make_line_read(5, page_a + k, 2, 1));
+    while (pf_log.size() == 0) @(posedge clk);
+    for (int k = 0; k < 3; k++) plan(make_line_read(6, page_b + k, qos_b, 1));
+    wait_idle("stamp window, two partitions");
+    wait_prefetch_drain("stamp window, two partitions");
+
+    check_once("stamp window, two partitions");
+    if (taken_of(part_a) != 32 || taken_of(part_b) != 32) begin
+      fail($sformatf(
+           "stamp window, two partitions: %0d and %0d prefetches, expected 32 each",
+           taken_of(
+               part_a
+           ),
+           taken_of(
+               part_b
+           )
+           ));
+      return;
+    end
+    // Partition B issues while A waits for its first stamps to leave
+    pause_end  = -1;
+    b_in_pause = 0;
+    foreach (pf_log[i]) begin
+      if (pf_log[i].part == part_a && pause_end < 0 && i > 0 &&
+          pf_log[i].cycle - pf_log[0].cycle >= PF_WINDOW) begin
+        pause_end = pf_log[i].cycle;
+      end
+    end
+    foreach (pf_log[i]) begin
+      if (pf_log[i].part == part_b && pf_log[i].cycle < pause_end) b_in_pause++;
+    end
+    if (b_in_pause < PF_WINDOW_LIMIT) begin
+      fail($sformatf(
+           "stamp window, two partitions: %0d prefetches of B while A was at its limit, expected %0d",
+           b_in_pause,
+           PF_WINDOW_LIMIT
+           ));
+    end
+    if (window_peak(part_a) > PF_WINDOW_LIMIT || window_peak(part_b) > PF_WINDOW_LIMIT) begin
+      fail("stamp window, two partitions: a partition passed its window limit");
+    end
+    $display("[%0d] stamp window, two partitions: %0d prefetches, %0d of B during the pause",
+             cycle, pf_log.size(), b_in_pause);
+  endtask
+
+  // Bursts of four lines with gaps of four lines, distance 8. Each burst
+  // starts on a line that the entry has already issued, so the stream keeps
+  // one entry and no line is prefetched twice.
+  task automatic burst_gap_phase();
+    Txn              t;
+    longint unsigned first;
+    longint unsigned line;
+    longint unsigned last;
+    window_setup("bursts with gaps", 8);
+    first = 64'h0AC_0003 << PAGE_LINES_W;
+    line = first;
+    stream_active = 1'b1;
+    for (int b = 0; b < 6; b++) begin
+      for (int k = 0; k < 4; k++) begin
+        t = make_line_read(5, line + k, 2, 1);
+        if (b == 0 && k == 0) stream_part = t.stamp.part;
+        plan(t);
+        last = line + k;
+      end
+      wait_idle("bursts with gaps");
+      repeat (20) @(posedge clk);
+      line += 8;
+    end
+    wait_prefetch_drain("bursts with gaps");
+    stream_active = 1'b0;
+
+    check_once("bursts with gaps");
+    for (longint unsigned l = first + 3; l <= last + 8; l++) begin
+      if (!pf_count.exists(l)) fail($sformatf("bursts with gaps: line %h not prefetched", l));
+    end
+    foreach (pf_count[l]) begin
+      if (l < first + 3 || l > last + 8) fail($sformatf("bursts with gaps: line %h prefetched", l));
+    end
+    $display("[%0d] bursts with gaps: %0d prefetches", cycle, pf_log.size());
   endtask
 
   // ==========================================================================
@@ -1720,6 +1934,9 @@ module tb_port_adapter;
     stream_phase("stream down to the page start", 1'b1, 64'h0AB_CDE1, 30, 20, 1, 32, 100);
     stream_phase("stream up by two lines to the page end", 1'b0, 64'h0AB_CDE2, 20, 18, 2, 24, 100);
     stream_phase("stream down, slow router", 1'b1, 64'h0AB_CDE3, 60, 30, 1, 6, 20);
+    window_pause_phase();
+    window_partitions_phase();
+    burst_gap_phase();
     generation_phase();
     generation_wait_phase();
 
