@@ -64,7 +64,9 @@ $(MODEL_RUNS): run-%: $(BUILD_DIR)/%
 FAULTS := msg-fill-order msg-write-order msg-merge-order msg-clean-miss \
           msg-error-read-out msg-walk-mshr msg-fill-poison msg-fill-slots \
           msg-replace-busy pipe-forward-s1 pipe-s4-line pipe-s4-mshr \
-          pipe-s4-hit pipe-close pipe-park-wake pipe-s5-hold
+          pipe-s4-hit pipe-close pipe-park-wake pipe-s5-hold msg-pf-min-free \
+          msg-pf-waiter pipe-pf-s5-way pipe-pf-part pipe-pf-s5-mshr \
+          pipe-pf-s5-park pipe-pf-row
 
 fault.msg-fill-order.model     := mnd_slice_msg
 fault.msg-fill-order.sed       := /rule "fill issue"/,/==>/s@& write_order.*count = 0@\& true@
@@ -129,6 +131,34 @@ fault.pipe-park-wake.error     := liveness property "every request completes" vi
 fault.pipe-s5-hold.model       := mnd_lookup_pipe
 fault.pipe-s5-hold.sed         := /^function s4_line_held/,/^end;/s@if s5 != r & requests@if false \& requests@
 fault.pipe-s5-hold.error       := same-line requests from one port serialized out of order
+
+fault.msg-pf-min-free.model      := mnd_slice_msg
+fault.msg-pf-min-free.sed        := s@PF_MIN_FREE   : 2;@PF_MIN_FREE   : 1;@
+fault.msg-pf-min-free.error      := prefetch took the last free MSHR
+
+fault.msg-pf-waiter.model        := mnd_slice_msg
+fault.msg-pf-waiter.sed          := /^function prefetch_decision/,/^end;/s@if mshr_waiter_parked() then@if false \& mshr_waiter_parked() then@
+fault.msg-pf-waiter.error        := prefetch took an MSHR ahead of a parked request
+
+fault.pipe-pf-s5-way.model       := mnd_lookup_pipe
+fault.pipe-pf-s5-way.sed         := /^function s5_busy_way/,/^end;/s@return stages.5..way = w;@return false;@
+fault.pipe-pf-s5-way.error       := victim has a data-array operation in flight
+
+fault.pipe-pf-part.model         := mnd_lookup_pipe
+fault.pipe-pf-part.sed           := /^function s4_candidate/,/^end;/s@ & (!part_en | current.w..state = W_INVALID | current.w..owner = p)@@
+fault.pipe-pf-part.error         := prefetch evicted a line of another partition
+
+fault.pipe-pf-s5-mshr.model      := mnd_lookup_pipe
+fault.pipe-pf-s5-mshr.sed        := /^function decide_prefetch/,/^end;/s@if s5_takes_mshr() \& free > 0 then@if false then@
+fault.pipe-pf-s5-mshr.error      := prefetch took the last free MSHR
+
+fault.pipe-pf-s5-park.model      := mnd_lookup_pipe
+fault.pipe-pf-s5-park.sed        := /^function s4_mshr_waiter/,/^end;/s@if stages.5..valid \& !stages.5..fixup \& stages.5..outcome = O_PARK_MSHR then@if false then@
+fault.pipe-pf-s5-park.error      := prefetch took an MSHR ahead of a parked request
+
+fault.pipe-pf-row.model          := mnd_lookup_pipe
+fault.pipe-pf-row.sed            := /^function s4_row/,/^end;/s@elsif stages.5..outcome = O_PF_ALLOCATE | s5_needs_victim() then@elsif s5_needs_victim() then@
+fault.pipe-pf-row.error          := S5 cannot carry out a hit decided in S4
 
 FAULT_RUNS := $(addprefix fault-,$(FAULTS))
 

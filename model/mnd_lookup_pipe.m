@@ -10,16 +10,25 @@ const
   LINE_COUNT    : 2;
   WAY_COUNT     : 2;
   MSHR_COUNT    : 2;
-  PORT_COUNT    : 2;
+  PORT_COUNT    : 3;
+  PART_COUNT    : 2;
   SLOT_COUNT    : 2;
-  REQUEST_COUNT : 4;
+  REQUEST_COUNT : 6;
   READER_MAX    : 2;
   VALUE_MAX     : 5;
-  SCENARIO_MAX  : 8;
+  SCENARIO_MAX  : 12;
   PATTERN_MAX   : 15;
 
   ISP_PORT      : 0;
   NPU_PORT      : 1;
+  -- the third source is the slice's prefetch FIFO
+  PREFETCH_PORT : 2;
+
+  -- prefetch limits of pf_min_free, pf_slice_cap and pf_part_cap at this
+  -- MSHR count
+  PF_MIN_FREE   : 2;
+  PF_SLICE_CAP  : 1;
+  PF_PART_CAP   : 1;
 
   LINE_A        : 0;
   LINE_B        : 1;
@@ -35,6 +44,7 @@ type
   mshr_t         : 0..MSHR_COUNT-1;
   mshr_or_none_t : 0..MSHR_COUNT;
   port_t         : 0..PORT_COUNT-1;
+  part_t         : 0..PART_COUNT-1;
   slot_t         : 0..SLOT_COUNT-1;
   request_t      : 0..REQUEST_COUNT-1;
   list_index_t   : 0..REQUEST_COUNT-1;
@@ -50,7 +60,8 @@ type
   kind_t : enum {
     K_NONE,
     K_READ,
-    K_WRITE
+    K_WRITE,
+    K_PREFETCH
   };
 
   status_t : enum {
@@ -78,7 +89,13 @@ type
     O_PARK_MSHR,
     O_MERGE,
     O_HIT,
-    O_ALLOCATE
+    O_ALLOCATE,
+    O_PF_PRESENT,
+    O_PF_NO_VICTIM,
+    O_PF_MSHR_FREE,
+    O_PF_MSHR_WAITER,
+    O_PF_CAP,
+    O_PF_ALLOCATE
   };
 
   source_t : enum {
@@ -87,7 +104,8 @@ type
     S_NPU,
     S_REPLAY,
     S_PARK,
-    S_FIXUP
+    S_FIXUP,
+    S_PREFETCH
   };
 
   way_state_t : enum {
@@ -127,12 +145,14 @@ type
     line    : line_t;
     dirty   : boolean;
     readers : readers_t;
+    owner   : part_t;
   end;
 
   row_t : array [way_t] of entry_rec;
 
   request_rec : record
     kind   : kind_t;
+    part   : part_t;
     line   : line_t;
     value  : value_t;
     status : status_t;
@@ -169,6 +189,8 @@ type
     victim_way  : way_t;
     victim_line : line_t;
     victim_data : value_t;
+    prefetch    : boolean;
+    pf_part     : part_t;
   end;
 
 -- ============================================================================
@@ -192,6 +214,7 @@ var
   readers_due  : array [line_t] of readers_t;
   wake_seen    : boolean;
   wake_last    : boolean;
+  part_en      : boolean;
 
 -- ============================================================================
 -- Request helpers
@@ -211,6 +234,15 @@ function in_mask(p : port_t; w : way_t) : boolean;
 begin
   -- the ISP partition owns way 0 only, the NPU partition both ways
   return p = NPU_PORT | w = 0;
+end;
+
+function mask_part(r : request_t) : port_t;
+begin
+  -- a prefetch allocates under the way mask of its stream's partition
+  if requests[r].kind = K_PREFETCH then
+    return requests[r].part;
+  end;
+  return port_of(r);
 end;
 
 function port_head(p : port_t) : list_count_t;
@@ -354,12 +386,20 @@ function s5_passes() : boolean;
 begin
   return stages[5].valid
        & (stages[5].fixup | stages[5].outcome = O_HIT | stages[5].outcome = O_MERGE
-          | stages[5].outcome = O_ALLOCATE);
+          | stages[5].outcome = O_ALLOCATE | stages[5].outcome = O_PF_ALLOCATE);
 end;
 
 function s5_holds() : boolean;
 begin
-  return stages[5].valid & !s5_passes();
+  return stages[5].valid & !stages[5].fixup
+       & (stages[5].outcome = O_FOLLOW | stages[5].outcome = O_REPLAY
+          | stages[5].outcome = O_PARK_LINE | stages[5].outcome = O_PARK_MSHR);
+end;
+
+function s5_prefetch_ends() : boolean;
+begin
+  -- a present or dropped prefetch leaves S5 with no row write and no hold
+  return stages[5].valid & !stages[5].fixup & !s5_passes() & !s5_holds();
 end;
 
 function s5_claims_line(line : line_t) : boolean;
@@ -395,7 +435,8 @@ end;
 
 function s5_takes_mshr() : boolean;
 begin
-  return stages[5].valid & !stages[5].fixup & stages[5].outcome = O_ALLOCATE;
+  return stages[5].valid & !stages[5].fixup
+       & (stages[5].outcome = O_ALLOCATE | stages[5].outcome = O_PF_ALLOCATE);
 end;
 
 function mshr_waiter_before(r : request_t) : boolean;
@@ -433,18 +474,210 @@ begin
   return free > 0 & !mshr_waiter_before(r);
 end;
 
-function decide() : outcome_t;
+-- ============================================================================
+-- Victim selection in S5
+-- ============================================================================
+
+function s4_hit_way(w : way_t) : boolean;
+var
+  line : line_t;
+begin
+  -- the op in S4 may hit this way and cannot yet be in the in-flight table
+  if !stages[4].valid | stages[4].fixup then
+    return false;
+  end;
+  if requests[stages[4].request].kind = K_PREFETCH then
+    return false;
+  end;
+  line := requests[stages[4].request].line;
+  return stages[4].row[w].state = W_VALID & stages[4].row[w].line = line;
+end;
+
+function candidate(p : port_t; w : way_t) : boolean;
+begin
+  return in_mask(p, w) & !in_flight_way(w) & !s4_hit_way(w)
+       & (stages[5].row[w].state = W_INVALID
+          | (stages[5].row[w].state = W_VALID & stages[5].row[w].readers = 0))
+       & (!part_en | stages[5].row[w].state = W_INVALID | stages[5].row[w].owner = p);
+end;
+
+function victim_choice(p : port_t; w : way_t) : boolean;
+begin
+  return candidate(p, w)
+       & (stages[5].row[w].state = W_INVALID
+          | !exists other : way_t do
+               candidate(p, other) & stages[5].row[other].state = W_INVALID
+             end);
+end;
+
+function s5_needs_victim() : boolean;
+begin
+  return stages[5].valid & !stages[5].fixup & stages[5].outcome = O_ALLOCATE
+       & exists w : way_t do candidate(port_of(stages[5].request), w) end;
+end;
+
+-- ============================================================================
+-- S4 row view and prefetch decision
+-- ============================================================================
+
+-- The row as S5 writes it in this cycle. S4 compares on it when S5 writes
+-- its set, so an op behind a prefetch misses on the line the prefetch
+-- replaces, and a prefetch takes its victim from it.
+function s4_row(victim : way_t) : row_t;
+var
+  current : row_t;
+  s5      : request_t;
+  w       : way_t;
+begin
+  current := stages[4].row;
+  if stages[5].valid then
+    if stages[5].fixup then
+      w := mshrs[stages[5].mshr].way;
+      current[w].state := W_VALID;
+      current[w].readers := 0;
+    elsif stages[5].outcome = O_PF_ALLOCATE | s5_needs_victim() then
+      s5 := stages[5].request;
+      if stages[5].outcome = O_PF_ALLOCATE then
+        w := stages[5].way;
+      else
+        w := victim;
+      end;
+      if requests[s5].kind = K_WRITE then
+        current[w].state := W_VALID;
+      else
+        current[w].state := W_FILL;
+      end;
+      current[w].line := requests[s5].line;
+      current[w].readers := 0;
+      if part_en then
+        current[w].owner := mask_part(s5);
+      end;
+    end;
+  end;
+  return current;
+end;
+
+function s5_busy_way(victim : way_t; w : way_t) : boolean;
+begin
+  -- the way that S5 hits or replaces in this cycle is in flight or pending
+  if !stages[5].valid | stages[5].fixup then
+    return false;
+  end;
+  switch stages[5].outcome
+  case O_HIT, O_PF_ALLOCATE:
+    return stages[5].way = w;
+  case O_ALLOCATE:
+    return s5_needs_victim() & victim = w;
+  end;
+  return false;
+end;
+
+function s4_candidate(victim : way_t; p : port_t; w : way_t) : boolean;
+var
+  current : row_t;
+begin
+  current := s4_row(victim);
+  return in_mask(p, w) & !in_flight_way(w) & !s5_busy_way(victim, w)
+       & (current[w].state = W_INVALID
+          | (current[w].state = W_VALID & current[w].readers = 0))
+       & (!part_en | current[w].state = W_INVALID | current[w].owner = p);
+end;
+
+function s4_victim_choice(victim : way_t; p : port_t; w : way_t) : boolean;
+var
+  current : row_t;
+begin
+  current := s4_row(victim);
+  return s4_candidate(victim, p, w)
+       & (current[w].state = W_INVALID
+          | !exists other : way_t do
+               s4_candidate(victim, p, other) & current[other].state = W_INVALID
+             end);
+end;
+
+function s4_mshr_waiter() : boolean;
+begin
+  -- an op parked for an MSHR, or parking in S5 now, and not passing in S5
+  if stages[5].valid & !stages[5].fixup & stages[5].outcome = O_PARK_MSHR then
+    return true;
+  end;
+  return exists i : list_index_t do
+           i < held_count & requests[held[i]].hold = H_PARK_MSHR
+           & !(s5_passes() & !stages[5].fixup & held[i] = stages[5].request)
+         end;
+end;
+
+function s4_prefetch_holds(part : port_t; whole_slice : boolean) : 0..MSHR_COUNT;
+var
+  count : 0..MSHR_COUNT;
+begin
+  count := 0;
+  for m : mshr_t do
+    if mshrs[m].busy then
+      if mshrs[m].prefetch & (whole_slice | mshrs[m].pf_part = part) then
+        count := count + 1;
+      end;
+    end;
+  end;
+  if stages[5].valid & !stages[5].fixup & stages[5].outcome = O_PF_ALLOCATE then
+    if whole_slice | requests[stages[5].request].part = part then
+      count := count + 1;
+    end;
+  end;
+  return count;
+end;
+
+function decide_prefetch(victim : way_t) : outcome_t;
 var
   r    : request_t;
   line : line_t;
-  m    : mshr_or_none_t;
-  w    : way_or_none_t;
+  part : port_t;
+  free : 0..MSHR_COUNT;
+begin
+  r := stages[4].request;
+  line := requests[r].line;
+  part := requests[r].part;
+
+  if s4_line_held(r, line) | in_flight_line(line) | s5_claims_line(line)
+     | find_mshr(line) != MSHR_COUNT | row_way(s4_row(victim), line) != WAY_COUNT then
+    return O_PF_PRESENT;
+  end;
+  if !exists w : way_t do s4_candidate(victim, part, w) end then
+    return O_PF_NO_VICTIM;
+  end;
+  free := free_mshr_count();
+  if s5_takes_mshr() & free > 0 then
+    free := free - 1;
+  end;
+  if free < PF_MIN_FREE then
+    return O_PF_MSHR_FREE;
+  end;
+  if s4_mshr_waiter() then
+    return O_PF_MSHR_WAITER;
+  end;
+  if s4_prefetch_holds(part, true) >= PF_SLICE_CAP
+     | s4_prefetch_holds(part, false) >= PF_PART_CAP then
+    return O_PF_CAP;
+  end;
+  return O_PF_ALLOCATE;
+end;
+
+function decide(victim : way_t) : outcome_t;
+var
+  r       : request_t;
+  line    : line_t;
+  m       : mshr_or_none_t;
+  w       : way_or_none_t;
+  current : row_t;
 begin
   if stages[4].fixup then
     return O_FIXUP;
   end;
   r := stages[4].request;
   line := requests[r].line;
+  if requests[r].kind = K_PREFETCH then
+    return decide_prefetch(victim);
+  end;
 
   if s4_line_held(r, line) then
     return O_FOLLOW;
@@ -461,9 +694,10 @@ begin
     return O_PARK_LINE;
   end;
 
-  w := row_way(stages[4].row, line);
+  current := s4_row(victim);
+  w := row_way(current, line);
   if w != WAY_COUNT then
-    assert stages[4].row[w].state = W_VALID "fill-pending line without its MSHR in S4";
+    assert current[w].state = W_VALID "fill-pending line without its MSHR in S4";
     return O_HIT;
   end;
 
@@ -471,44 +705,6 @@ begin
     return O_PARK_MSHR;
   end;
   return O_ALLOCATE;
-end;
-
--- ============================================================================
--- Victim selection in S5
--- ============================================================================
-
-function s4_hit_way(w : way_t) : boolean;
-var
-  line : line_t;
-begin
-  -- the op in S4 may hit this way and cannot yet be in the in-flight table
-  if !stages[4].valid | stages[4].fixup then
-    return false;
-  end;
-  line := requests[stages[4].request].line;
-  return stages[4].row[w].state = W_VALID & stages[4].row[w].line = line;
-end;
-
-function candidate(p : port_t; w : way_t) : boolean;
-begin
-  return in_mask(p, w) & !in_flight_way(w) & !s4_hit_way(w)
-       & (stages[5].row[w].state = W_INVALID
-          | (stages[5].row[w].state = W_VALID & stages[5].row[w].readers = 0));
-end;
-
-function victim_choice(p : port_t; w : way_t) : boolean;
-begin
-  return candidate(p, w)
-       & (stages[5].row[w].state = W_INVALID
-          | !exists other : way_t do
-               candidate(p, other) & stages[5].row[other].state = W_INVALID
-             end);
-end;
-
-function s5_needs_victim() : boolean;
-begin
-  return stages[5].valid & !stages[5].fixup & stages[5].outcome = O_ALLOCATE
-       & exists w : way_t do candidate(port_of(stages[5].request), w) end;
 end;
 
 -- ============================================================================
@@ -715,6 +911,92 @@ begin
   end;
 end;
 
+procedure prefetch_s5(r : request_t; var current : row_t);
+var
+  m    : mshr_or_none_t;
+  v    : way_t;
+  line : line_t;
+  part : port_t;
+begin
+  line := requests[r].line;
+  part := requests[r].part;
+  v := stages[5].way;
+
+  -- MSHR limits from the tables, not from the S4 answers
+  m := free_mshr();
+  if m = MSHR_COUNT then
+    error "S5 has no MSHR for a prefetch passed by S4";
+  end;
+  if free_mshr_count() < 2 then
+    error "prefetch took the last free MSHR";
+  end;
+  if exists q : request_t do
+       requests[q].status = R_PARKED & requests[q].hold = H_PARK_MSHR
+     end then
+    error "prefetch took an MSHR ahead of a parked request";
+  end;
+  if find_mshr(line) != MSHR_COUNT | row_way(current, line) != WAY_COUNT
+     | in_flight_line(line) | oldest_held_of_line(line) != REQUEST_COUNT then
+    error "prefetch allocated a line already present or pending";
+  end;
+
+  -- victim checks from the request and MSHR tables
+  if !in_mask(part, v) then
+    error "prefetch victim outside the way mask";
+  end;
+  if in_flight_way(v) then
+    error "victim has a data-array operation in flight";
+  end;
+  for owner : mshr_t do
+    if mshrs[owner].busy then
+      if mshrs[owner].matching & mshrs[owner].kind = M_ALLOCATE then
+        if mshrs[owner].way = v then
+          error "fill-pending line chosen as victim";
+        end;
+      end;
+      if mshrs[owner].victim = V_READ then
+        if mshrs[owner].victim_way = v then
+          error "victim way still being read out";
+        end;
+      end;
+    end;
+  end;
+  if current[v].state = W_VALID then
+    if readers_due[current[v].line] > 0 then
+      error "protected line chosen as victim";
+    end;
+    if part_en & current[v].owner != part then
+      error "prefetch evicted a line of another partition";
+    end;
+  end;
+
+  undefine mshrs[m];
+  mshrs[m].busy := true;
+  mshrs[m].kind := M_ALLOCATE;
+  mshrs[m].line := line;
+  mshrs[m].way := v;
+  mshrs[m].matching := true;
+  mshrs[m].fill := F_WAIT;
+  mshrs[m].phase := P_READS;
+  mshrs[m].written := false;
+  mshrs[m].victim := V_NONE;
+  mshrs[m].prefetch := true;
+  mshrs[m].pf_part := part;
+  if current[v].state = W_VALID & current[v].dirty then
+    mshrs[m].victim := V_READ;
+    mshrs[m].victim_way := v;
+    mshrs[m].victim_line := current[v].line;
+  end;
+  current[v].state := W_FILL;
+  current[v].line := line;
+  current[v].dirty := false;
+  current[v].readers := 0;
+  if part_en then
+    current[v].owner := part;
+  end;
+  requests[r].status := R_DONE;
+end;
+
 procedure execute_s5(victim : way_t; var current : row_t);
 var
   r    : request_t;
@@ -787,6 +1069,7 @@ begin
     mshrs[m].phase := P_READS;
     mshrs[m].written := false;
     mshrs[m].victim := V_NONE;
+    mshrs[m].prefetch := false;
 
     if exists v : way_t do candidate(port_of(r), v) end then
       -- victim checks from the tables rather than the row copy
@@ -810,6 +1093,9 @@ begin
       if current[victim].state = W_VALID then
         if readers_due[current[victim].line] > 0 then
           error "protected line chosen as victim";
+        end;
+        if part_en & current[victim].owner != port_of(r) then
+          error "line of another partition chosen as victim";
         end;
       end;
 
@@ -837,6 +1123,9 @@ begin
         current[victim].line := line;
         current[victim].dirty := true;
         current[victim].readers := 0;
+        if part_en then
+          current[victim].owner := port_of(r);
+        end;
         return;
       end;
 
@@ -851,6 +1140,9 @@ begin
       current[victim].line := line;
       current[victim].dirty := false;
       current[victim].readers := 0;
+      if part_en then
+        current[victim].owner := port_of(r);
+      end;
     elsif requests[r].kind = K_READ then
       mshrs[m].kind := M_BYPASS_READ;
     else
@@ -858,6 +1150,10 @@ begin
       mshrs[m].fill := F_NONE;
     end;
     merge(m, r);
+
+  case O_PF_ALLOCATE:
+    prefetch_s5(r, current);
+
   else
     error "S5 holds an op that S4 did not pass";
   end;
@@ -882,11 +1178,20 @@ begin
     return oldest_woken() != REQUEST_COUNT;
   case S_FIXUP:
     return fixup_count > 0;
+  case S_PREFETCH:
+    return port_head(PREFETCH_PORT) != REQUEST_COUNT;
   end;
   return false;
 end;
 
-procedure clock(source : source_t; victim : way_t);
+function s4_prefetch_allocates(victim : way_t) : boolean;
+begin
+  return stages[4].valid & !stages[4].fixup
+       & requests[stages[4].request].kind = K_PREFETCH
+       & decide(victim) = O_PF_ALLOCATE;
+end;
+
+procedure clock(source : source_t; victim : way_t; pf_victim : way_t);
 var
   outcome : outcome_t;
   hit_way : way_or_none_t;
@@ -898,9 +1203,11 @@ begin
   -- S4 decides on the tables as they stand at the start of the cycle, with
   -- the outcome that S5 holds
   if stages[4].valid then
-    outcome := decide();
+    outcome := decide(victim);
     if outcome = O_HIT then
-      hit_way := row_way(stages[4].row, requests[stages[4].request].line);
+      hit_way := row_way(s4_row(victim), requests[stages[4].request].line);
+    elsif outcome = O_PF_ALLOCATE then
+      hit_way := pf_victim;
     end;
   end;
 
@@ -921,6 +1228,10 @@ begin
       hold(r, H_PARK_LINE);
     case O_PARK_MSHR:
       hold(r, H_PARK_MSHR);
+    case O_PF_PRESENT, O_PF_NO_VICTIM, O_PF_MSHR_FREE, O_PF_MSHR_WAITER, O_PF_CAP:
+      requests[r].status := R_DONE;
+    case O_PF_ALLOCATE:
+      -- no response and no place in the serialization order of demand ops
     else
       serialize(r);
     end;
@@ -946,7 +1257,7 @@ begin
   stages[5] := stages[4];
   if stages[4].valid then
     stages[5].outcome := outcome;
-    if outcome = O_HIT then
+    if outcome = O_HIT | outcome = O_PF_ALLOCATE then
       stages[5].way := hit_way;
     end;
     if !s5_passes() then
@@ -980,6 +1291,8 @@ begin
       r := oldest_woken();
     case S_FIXUP:
       stages[1].mshr := fixup_pop();
+    case S_PREFETCH:
+      r := port_head(PREFETCH_PORT);
     end;
     if source != S_FIXUP then
       stages[1].request := r;
@@ -989,14 +1302,17 @@ begin
   end;
 end;
 
-ruleset source : source_t; victim : way_t do
+ruleset source : source_t; victim : way_t; pf_victim : way_t do
   rule "clock"
     source_ready(source)
     & (s5_needs_victim() -> victim_choice(port_of(stages[5].request), victim))
     & (!s5_needs_victim() -> victim = 0)
+    & (s4_prefetch_allocates(victim)
+       -> s4_victim_choice(victim, requests[stages[4].request].part, pf_victim))
+    & (!s4_prefetch_allocates(victim) -> pf_victim = 0)
   ==>
   begin
-    clock(source, victim);
+    clock(source, victim, pf_victim);
   end;
 end;
 
@@ -1154,6 +1470,13 @@ begin
   end;
 end;
 
+procedure program_prefetch(part : port_t; s : slot_t; line : line_t;
+                           var value : value_t; var choice : pattern_t);
+begin
+  program(PREFETCH_PORT, s, K_PREFETCH, line, value, choice);
+  requests[PREFETCH_PORT * SLOT_COUNT + s].part := part;
+end;
+
 procedure preload(w : way_t; line : line_t; dirty : boolean; readers : readers_t; value : value_t);
 begin
   row[w].state := W_VALID;
@@ -1201,6 +1524,7 @@ ruleset scenario : scenario_t; pattern : pattern_t do
     fixup_count := 0;
     wake_seen := false;
     wake_last := false;
+    part_en := false;
     for l : line_t do
       memory[l] := 0;
       reference[l] := 0;
@@ -1248,6 +1572,7 @@ ruleset scenario : scenario_t; pattern : pattern_t do
       mshrs[1].victim := V_HELD;
       mshrs[1].victim_line := LINE_B;
       mshrs[1].victim_data := 1;
+      mshrs[1].prefetch := false;
       reference[LINE_B] := 1;
       program(ISP_PORT, 0, K_READ, LINE_B, value, choice);
       program(NPU_PORT, 0, K_READ, LINE_A, value, choice);
@@ -1274,6 +1599,41 @@ ruleset scenario : scenario_t; pattern : pattern_t do
       program(ISP_PORT, 1, K_READ, LINE_B, value, choice);
       program(NPU_PORT, 0, K_READ, LINE_A, value, choice);
       program(NPU_PORT, 1, K_WRITE, LINE_B, value, choice);
+    case 9:
+      -- prefetch ahead of demand reads and a write of its line
+      program_prefetch(NPU_PORT, 0, LINE_A, value, choice);
+      program(ISP_PORT, 0, K_READ, LINE_A, value, choice);
+      program(NPU_PORT, 0, K_WRITE, LINE_A, value, choice);
+    case 10:
+      -- prefetches beside misses in S5 over a dirty line
+      preload(0, LINE_B, true, 0, 1);
+      program_prefetch(ISP_PORT, 0, LINE_A, value, choice);
+      program(NPU_PORT, 0, K_READ, LINE_A, value, choice);
+      program(ISP_PORT, 0, K_READ, LINE_B, value, choice);
+    case 11:
+      -- PART_EN: the ISP prefetch may not replace the NPU's line
+      part_en := true;
+      preload(0, LINE_B, false, 0, 1);
+      row[0].owner := NPU_PORT;
+      program_prefetch(ISP_PORT, 0, LINE_A, value, choice);
+      program(NPU_PORT, 0, K_READ, LINE_A, value, choice);
+      program(ISP_PORT, 0, K_WRITE, LINE_B, value, choice);
+    case 12:
+      -- prefetch against the MSHR limits and a parked miss
+      for m : mshr_t do
+        undefine mshrs[m];
+        mshrs[m].busy := true;
+        mshrs[m].kind := M_WRITEBACK;
+        mshrs[m].matching := false;
+        mshrs[m].victim := V_HELD;
+        mshrs[m].victim_line := m;
+        mshrs[m].victim_data := 1;
+        mshrs[m].prefetch := false;
+        reference[m] := 1;
+      end;
+      program(NPU_PORT, 0, K_READ, LINE_A, value, choice);
+      program_prefetch(NPU_PORT, 0, LINE_B, value, choice);
+      program(ISP_PORT, 0, K_READ, LINE_B, value, choice);
     end;
   end;
 end;
@@ -1340,6 +1700,18 @@ invariant "no acknowledged write lost"
               & (!row[row_way(row, l)].dirty -> memory[l] = reference[l])))
      end;
 
+invariant "prefetch never replays or parks"
+  forall r : request_t do
+    requests[r].kind = K_PREFETCH
+    -> (requests[r].status != R_REPLAY & requests[r].status != R_PARKED
+        & held_position(r) = held_count)
+  end;
+
+invariant "prefetch MSHRs within the caps"
+  forall p : part_t do
+    s4_prefetch_holds(p, false) <= PF_PART_CAP & s4_prefetch_holds(p, true) <= PF_SLICE_CAP
+  end;
+
 liveness "every request completes"
   quiet();
 
@@ -1393,7 +1765,51 @@ cover "full-line allocation in flight with a same-line op held"
   exists r : request_t do
     requests[r].status = R_HIT & requests[r].kind = K_WRITE & requests[r].victim_mshr != MSHR_COUNT
     & exists q : request_t do
-        q != r & requests[q].line = requests[r].line
-        & (requests[q].status = R_REPLAY | requests[q].status = R_PARKED)
+        q != r & (requests[q].status = R_REPLAY | requests[q].status = R_PARKED)
+        & requests[q].line = requests[r].line
       end
   end;
+
+cover "prefetch allocates in S5 with a same-set op in S4"
+  stages[5].valid & stages[4].valid & !stages[5].fixup & !stages[4].fixup
+  & stages[5].outcome = O_PF_ALLOCATE;
+
+cover "op in S4 misses on the line a prefetch in S5 replaces"
+  stages[5].valid & stages[4].valid & !stages[5].fixup & !stages[4].fixup
+  & stages[5].outcome = O_PF_ALLOCATE & requests[stages[4].request].kind != K_PREFETCH
+  & stages[4].row[stages[5].way].state = W_VALID
+  & stages[4].row[stages[5].way].line = requests[stages[4].request].line;
+
+cover "prefetch present through the S5 bypass"
+  stages[4].valid & !stages[4].fixup & requests[stages[4].request].kind = K_PREFETCH
+  & s5_claims_line(requests[stages[4].request].line)
+  & find_mshr(requests[stages[4].request].line) = MSHR_COUNT
+  & row_way(stages[4].row, requests[stages[4].request].line) = WAY_COUNT;
+
+cover "prefetch present behind a held op of its line"
+  stages[4].valid & !stages[4].fixup & requests[stages[4].request].kind = K_PREFETCH
+  & s4_line_held(stages[4].request, requests[stages[4].request].line);
+
+cover "prefetch present on an MSHR"
+  stages[5].valid & !stages[5].fixup & stages[5].outcome = O_PF_PRESENT
+  & find_mshr(requests[stages[5].request].line) != MSHR_COUNT;
+
+cover "prefetch dropped without a victim under PART_EN"
+  part_en & stages[5].valid & !stages[5].fixup & stages[5].outcome = O_PF_NO_VICTIM;
+
+cover "prefetch dropped for want of free MSHRs"
+  stages[5].valid & !stages[5].fixup & stages[5].outcome = O_PF_MSHR_FREE;
+
+cover "prefetch dropped behind an MSHR waiter"
+  stages[5].valid & !stages[5].fixup & stages[5].outcome = O_PF_MSHR_WAITER;
+
+cover "demand read merged into a prefetch"
+  exists r : request_t do
+    requests[r].status = R_MERGED & mshrs[requests[r].mshr].prefetch
+  end;
+
+cover "demand write merged into a prefetch"
+  exists m : mshr_t do mshrs[m].busy & mshrs[m].matching & mshrs[m].prefetch & mshrs[m].written end;
+
+cover "prefetch replaces a dirty line"
+  exists m : mshr_t do mshrs[m].busy & mshrs[m].prefetch & mshrs[m].victim != V_NONE end;

@@ -16,12 +16,20 @@ const
   BYTE_COUNT    : 2;
   VALUE_MAX     : 7;
   REQUEST_COUNT : 9;
-  SCENARIO_MAX  : 16;
+  SCENARIO_MAX  : 19;
   PATTERN_MAX   : 15;
 
   ISP_PORT      : 0;
   NPU_PORT      : 1;
   WALKER_PORT   : 2;
+  -- the third source carries either the walk or the prefetches of one stream
+  PREFETCH_PORT : 2;
+
+  -- prefetch limits of pf_min_free, pf_slice_cap and pf_part_cap at this
+  -- MSHR count
+  PF_MIN_FREE   : 2;
+  PF_SLICE_CAP  : 1;
+  PF_PART_CAP   : 1;
 
   LINE_A        : 0;
   LINE_B        : 1;
@@ -70,7 +78,8 @@ type
     K_STASH,
     K_STASH_PARTIAL,
     K_CLEAN,
-    K_CLEAN_SET
+    K_CLEAN_SET,
+    K_PREFETCH
   };
 
   status_t : enum {
@@ -102,7 +111,21 @@ type
     O_CLEAN_DONE,
     O_ALLOCATE,
     O_NOFILL,
-    O_BYPASS
+    O_BYPASS,
+    O_PREFETCH,
+    O_PF_DROP
+  };
+
+  -- S4 decision of a prefetch, first rule that applies
+  pf_decision_t : enum {
+    PF_PRESENT,
+    PF_DROP_POISON,
+    PF_DROP_NO_VICTIM,
+    PF_DROP_MSHR_FREE,
+    PF_DROP_MSHR_WAITER,
+    PF_DROP_SLICE_CAP,
+    PF_DROP_PART_CAP,
+    PF_ALLOCATED
   };
 
   way_state_t : enum {
@@ -147,6 +170,7 @@ type
 
   request_rec : record
     kind         : kind_t;
+    part         : port_t;
     line         : line_t;
     value        : value_t;
     status       : status_t;
@@ -188,6 +212,8 @@ type
     poison      : boolean;
     no_entry    : boolean;
     flush       : flush_t;
+    prefetch    : boolean;
+    pf_part     : port_t;
   end;
 
   read_message_rec : record
@@ -292,6 +318,15 @@ function in_mask(p : port_t; w : way_t) : boolean;
 begin
   -- the ISP partition owns way 0 only, the NPU partition both ways
   return p = NPU_PORT | w = 0;
+end;
+
+function mask_port(r : request_t) : port_t;
+begin
+  -- a prefetch allocates under the way mask of its stream's partition
+  if requests[r].kind = K_PREFETCH then
+    return requests[r].part;
+  end;
+  return port_of(r);
 end;
 
 function selects(r : request_t; line : line_t) : boolean;
@@ -548,6 +583,73 @@ begin
   return O_CLEAN;
 end;
 
+function free_mshr_count() : 0..MSHR_COUNT;
+var
+  count : 0..MSHR_COUNT;
+begin
+  count := 0;
+  for m : mshr_t do
+    if !mshrs[m].busy then
+      count := count + 1;
+    end;
+  end;
+  return count;
+end;
+
+function mshr_waiter_parked() : boolean;
+begin
+  return exists i : held_index_t do
+           i < held_count & requests[held[i]].hold = H_PARK_MSHR
+         end;
+end;
+
+function prefetch_holds(part : port_t; whole_slice : boolean) : 0..MSHR_COUNT;
+var
+  count : 0..MSHR_COUNT;
+begin
+  count := 0;
+  for m : mshr_t do
+    if mshrs[m].busy then
+      if mshrs[m].prefetch & (whole_slice | mshrs[m].pf_part = part) then
+        count := count + 1;
+      end;
+    end;
+  end;
+  return count;
+end;
+
+function prefetch_decision(r : request_t) : pf_decision_t;
+var
+  line : line_t;
+  part : port_t;
+begin
+  line := requests[r].line;
+  part := requests[r].part;
+  if line_held(line) | in_flight_line(line) | find_mshr(line) != MSHR_COUNT
+     | find_way(line) != WAY_COUNT then
+    return PF_PRESENT;
+  end;
+  if poisoned[line] then
+    return PF_DROP_POISON;
+  end;
+  if !victim_exists(part) then
+    return PF_DROP_NO_VICTIM;
+  end;
+  if free_mshr_count() < PF_MIN_FREE then
+    return PF_DROP_MSHR_FREE;
+  end;
+  if mshr_waiter_parked() then
+    return PF_DROP_MSHR_WAITER;
+  end;
+  if prefetch_holds(part, true) >= PF_SLICE_CAP then
+    return PF_DROP_SLICE_CAP;
+  end;
+  if prefetch_holds(part, false) >= PF_PART_CAP then
+    return PF_DROP_PART_CAP;
+  end;
+  return PF_ALLOCATED;
+end;
+
 function classify(r : request_t) : outcome_t;
 var
   kind : kind_t;
@@ -560,6 +662,14 @@ begin
 
   if is_visit(kind) then
     return classify_visit(r);
+  end;
+
+  -- a prefetch never waits: it allocates or is dropped
+  if kind = K_PREFETCH then
+    if prefetch_decision(r) = PF_ALLOCATED then
+      return O_PREFETCH;
+    end;
+    return O_PF_DROP;
   end;
 
   if requests[r].status = R_QUEUED & line_held(line) then
@@ -598,7 +708,7 @@ end;
 
 function chooses_victim(outcome : outcome_t) : boolean;
 begin
-  return outcome = O_ALLOCATE | outcome = O_NOFILL;
+  return outcome = O_ALLOCATE | outcome = O_NOFILL | outcome = O_PREFETCH;
 end;
 
 -- ============================================================================
@@ -880,6 +990,7 @@ begin
   mshrs[m].stash := false;
   mshrs[m].victim := V_NONE;
   mshrs[m].flush := N_NONE;
+  mshrs[m].prefetch := false;
   for b : byte_t do
     mshrs[m].enable[b] := false;
   end;
@@ -971,7 +1082,7 @@ end;
 
 procedure check_victim(r : request_t; v : way_t);
 begin
-  assert victim_choice(port_of(r), v) "victim outside the candidates";
+  assert victim_choice(mask_port(r), v) "victim outside the candidates";
 
   -- victim checks from the request and MSHR tables
   for other : request_t do
@@ -1139,6 +1250,38 @@ begin
         merge_write(m, r);
       end;
 
+    case O_PREFETCH:
+      -- the last MSHR stays for a refetch, and no parked request is passed
+      if free_mshr_count() < 2 then
+        error "prefetch took the last free MSHR";
+      end;
+      if exists q : request_t do
+           requests[q].status = R_HELD & requests[q].hold = H_PARK_MSHR
+         end then
+        error "prefetch took an MSHR ahead of a parked request";
+      end;
+      m := free_mshr();
+      check_victim(r, v);
+      mshr_open(m, M_ALLOCATE, line);
+      mshrs[m].way := v;
+      mshrs[m].prefetch := true;
+      mshrs[m].pf_part := requests[r].part;
+      if dirty_victim(v) then
+        take_victim(m, v, poison);
+        lose_victim(v, poison);
+      end;
+      tags[v].state := W_FILL;
+      tags[v].line := line;
+      tags[v].dirty := false;
+      tags[v].protected := false;
+      mshrs[m].stash := false;
+      mshrs[m].phase := P_READS;
+      mshrs[m].fill := F_WAIT;
+      finish(r);
+
+    case O_PF_DROP:
+      finish(r);
+
     case O_BYPASS:
       m := free_mshr();
       if is_read(kind) then
@@ -1184,6 +1327,28 @@ begin
   end;
 end;
 
+procedure program_prefetch(part : port_t; s : slot_t; line : line_t;
+                           var value : value_t; var choice : pattern_t);
+begin
+  program(PREFETCH_PORT, s, K_PREFETCH, line, value, choice);
+  requests[PREFETCH_PORT * SLOT_COUNT + s].part := part;
+end;
+
+procedure preload_writeback(m : mshr_t; line : line_t; value : value_t);
+begin
+  -- a write-back-only entry holding the line's dirty data
+  mshr_open(m, M_WRITEBACK, line);
+  mshrs[m].victim := V_HELD;
+  mshrs[m].victim_line := line;
+  for b : byte_t do
+    mshrs[m].victim_data[b] := value;
+    reference[line][b] := value;
+  end;
+  mshrs[m].poison := false;
+  mshrs[m].no_entry := false;
+  order_push(line, m);
+end;
+
 procedure preload(w : way_t; line : line_t; dirty : boolean; protected : boolean; value : value_t);
 begin
   tags[w].state := W_VALID;
@@ -1206,9 +1371,9 @@ ruleset scenario : scenario_t; pattern : pattern_t do
     value  : value_t;
     choice : pattern_t;
   begin
-    -- the three heaviest programs of the base cases vary only their first
-    -- three requests, to keep the run short
-    if scenario = 2 | scenario = 6 | scenario = 9 then
+    -- the heaviest programs vary only their first three requests, to keep
+    -- the run short
+    if scenario = 2 | scenario = 6 | scenario = 9 | scenario = 17 then
       choice := pattern % 8;
     else
       choice := pattern;
@@ -1393,6 +1558,30 @@ ruleset scenario : scenario_t; pattern : pattern_t do
       program(NPU_PORT, 2, K_READ, LINE_A, value, choice);
       program(ISP_PORT, 0, K_READ, LINE_A, value, choice);
       program(ISP_PORT, 1, K_READ, LINE_B, value, choice);
+    case 17:
+      -- demand reads and writes merging into a prefetch over a dirty victim
+      preload(0, LINE_B, true, false, 1);
+      program_prefetch(NPU_PORT, 0, LINE_A, value, choice);
+      program(ISP_PORT, 0, K_READ, LINE_A, value, choice);
+      program(ISP_PORT, 1, K_WRITE_PARTIAL, LINE_A, value, choice);
+      program(NPU_PORT, 0, K_READ, LINE_B, value, choice);
+      program(ISP_PORT, 2, K_READ, LINE_A, value, choice);
+    case 18:
+      -- prefetches against a parked miss and the last MSHRs
+      preload_writeback(0, LINE_A, 1);
+      preload_writeback(1, LINE_B, 2);
+      program(NPU_PORT, 0, K_READ, LINE_A, value, choice);
+      program_prefetch(NPU_PORT, 0, LINE_B, value, choice);
+      program(ISP_PORT, 0, K_READ, LINE_B, value, choice);
+    case 19:
+      -- prefetch of a line whose dirty victim may be lost, and a failing fill
+      preload(0, LINE_B, true, false, 1);
+      poison_budget := 1;
+      fill_error_budget := 1;
+      program_prefetch(ISP_PORT, 0, LINE_A, value, choice);
+      program_prefetch(ISP_PORT, 1, LINE_B, value, choice);
+      program(NPU_PORT, 0, K_WRITE_PARTIAL, LINE_A, value, choice);
+      program(NPU_PORT, 1, K_READ, LINE_B, value, choice);
     end;
   end;
 end;
@@ -1404,7 +1593,7 @@ end;
 ruleset r : request_t; v : way_t; poison : boolean do
   rule "serialize"
     eligible(r)
-    & (chooses_victim(classify(r)) -> victim_choice(port_of(r), v))
+    & (chooses_victim(classify(r)) -> victim_choice(mask_port(r), v))
     & (!chooses_victim(classify(r)) -> v = 0)
     & (poison -> poison_budget > 0 & chooses_victim(classify(r)) & dirty_victim(v))
   ==>
@@ -2022,3 +2211,57 @@ cover "walk ends under a full-line stash"
 
 cover "sweep ends a protection"
   sweep_pending & exists w : way_t do tags[w].state != W_INVALID & tags[w].protected end;
+
+cover "demand read merged into a prefetch"
+  exists m : mshr_t do
+    mshrs[m].busy & mshrs[m].prefetch
+    & exists r : request_t do requests[r].status = R_MERGED & requests[r].mshr = m end
+  end;
+
+cover "demand write merged into a prefetch"
+  exists m : mshr_t do
+    mshrs[m].busy & mshrs[m].prefetch & mshrs[m].matching
+    & exists b : byte_t do mshrs[m].enable[b] end
+  end;
+
+cover "prefetch fill waits for a write of its line"
+  exists m : mshr_t do
+    mshrs[m].busy & mshrs[m].prefetch & mshrs[m].fill = F_WAIT
+    & write_order[mshrs[m].line].count > 0
+  end;
+
+cover "prefetch evicts a dirty line"
+  exists m : mshr_t do mshrs[m].busy & mshrs[m].prefetch & mshrs[m].victim != V_NONE end;
+
+cover "prefetch fill fails"
+  exists m : mshr_t do mshrs[m].busy & mshrs[m].prefetch & mshrs[m].fill = F_ERROR end;
+
+cover "prefetch present behind a held request"
+  exists r : request_t do
+    requests[r].kind = K_PREFETCH & port_head(r) & line_held(requests[r].line)
+  end;
+
+cover "prefetch present on a fill"
+  exists r : request_t do
+    requests[r].kind = K_PREFETCH & port_head(r) & find_mshr(requests[r].line) != MSHR_COUNT
+  end;
+
+cover "prefetch dropped for a poisoned line"
+  exists r : request_t do
+    requests[r].kind = K_PREFETCH & port_head(r) & prefetch_decision(r) = PF_DROP_POISON
+  end;
+
+cover "prefetch dropped for want of free MSHRs"
+  exists r : request_t do
+    requests[r].kind = K_PREFETCH & port_head(r) & prefetch_decision(r) = PF_DROP_MSHR_FREE
+  end;
+
+cover "prefetch dropped behind an MSHR waiter"
+  exists r : request_t do
+    requests[r].kind = K_PREFETCH & port_head(r) & prefetch_decision(r) = PF_DROP_MSHR_WAITER
+  end;
+
+cover "prefetch dropped without a victim"
+  exists r : request_t do
+    requests[r].kind = K_PREFETCH & port_head(r) & prefetch_decision(r) = PF_DROP_NO_VICTIM
+  end;
