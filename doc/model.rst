@@ -37,13 +37,16 @@ The message model holds the elements below.
    * - Requester ports
      - ISP and NPU, each a program of up to three line requests issued in
        order. The ISP way mask holds way 0 only, the NPU mask both ways.
-   * - Maintenance walker
-     - A third requester that issues one clean of a line or of the whole set.
+   * - Maintenance walker or prefetch stream
+     - A third requester. As the walker it issues one clean of a line or of
+       the whole set.
        A visit writes back the lowest selected dirty way and visits the set
        again above that way while further selected lines are dirty. After
        its last visit the walk takes a snapshot of the writes in
        victim-buffer entries and in the write slot, and it ends when each of
-       them has had its B.
+       them has had its B. As a prefetch stream it issues up to two
+       prefetches in order, each under the way mask of the ISP or the NPU
+       partition.
    * - Aging sweep
      - One epoch boundary per run starts a pass. The pass visits the set
        once and, with MAX_AGE 1, ends the protection of every line stashed
@@ -87,8 +90,8 @@ The message model holds the elements below.
        partial write writes byte 0 only.
 
 Request kinds are read, no-allocate read, full and partial write,
-no-allocate write, full and partial stash, clean of a line and clean of the
-set. A full-line write or stash that allocates is complete at its
+no-allocate write, full and partial stash, clean of a line, clean of the set
+and prefetch. A full-line write or stash that allocates is complete at its
 serialization step. Its replace operation (victim read-out, then the write of
 the new line) is a later event, and a dirty victim takes a write-back-only
 MSHR. A victim is chosen among the candidates of the requester's mask,
@@ -102,6 +105,17 @@ as its first merged write. A stash protects its line with a reader count of
 memory is checked against the state of its MSHR or write slot, and a
 response that the state does not expect is an error.
 
+A prefetch is decided in one step by the first rule that applies. It is
+dropped as present when its line hits, has an MSHR, is in the in-flight
+table or has a replayed or parked request, and it is dropped when its line
+is poisoned, when its mask has no candidate, when fewer than PF_MIN_FREE
+MSHRs are free, when a request is parked for an MSHR, or at the slice or
+partition cap. Otherwise it allocates an MSHR with no target and a
+fill-pending way, as a read miss does, and completes. Demand reads and
+writes merge into that MSHR in the usual order, and its fill, fill error,
+dirty victim and fix-up follow the rules of any fill. A prefetch never waits
+and never enters the held list.
+
 1.2 Sizes
 ---------
 
@@ -114,22 +128,24 @@ Lines, sets                        2 lines in 1 set
 Ways                               2
 MSHRs and victim-buffer entries    2
 Write slots (lines awaiting B)     1
-Requesters                         2 ports, 1 maintenance walker
-Requests                           3 per port, 1 clean
+Requesters                         2 ports, 1 walker or prefetch stream
+Requests                           3 per port, 1 clean or 2 prefetches
 Data                               2 bytes per line, values 0 to 7
 Errors per run                     1 clean-line uncorrectable, 1 fill error,
                                    1 lost dirty victim
 Epoch boundaries per run           1
-Start states                       17 programs x 16 line patterns
+Prefetch limits (pf_min_free,      2, 1, 1 (the values of mnd_pkg at 2
+pf_slice_cap, pf_part_cap)         MSHRs)
+Start states                       20 programs x 16 line patterns
 =================================  ===========================================
 
 1.3 Start states
 ----------------
 
 Each start state is one of the programs below. A 4-bit pattern moves any of
-the first four requests of the program to the other line. Programs 2, 6 and
-9 take only the low three bits, so that the run stays under five minutes.
-This gives 248 start states. Programs 3, 4, 5 and 12 have one epoch
+the first four requests of the program to the other line. Programs 2, 6, 9
+and 17 take only the low three bits, so that the run stays under five
+minutes. This gives 288 start states. Programs 3, 4, 5 and 12 have one epoch
 boundary.
 
 .. list-table::
@@ -202,6 +218,18 @@ boundary.
      - Store refetch
      - A clean in way 0, one uncorrectable error. NPU: partial write A, write
        A, read A. ISP: read A, read B.
+   * - 17
+     - Demand merging into a prefetch
+     - B dirty in way 0. Prefetch (NPU): A. ISP: read A, partial write A,
+       read A. NPU: read B.
+   * - 18
+     - Prefetch beside a parked miss
+     - Write-backs of A and B hold both MSHRs. NPU: read A. Prefetch (NPU):
+       B. ISP: read B.
+   * - 19
+     - Prefetch over a lost victim and a failing fill
+     - B dirty in way 0, may be lost, one fill error. Prefetch (ISP): A, B.
+       NPU: partial write A, read B.
 
 2 Pipeline model
 ================
@@ -216,7 +244,9 @@ below in this order.
    start of the cycle and from the outcome that S5 holds. A request held in
    S5 already holds its line and, when parked for an MSHR, counts as an
    MSHR waiter. A request passing in S5 holds its line and its MSHR and no
-   longer holds a place in the held list.
+   longer holds a place in the held list. S4 compares on the row as S5
+   writes it in this cycle, takes the way that S5 hits or replaces as busy,
+   and chooses the victim of a prefetch from that row.
 2. S1 reads the row, which returns the old row if S5 writes in this cycle.
 3. S5 applies the outcome that S4 registered in the cycle before. A held
    request is replayed or parked. A passing request is serialized, and S5
@@ -248,7 +278,15 @@ The pipeline model holds the elements below.
    * - Stages
      - S1 to S5, each with its operation and its copy of the row
    * - Row
-     - Per way: invalid, valid or fill pending, line, dirty and reader count
+     - Per way: invalid, valid or fill pending, line, dirty, reader count,
+       and the owner partition in the programs with PART_EN
+   * - Prefetch FIFO
+     - A third source of up to two prefetches in order, each of the ISP or
+       the NPU partition. A prefetch is decided in S4 by the rules of the
+       Microarchitecture (section 10.5) apart from poison and READ_ALLOC,
+       leaves S5 without a row write when present or dropped, and otherwise
+       allocates an MSHR with no target, a fill-pending way and, for a dirty
+       victim, its write-back
    * - In-flight table
      - Hits, and full-line write allocations, from S5 until the data array
        completes. A full-line write that misses writes its row final in S5
@@ -279,10 +317,13 @@ Lines, sets                        2 lines in 1 set
 Ways                               2
 MSHRs and victim-buffer entries    2
 Ports                              2, ISP mask way 0, NPU mask both ways
+Prefetch source                    1 FIFO, 1 prefetch in each program that
+                                   has one
 Requests                           2 per port, reads and full-line writes
 Reader count                       0 to 2
 Data                               1 byte per line, values 0 to 5
-Start states                       9 programs x 16 line patterns
+Prefetch limits                    2 free MSHRs, caps 1 and 1, as at 2 MSHRs
+Start states                       13 programs x 16 line patterns
 =================================  ===========================================
 
 2.4 Start states
@@ -327,6 +368,20 @@ moves any request to the other line.
    * - 8
      - Full-line write replacing a dirty line
      - B dirty in way 0. ISP: write A, read B. NPU: read A, write B.
+   * - 9
+     - Prefetch ahead of demand
+     - Prefetch (NPU): A. ISP: read A. NPU: write A.
+   * - 10
+     - Prefetch beside a hit and a miss in S5
+     - B dirty in way 0. Prefetch (ISP): A. NPU: read A. ISP: read B.
+   * - 11
+     - Prefetch under PART_EN
+     - PART_EN set, B clean in way 0 and owned by the NPU. Prefetch (ISP):
+       A. NPU: read A. ISP: write B.
+   * - 12
+     - Prefetch beside a parked miss
+     - Write-backs of A and B hold both MSHRs. NPU: read A. Prefetch (NPU):
+       B. ISP: read B.
 
 3 Properties
 ============
@@ -393,6 +448,21 @@ property, and a cover that is never reached, fail the run.
    * - S5 can carry out every decision of S4 (hit way, merge, free MSHR)
      - Assertion
      - Pipeline
+   * - A prefetch allocates only a line that has no way, MSHR, in-flight
+       entry or held request, and its victim is in its mask, not in flight,
+       not fill pending, not being read out, not protected and, under
+       PART_EN, invalid or of its own partition
+     - Assertion at allocation
+     - Both (PART_EN in the pipeline model)
+   * - A prefetch that allocates leaves an MSHR free and passes no request
+       parked for an MSHR, so it never takes the last MSHR that a parked
+       request or a refetch needs
+     - Assertion at allocation
+     - Both
+   * - A prefetch never replays or parks, and the MSHRs holding prefetches
+       stay within the slice and partition caps
+     - Invariant
+     - Pipeline
    * - From every reachable state, a state in which every request has
        completed can be reached
      - Liveness
@@ -408,29 +478,37 @@ property, and a cover that is never reached, fail the run.
        ending a protection, forwarding in the write cycle, same line in S4
        and S5, a same-line request in S4 behind a hold not yet applied in
        S5, a request in S4 behind the held head of its line passing in S5,
-       fix-ups)
+       fix-ups, demand reads and writes merged into a prefetch, a prefetch
+       fill waiting for a write of its line, a prefetch replacing a dirty
+       line, a failing prefetch fill, prefetches present on a fill, behind a
+       held request and through the S5 bypass, an op in S4 missing on the
+       line a prefetch in S5 replaces, and prefetches dropped for a poisoned
+       line, for want of a victim, for want of free MSHRs and behind an MSHR
+       waiter)
      - Cover
      - Both
 
 4 Results
 =========
 
-The results below were measured by ``make model`` on the release RTL's
-models, with one thread per model, on a machine shared with other jobs, so
-the times vary by about half from run to run.
+The results below were measured by ``make model`` on the models with the
+prefetcher, with one thread per model, on a machine shared with other jobs,
+so the times vary by about half from run to run. The two models ran at
+once (``make -C model -j2``) on a machine loaded well beyond its cores.
 
 ===============  =========  ==============  ========  ==========
 Model            States     Rules fired     Time      Result
 ===============  =========  ==============  ========  ==========
-mnd_slice_msg    608,756    1,692,429       288 s     No error
-mnd_lookup_pipe  995,557    2,022,390       104 s     No error
+mnd_slice_msg    656,295    1,811,367       188 s     No error
+mnd_lookup_pipe  1,200,601  2,438,392       151 s     No error
 ===============  =========  ==============  ========  ==========
 
-The times include the liveness proof. The whole of ``make model``, with the
-generation and compilation of both verifiers, took 516 s of wall time. Every
-cover of section 3 was reached. ``make -C model faults`` was run after the
-S4 split, and every fault failed as listed in section 7. It was not run again
-after the change of the MSHR release.
+The times include the liveness proof. Without the prefetch programs the same
+machine took 256 s for the message model (608,756 states) and 145 s for the
+pipeline model (995,557 states). Every cover of section 3 was reached. The
+seven prefetch faults of section 7 were run on the final models and failed
+as listed. The other faults were last run after the S4 split, and not again
+after the change of the MSHR release or the prefetcher.
 
 5 Rules for the specification
 =============================
@@ -567,6 +645,34 @@ deliberate faults of section 7 show the checks that fail without it.
        back is in the in-flight table, joins the MSHR waiters in age order,
        and its revisit keeps its age.
      - Decision
+   * - R22
+     - A prefetch is decided once, in S4, by the first rule of the
+       Microarchitecture (section 10.5) that applies. A present or dropped
+       prefetch leaves S5 without a row write, an in-flight entry, an MSHR
+       command or a place in the held list, and a line whose write-back
+       awaits its B counts as absent, so the prefetch's fill waits for it.
+     - Decision
+   * - R23
+     - S4 takes a prefetch's victim from the row as S5 writes it in the same
+       cycle and treats the way that S5 hits or replaces as busy. An op in
+       S4 behind an allocating prefetch compares on the row the prefetch
+       writes, so it misses on the line the prefetch replaces.
+     - C13, C14
+   * - R24
+     - The free-MSHR count of a prefetch in S4 counts the allocation that S5
+       makes in the same cycle, and an op that S5 parks as an MSHR waiter in
+       that cycle counts as a waiter.
+     - C15, C16
+   * - R25
+     - A prefetch allocates only while at least pf_min_free MSHRs are free
+       and no request is parked for one, so it never takes the last MSHR
+       that a parked request or a refetch needs.
+     - C17, C18
+   * - R26
+     - Under PART_EN a prefetch's candidates are the invalid ways and the
+       ways of its own partition, as for a demand miss, and with none it is
+       dropped.
+     - C19
 
 The merge order, the closing and retiring of an MSHR, the holding of
 no-allocate writes and the per-line memory order given in the
@@ -694,6 +800,60 @@ becomes a directed test.
        freed MSHRs would, the walk ended before the write-back's B.
      - The walk ends only after the write-back's B, and memory then holds
        B's data.
+   * - C13
+     - pipe-pf-s5-way
+     - B dirty in way 0, and the ISP mask holds way 0 only. ISP read of B,
+       and an ISP-partition prefetch of A one cycle behind it. The prefetch
+       in S4 took way 0 as its victim in the cycle in which S5 passed the
+       read as a hit on way 0, and replaced B under the read.
+     - The prefetch is dropped for want of a victim. The read returns B's
+       data, and B stays dirty in way 0.
+   * - C14
+     - pipe-pf-row
+     - B dirty in way 0, and the ISP mask holds way 0 only. ISP-partition
+       prefetch of A, and an ISP read of B one cycle behind it. The read in
+       S4 hit way 0 on the row before the prefetch's S5 write replaced B.
+     - The read misses, has no candidate and bypasses, and its fill read
+       waits for B's write-back. It returns B's dirty data, and A is filled
+       into way 0.
+   * - C15
+     - pipe-pf-s5-mshr
+     - Idle slice, 2 MSHRs. ISP read miss to A, and a prefetch of B one
+       cycle behind it. The prefetch in S4 counted both MSHRs as free while
+       S5 allocated one for A, and took the last one.
+     - The prefetch is dropped for want of free MSHRs. The read returns A
+       from memory.
+   * - C16
+     - pipe-pf-s5-park
+     - Both MSHRs hold write-backs of A and B whose B is withheld. NPU read
+       miss to A, and a prefetch of B one cycle behind it. Both write-backs
+       complete in the cycle in which S5 parks the read for an MSHR. The
+       prefetch in S4 found no waiter and took an MSHR ahead of the read.
+     - The prefetch is dropped as behind an MSHR waiter. The read is woken,
+       allocates and returns A's written-back data.
+   * - C17
+     - msg-pf-min-free
+     - B dirty in way 0, and the ISP mask holds way 0 only. ISP read miss to
+       A evicts B, and a prefetch of B follows while B's write-back is
+       outstanding. With a limit of one free MSHR the prefetch took the last
+       MSHR.
+     - The prefetch is dropped for want of free MSHRs. A later read of B
+       allocates, waits for B's write-back and returns B's dirty data.
+   * - C18
+     - msg-pf-waiter
+     - Both MSHRs hold write-backs of A and B. NPU read miss to A parks for
+       an MSHR, both write-backs leave, and a prefetch of B arrives before
+       the read is taken again. The prefetch took an MSHR ahead of the
+       parked read.
+     - The prefetch is dropped as behind an MSHR waiter. The read allocates
+       and returns A's written-back data.
+   * - C19
+     - pipe-pf-part
+     - PART_EN set, B clean in way 0 and owned by the NPU, and the ISP mask
+       holds way 0 only. ISP-partition prefetch of A. Without the ownership
+       rule the prefetch replaced the NPU's line.
+     - The prefetch is dropped for want of a victim, and B stays in way 0
+       with the NPU as owner.
 
 7 Deliberate test faults
 ========================
@@ -759,8 +919,29 @@ message, which is the invariant or error text of the model. The faults are tests
    * - pipe-s5-hold
      - S4 ignores the hold of a same-line request in S5
      - same-line requests from one port serialized out of order
+   * - msg-pf-min-free
+     - Prefetch limit of one free MSHR instead of two
+     - prefetch took the last free MSHR
+   * - msg-pf-waiter
+     - Prefetch ignores a request parked for an MSHR
+     - prefetch took an MSHR ahead of a parked request
+   * - pipe-pf-s5-way
+     - Prefetch in S4 ignores the way that S5 hits or replaces
+     - victim has a data-array operation in flight
+   * - pipe-pf-part
+     - Prefetch candidates without the PART_EN ownership rule
+     - prefetch evicted a line of another partition
+   * - pipe-pf-s5-mshr
+     - Prefetch in S4 ignores the MSHR that S5 allocates
+     - prefetch took the last free MSHR
+   * - pipe-pf-s5-park
+     - Prefetch in S4 ignores an op that S5 parks as an MSHR waiter
+     - prefetch took an MSHR ahead of a parked request
+   * - pipe-pf-row
+     - Op in S4 does not compare on the row that a prefetch in S5 writes
+     - S5 cannot carry out a hit decided in S4
 
-All sixteen faults fail as listed. Removing the oldest-first MSHR rule or the
+All twenty-three faults fail as listed. Removing the oldest-first MSHR rule or the
 refetch priority makes no check fail, because the liveness property does not
 cover starvation (section 8).
 
@@ -795,6 +976,11 @@ The message model leaves out the following.
   Responses are checked where the slice produces them.
 - Separate commit and response of one memory request, and more than one
   memory port.
+- For prefetches, the slice and partition caps, the READ_ALLOC drop, the
+  region drop, the FIFO time-out, generations, the mark and the fill's RRPV.
+  At 2 MSHRs pf_min_free is 2, so a second prefetch is always dropped for
+  want of free MSHRs before a cap is reached, and the caps are left to the
+  MSHR proof. A prefetch's partition selects only its way mask.
 - Cycle timing of the MSHR release. The arrival of both fill beats closes
   the entry to merges in one step, and the fill write into the array and the
   fill-done fix-up follow as steps of their own, so the cycle in which a
@@ -818,6 +1004,13 @@ The pipeline model leaves out the following.
 - Scheduler priorities and aging. Any ready source or a bubble may be
   injected in any cycle.
 - Limits on the in-flight table and the queues.
+- For prefetches, the poison and READ_ALLOC drops, which the message model
+  and the victim proof cover, the caps, for the reason given for the message
+  model, the rule that the FIFO is offered only when no other operation is
+  eligible, and the mark, usefulness and RRPV of the fill. One prefetch per
+  program is issued, and PART_EN is set only in program 11. With two lines a
+  prefetch whose line is absent finds at most one valid way, so the
+  ownership rule matters only where the invalid way is outside the mask.
 
 Both models check that every request can complete from every reachable state.
 They do not check that the scheduler's choices make it complete, so
