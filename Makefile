@@ -108,7 +108,7 @@ coverage:
 # SymbiYosys proofs of the miss path, victim choice, data-array bounds and of
 # mutants proved equal to the RTL, longest first, so make -j starts it at
 # once.  Every proof of formal/ must be listed, so none is left out unnoticed.
-FORMAL_PROOFS  := order drelease dmiss dhit ddone dnofill mshr order_short answers victim \
+FORMAL_PROOFS  := order drelease dmiss dhit ddone dnofill mshr mshr_cover order_short answers victim \
                   m081_equiv m081_control m087_equiv m087_control \
                   window window_cover window_control window_quiet
 FORMAL_TIMEOUT ?= 3600
@@ -121,6 +121,12 @@ FORMAL_CI      := $(filter-out order,$(FORMAL_PROOFS))
 FORMAL_SBY_order_short  := order
 FORMAL_TASK_order       := full
 FORMAL_TASK_order_short := short
+
+# The MSHR proof's cover task shows a prefetch entry's whole life within the
+# proof's depth
+FORMAL_SBY_mshr_cover   := mshr
+FORMAL_TASK_mshr        := proof
+FORMAL_TASK_mshr_cover  := cover
 
 # A mutant proved equal to the RTL is compared as the table applies it, so
 # its file is written from the table first. The control task drops the

@@ -39,7 +39,8 @@ one or two proofs at a time on a loaded machine.
      - CPU s
      - In CI
    * - victim
-     - Victim choice, protection and reader counts, no-fill allocation in S4
+     - Victim choice, protection and reader counts, no-fill allocation and
+       the prefetch decision in S4
      - Unbounded (induction, logic without state)
      - 2
      - Yes
@@ -70,9 +71,15 @@ one or two proofs at a time on a loaded machine.
      - 265
      - Yes
    * - mshr
-     - MSHR ownership, completion and S4 answers
+     - MSHR ownership, completion and S4 answers, prefetch entries
      - Bounded, depth 20
-     - 86
+     - 103
+     - Yes
+   * - mshr_cover
+     - A prefetch entry's whole life, allocation to free, within the depth
+       of mshr (task ``cover`` of ``mshr.sby``)
+     - Cover, depth 20, reached at step 16
+     - 661
      - Yes
    * - answers
      - Every read target answered exactly once, after its fill
@@ -134,6 +141,40 @@ one or two proofs at a time on a loaded machine.
      - Unreached covers expected
      - 1
      - Yes
+
+The mshr proof drives prefetches (``PREFETCH`` of ``formal/mnd_fv_miss.sv``,
+set only by ``mshr.sby``, so the answers and order proofs run as before). A
+prefetch in S4 is a read of one partition that never merges and never
+bypasses. It allocates, as MSHR_ALLOC_FILL with prefetch set and no target,
+only a line absent from the tags and the MSHR file, and only where the MSHR
+file answers ``s4_pf_free_ok``, ``s4_pf_slice_room`` and the partition's
+``s4_pf_part_room``. Demand requests of any partition then merge into it,
+and its fill, fill error, victim and fix-up take the paths of any fill. The
+properties add that the file's hold and mark equal a shadow built from the
+commands (nothing lost or duplicated), that the first demand merge clears
+the mark and a read merge into a marked entry is reported useful, that the
+hold counts never exceed pf_slice_cap and pf_part_cap (1 and 1 at 4
+entries), that ``s4_pf_free_ok`` leaves at least pf_min_free (2) entries
+free, that a marked entry holds no read target, that the fill-done fix-up
+carries the prefetched flag exactly while the mark is set, and that a marked
+entry frees at its retire once its victim's write has left. A bounded proof
+cannot show that an entry frees, because the harness's memory may withhold
+its answer past the depth. The cover task shows instead that a prefetch
+entry is allocated, filled, fixed up, retired and freed within the depth,
+and the properties hold on that trace.
+
+The victim proof gives S4 free prefetch answers. Its properties add that a
+prefetch never replays or parks, is present exactly when its line hits or
+matches an MSHR, an in-flight entry or a marker, is otherwise dropped for the
+first rule of the Microarchitecture (section 10.5) that applies, with that
+reason and event, and allocates only when no rule applies. A present or
+dropped prefetch does not go and sends no MSHR command, so S5 writes no row.
+An allocating prefetch replaces an allowed way (not pending, protected or in
+flight, and with PART_EN invalid or of its own partition), writes it valid,
+clean, pending, unprotected and owned by its partition, and sends
+MSHR_ALLOC_FILL. A fill-done fix-up writes the prefetched flag it carries and
+then RRPV 3, a demand hit clears the flag, and a demand read hit on a
+prefetched way is reported useful.
 
 A mutant that survives because it cannot change what the design does is proved
 equal to the RTL by a miter (``formal/m081_equiv.sby``). The unit and its
@@ -201,6 +242,14 @@ counts come from four runs (``top_random_layout``, ``top_stash_target``,
 ``top_alloc_wb_held`` and ``top_alloc_wb_order``), each made with
 ``make test TESTS=NAME SIM_FLAGS='--threads 1 --build-threads 1 --stop-after-errors 1 +FORMAL_REACH'``.
 The FIFO checker's count bound holds in every FIFO and was not counted.
+The prefetch twins take their signals on checker ports that
+``rtl/chk/mnd_formal_bind.sv`` does not connect yet. Until it does, the MSHR
+twin sees no prefetch limit, hold or mark, and the victim twin's rules stay
+off (``pf_bound`` low), so no top-level run reaches them. The prefetch rows
+above come from the two unit testbenches that drive prefetches
+(``dv/unit/mshr/tb_mnd_mshr.sv`` and ``dv/unit/lookup/tb_lookup_prefetch.sv``),
+each run once with seed 1 and ``+FORMAL_REACH``, with its twin and the
+missing connections bound in a local file. Both runs passed.
 
 .. list-table::
    :header-rows: 1
@@ -346,6 +395,24 @@ The FIFO checker's count bound holds in every FIFO and was not counted.
      - mnd_chk_formal_victim: ``a_select_oldest``
      - ``top_stash_target``
      - 4,096
+   * - victim
+     - ``a_pf_never_held``, ``a_pf_present``, ``a_pf_allocated``,
+       ``a_pf_event``, ``a_pf_reason``, ``a_pf_idle``
+     - mnd_chk_formal_victim: same names
+     - ``tb_lookup_prefetch`` (unit)
+     - 6
+   * - victim
+     - ``a_pf_victim_allowed``, ``a_pf_alloc_row``, ``a_pf_alloc_cmd``,
+       ``a_pf_fill_mark``, ``a_pf_fill_rrpv``
+     - mnd_chk_formal_victim: same names, ``a_pf_fill_rrpv`` within
+       ``a_pf_fill_mark``
+     - ``tb_lookup_prefetch`` (unit)
+     - 1
+   * - victim
+     - ``a_pf_hit_clears``, ``a_pf_useful_hit``
+     - mnd_chk_formal_victim: same names
+     - ``tb_lookup_prefetch`` (unit)
+     - not counted
    * - victim, dnofill (assumed)
      - in-flight way never a victim
      - mnd_chk_lookup: ``a_nofill_not_victim``
@@ -416,6 +483,23 @@ The FIFO checker's count bound holds in every FIFO and was not counted.
      - mnd_chk_formal_mshr: ``a_alloc_room``
      - ``top_stash_target``
      - 24,856
+   * - mshr
+     - ``a_pf_hold_kept``, ``a_pf_mark_kept``, ``a_pf_slice_cap``,
+       ``a_pf_part_cap``, ``a_pf_no_target``
+     - mnd_chk_formal_mshr: same names
+     - ``tb_mnd_mshr`` (unit)
+     - 508
+   * - mshr
+     - ``a_pf_merge_clears``, ``a_pf_useful``, ``a_pf_fixup_mark``,
+       ``a_pf_retire_frees``
+     - mnd_chk_formal_mshr: same names
+     - ``tb_mnd_mshr`` (unit)
+     - 2
+   * - mshr
+     - ``a_pf_free_kept``
+     - mnd_chk_formal_mshr: ``a_pf_free_kept``
+     - ``tb_mnd_mshr`` (unit)
+     - 36,005
    * - answers
      - ``a_answer_owed``
      - mnd_chk_formal_mshr: ``a_answer_owed``

@@ -13,6 +13,8 @@ module mnd_fv_miss
     parameter  bit          CHECK_MSHR    = 1,
     parameter  bit          CHECK_ANSWERS = 1,
     parameter  bit          CHECK_ORDER   = 1,
+    // Zero keeps prefetches out of S4, as the proofs other than mshr run
+    parameter  bit          PREFETCH      = 0,
     localparam int unsigned INDEX_W       = $clog2(NUM_MSHRS),
     localparam int unsigned LINE_SEL_W    = $clog2(LINES),
     localparam int unsigned TAG_SEL_W     = $clog2(TAGS),
@@ -30,6 +32,8 @@ module mnd_fv_miss
     input logic       [     BEATS-1:0] s4_beats,
     input logic       [ TAG_SEL_W-1:0] s4_tag,
     input logic       [    PORT_W-1:0] s4_port,
+    input logic                        s4_prefetch,
+    input logic       [    PART_W-1:0] s4_part,
     input logic       [     LINES-1:0] warm_lines,
     input logic                        s4_stall,
     input logic                        s4_bypass,
@@ -164,10 +168,13 @@ module mnd_fv_miss
   // The pipeline may always replay or park, merges only where the MSHR file
   // allows it, allocates only a line that is not in the tags and only when
   // the MSHR file has room, and evicts only a line in the tags whose fill is
-  // not pending.
+  // not pending. A prefetch never merges and never bypasses. It allocates
+  // with no target, and only within the prefetch limits of the MSHR file.
   logic          [LINE_ADDR_W-1:0] s4_line;
   logic          [LINE_ADDR_W-1:0] s4_evict_line;
   logic                            s4_read_target;
+  logic                            s4_demand;
+  logic                            s4_pf_allocate;
   logic                            s4_merge;
   logic                            s4_new_miss;
   logic                            s4_allocate;
@@ -185,17 +192,22 @@ module mnd_fv_miss
   assign mshr.s4_write = s4_write;
   assign mshr.s4_full = s4_full;
 
-  assign s4_merge = s4_request & ~s4_stall & mshr.s4_match & mshr.s4_merge_ok;
-  assign s4_new_miss = s4_request & ~s4_stall & ~mshr.s4_match &
-      (line_state_q[s4_line_sel] == LINE_ABSENT) & mshr.s4_alloc_ok;
-  assign s4_allocate = s4_new_miss & ~s4_bypass;
+  assign s4_demand = s4_request & ~s4_prefetch;
+  assign s4_merge = s4_demand & ~s4_stall & mshr.s4_match & mshr.s4_merge_ok;
+  assign s4_pf_allocate = s4_request & s4_prefetch & ~s4_stall & ~mshr.s4_match &
+      (line_state_q[s4_line_sel] == LINE_ABSENT) & mshr.s4_alloc_ok & mshr.s4_pf_free_ok &
+      mshr.s4_pf_slice_room & mshr.s4_pf_part_room[s4_part];
+  assign s4_new_miss = (s4_demand & ~s4_stall & ~mshr.s4_match &
+                        (line_state_q[s4_line_sel] == LINE_ABSENT) & mshr.s4_alloc_ok) |
+      s4_pf_allocate;
+  assign s4_allocate = s4_new_miss & (~s4_bypass | s4_prefetch);
   // A full-line write that allocates completes in its own lookup, as the
   // slice's replace does. Only a dirty victim takes an entry, which carries
   // nothing but the victim's write-back.
   assign s4_replace_line = s4_allocate & s4_write & s4_full;
   assign s4_writeback = s4_replace_line & s4_evict & s4_evict_dirty;
   assign s4_retire = s4_fixup & fixup_owed_q[s4_fixup_pick];
-  assign s4_read_target = (s4_merge | s4_new_miss) & ~s4_write;
+  assign s4_read_target = (s4_merge | s4_new_miss) & ~s4_write & ~s4_prefetch;
 
   always_comb begin
     if (rst_n) begin
@@ -205,6 +217,10 @@ module mnd_fv_miss
       assume (s4_write || s4_beats != '0);
       assume (!s4_request || s4_write || !read_owed_q[s4_tag]);
       assume (!s4_full || s4_write);
+      assume (PREFETCH || !s4_prefetch);
+      assume (!s4_prefetch || (!s4_write && !s4_full));
+      assume (32'(s4_part) < NUM_PARTS);
+      assume (PREFETCH || s4_part == '0);
       assume (!s5_valid_q || !s5_cmd_q.req.full || s5_wdata.be == '1);
       assume (!s4_evict || !s4_allocate || (s4_evict_sel != s4_line_sel &&
                                            line_state_q[s4_evict_sel] == LINE_PRESENT));
@@ -224,6 +240,8 @@ module mnd_fv_miss
 
   always_ff @(posedge clk) begin
     s5_cmd_q <= '0;
+    s5_cmd_q.prefetch <= s4_prefetch;
+    s5_cmd_q.req.stamp.part <= s4_part;
     s5_cmd_q.line <= s4_line;
     s5_cmd_q.set <= SET_W'(s4_line_sel);
     s5_cmd_q.way <= WAY_W'(s4_evict_sel);
@@ -239,7 +257,7 @@ module mnd_fv_miss
     end else if (s4_merge) begin
       s5_cmd_q.cmd <= MSHR_MERGE;
       s5_cmd_q.id  <= mshr.s4_match_id;
-    end else if (s4_bypass) begin
+    end else if (s4_bypass && !s4_prefetch) begin
       s5_cmd_q.cmd <= s4_write ? MSHR_BYPASS_WRITE : MSHR_BYPASS_READ;
     end else begin
       s5_cmd_q.cmd <= s4_writeback ? MSHR_WRITEBACK : MSHR_ALLOC_FILL;
@@ -258,7 +276,7 @@ module mnd_fv_miss
           victim_dirty: s5_cmd_q.victim_dirty,
           victim_line: s5_cmd_q.victim_line,
           victim_owner: s5_cmd_q.victim_owner,
-          prefetch: 1'b0,
+          prefetch: s5_cmd_q.prefetch,
           req: s5_cmd_q.req,
           wdata: s5_wdata
       };
@@ -437,7 +455,17 @@ module mnd_fv_miss
         .xfer_ready      (miss_wb.xfer_ready),
         .xfer_entry      (miss_wb.xfer_entry),
         .write_busy      (miss_wb.write_busy),
-        .fill_spoiled    (u_mshr.fill_spoiled_q)
+        .fill_spoiled    (u_mshr.fill_spoiled_q),
+        .cmd_prefetch    (mshr.cmd.prefetch),
+        .cmd_part        (mshr.cmd.req.stamp.part),
+        .cmd_pf_useful   (mshr.cmd_pf_useful),
+        .s4_pf_free_ok   (mshr.s4_pf_free_ok),
+        .pf_hold         (u_mshr.pf_hold_q),
+        .pf_mark         (u_mshr.pf_mark_q),
+        .inject_valid    (inject.valid),
+        .inject_fixup    (inject.op.fixup),
+        .inject_mshr     (inject.op.mshr),
+        .inject_prefetched(inject.op.prefetched)
     );
   end
 

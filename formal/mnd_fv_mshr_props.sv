@@ -47,7 +47,19 @@ module mnd_fv_mshr_props
     input logic [  INDEX_W-1:0] xfer_entry,
     input logic [NUM_MSHRS-1:0] write_busy,
     // Fills whose line-out found an uncorrectable word
-    input logic [NUM_MSHRS-1:0] fill_spoiled
+    input logic [NUM_MSHRS-1:0] fill_spoiled,
+
+    // Prefetch allocations, their limits, hold and mark, and fill-done fix-ups
+    input logic                    cmd_prefetch,
+    input logic [      PART_W-1:0] cmd_part,
+    input logic                    cmd_pf_useful,
+    input logic                    s4_pf_free_ok,
+    input logic [   NUM_MSHRS-1:0] pf_hold,
+    input logic [   NUM_MSHRS-1:0] pf_mark,
+    input logic                    inject_valid,
+    input mnd_fixup_e              inject_fixup,
+    input logic [      MSHR_W-1:0] inject_mshr,
+    input logic                    inject_prefetched
 );
 
   // ==========================================================================
@@ -294,5 +306,133 @@ module mnd_fv_mshr_props
 
   a_alloc_room :
   assert property (@(posedge clk) disable iff (!rst_n) !s4_valid_q || !s4_alloc_ok_q || !(&busy_q));
+
+  // ==========================================================================
+  // Prefetch entries
+  // ==========================================================================
+  // A prefetch holds its entry against the caps from its allocation until
+  // the entry frees. Its mark stays until the first demand merge, and until
+  // then the entry owes no read target.
+  localparam int unsigned PF_MIN_FREE = pf_min_free(NUM_MSHRS);
+  localparam int unsigned PF_SLICE_CAP = pf_slice_cap(NUM_MSHRS);
+  localparam int unsigned PF_PART_CAP = pf_part_cap(NUM_MSHRS);
+  localparam int unsigned HOLD_W = $clog2(NUM_MSHRS + 1);
+
+  logic                                 alloc_prefetch;
+  logic [NUM_MSHRS-1:0]                 pf_hold_q;
+  logic [NUM_MSHRS-1:0]                 pf_mark_q;
+  logic [NUM_MSHRS-1:0][    PART_W-1:0] pf_part_q;
+  logic                                 s4_pf_free_ok_q;
+  logic [   HOLD_W-1:0]                 free_count;
+  logic [   HOLD_W-1:0]                 hold_count;
+  logic [NUM_PARTS-1:0][    HOLD_W-1:0] part_hold_count;
+
+  logic                                 merge_q;
+  logic [   INDEX_W-1:0]                 merge_entry_q;
+  logic [NUM_MSHRS-1:0]                 free_due_q;
+
+  assign alloc_prefetch = alloc & (cmd_kind == MSHR_ALLOC_FILL) & cmd_prefetch;
+
+  // A merge and a retire that frees are checked on the entry a cycle later
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      merge_q    <= 1'b0;
+      free_due_q <= '0;
+    end else begin
+      merge_q <= merge;
+      for (int entry = 0; entry < NUM_MSHRS; entry++) begin
+        free_due_q[entry] <= retire && INDEX_W'(cmd_id) == INDEX_W'(entry) &&
+            pf_mark_q[entry] && !write_busy[entry];
+      end
+    end
+    merge_entry_q <= INDEX_W'(cmd_id);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pf_hold_q       <= '0;
+      pf_mark_q       <= '0;
+      s4_pf_free_ok_q <= 1'b0;
+    end else begin
+      s4_pf_free_ok_q <= s4_pf_free_ok;
+      for (int entry = 0; entry < NUM_MSHRS; entry++) begin
+        if (freed[entry]) begin
+          pf_hold_q[entry] <= 1'b0;
+          pf_mark_q[entry] <= 1'b0;
+        end
+        if (merge && INDEX_W'(cmd_id) == INDEX_W'(entry)) begin
+          pf_mark_q[entry] <= 1'b0;
+        end
+        if (alloc && alloc_entry == INDEX_W'(entry)) begin
+          pf_hold_q[entry] <= alloc_prefetch;
+          pf_mark_q[entry] <= alloc_prefetch;
+          pf_part_q[entry] <= cmd_part;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    free_count = '0;
+    hold_count = '0;
+    part_hold_count = '0;
+    for (int entry = 0; entry < NUM_MSHRS; entry++) begin
+      free_count = free_count + HOLD_W'(~busy_q[entry]);
+      hold_count = hold_count + HOLD_W'(pf_hold_q[entry]);
+      for (int part = 0; part < NUM_PARTS; part++) begin
+        part_hold_count[part] = part_hold_count[part] +
+            HOLD_W'(pf_hold_q[entry] && pf_part_q[entry] == PART_W'(part));
+      end
+    end
+  end
+
+  // The file drops the hold and the mark as the entry frees, a cycle before
+  // the shadow sees the entry free
+  a_pf_hold_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) pf_hold == (pf_hold_q & ~freed));
+
+  a_pf_mark_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) pf_mark == (pf_mark_q & ~freed));
+
+  a_pf_merge_clears :
+  assert property (@(posedge clk) disable iff (!rst_n) !merge_q || !pf_mark[merge_entry_q]);
+
+  a_pf_useful :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_pf_useful == (merge && !cmd_write && pf_mark_q[INDEX_W'(cmd_id)]));
+
+  a_pf_slice_cap :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_count <= HOLD_W'(PF_SLICE_CAP));
+
+  for (genvar part = 0; part < NUM_PARTS; part++) begin : g_pf_part
+    a_pf_part_cap :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        part_hold_count[part] <= HOLD_W'(PF_PART_CAP));
+  end
+
+  a_pf_free_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !s4_valid_q || !s4_pf_free_ok_q || free_count >= HOLD_W'(PF_MIN_FREE));
+
+  a_pf_fixup_mark :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !inject_valid ||
+      inject_prefetched == (inject_fixup == FIXUP_FILL_DONE && pf_mark_q[INDEX_W'(inject_mshr)]));
+
+  for (genvar entry = 0; entry < NUM_MSHRS; entry++) begin : g_pf_entry
+    a_pf_no_target :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !pf_mark_q[entry] || entry_targets[entry] == '0);
+
+    // With no target to deliver, a prefetch entry frees at its retire once
+    // its victim's write has left, as a fill with its targets sent does
+    a_pf_retire_frees :
+    assert property (@(posedge clk) disable iff (!rst_n) !free_due_q[entry] || entry_free[entry]);
+  end
+
+  // A prefetch's whole life, from its allocation to its entry's free, fits
+  // the proof's depth. Entry 0 is the first that an allocation takes.
+  c_pf_life :
+  cover property (@(posedge clk) disable iff (!rst_n) freed[0] && pf_hold_q[0] && fill_written_q[0]);
 
 endmodule

@@ -213,7 +213,25 @@ module mnd_fv_victim
       .select_rrpv       (u_s4.u_victim.rrpv),
       .select_found      (u_s4.u_victim.found),
       .select_onehot     (u_s4.u_victim.victim_onehot),
-      .select_way        (u_s4.u_victim.victim_way)
+      .select_way        (u_s4.u_victim.victim_way),
+      .replay            (replay),
+      .park              (park),
+      .read_alloc        (req.stamp.cfg.read_alloc),
+      .inflight_line_busy(inflight_line_busy),
+      .replay_marker     (replay_marker),
+      .park_marker       (park_marker),
+      .mshr_match        (mshr_match),
+      .mshr_waiter       (mshr_waiter),
+      .waiter_ahead      (waiter_ahead),
+      .poisoned          (poisoned),
+      .pf_free_ok        (pf_free_ok),
+      .pf_slice_room     (pf_slice_room),
+      .pf_part_room      (pf_part_room),
+      .pf_valid          (pf_valid),
+      .pf_kind           (pf_kind),
+      .pf_reason         (pf_reason),
+      .inject_prefetched (inject.prefetched),
+      .useful_hit        (useful_hit)
   );
 
 endmodule

@@ -46,7 +46,27 @@ module mnd_fv_victim_props
     input logic [NUM_WAYS-1:0][RRPV_W-1:0] select_rrpv,
     input logic                            select_found,
     input logic [NUM_WAYS-1:0]             select_onehot,
-    input logic [   WAY_W-1:0]             select_way
+    input logic [   WAY_W-1:0]             select_way,
+
+    // Prefetch: the S4 answers it is decided on, its holds and its event
+    input logic                     replay,
+    input logic                     park,
+    input logic                     read_alloc,
+    input logic                     inflight_line_busy,
+    input logic                     replay_marker,
+    input logic                     park_marker,
+    input logic                     mshr_match,
+    input logic                     mshr_waiter,
+    input logic                     waiter_ahead,
+    input logic                     poisoned,
+    input logic                     pf_free_ok,
+    input logic                     pf_slice_room,
+    input logic     [NUM_PARTS-1:0] pf_part_room,
+    input logic                     pf_valid,
+    input mnd_pf_evt_e              pf_kind,
+    input mnd_pf_drop_e             pf_reason,
+    input logic                     inject_prefetched,
+    input logic                     useful_hit
 );
 
   // ==========================================================================
@@ -225,6 +245,92 @@ module mnd_fv_victim_props
       a_select_empty_first : assert (|(select_onehot & empty_candidates) || !(|empty_candidates));
       a_select_oldest : assert (!select_valid[select_way] || select_rrpv[select_way] == top_rrpv);
     end
+  end
+
+  // ==========================================================================
+  // Prefetch
+  // ==========================================================================
+  // A prefetch is present, dropped by the first rule that applies, or
+  // allocated. Only an allocation writes the row or sends an MSHR command,
+  // and a prefetch never replays or parks.
+  logic [NUM_WAYS-1:0] prefetched_ways;
+  logic [NUM_WAYS-1:0] pending_ways;
+  logic         prefetch;
+  logic         pf_present;
+  logic         pf_allocate;
+  mnd_pf_drop_e pf_drop;
+
+  assign prefetch = pf_valid & (op == OP_PREFETCH);
+
+  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_prefetched_way
+    assign prefetched_ways[w] = states[w].prefetched;
+    assign pending_ways[w]    = states[w].pending;
+  end
+  assign pf_present = (|match) | mshr_match | inflight_line_busy | replay_marker | park_marker;
+  assign pf_allocate = prefetch & (outcome == SER_MISS_ALLOC);
+
+  always_comb begin
+    if (poisoned) begin
+      pf_drop = PF_DROP_POISON;
+    end else if (!read_alloc) begin
+      pf_drop = PF_DROP_NO_ALLOC;
+    end else if (!(|allowed)) begin
+      pf_drop = PF_DROP_NO_VICTIM;
+    end else if (!pf_free_ok) begin
+      pf_drop = PF_DROP_MSHR_FREE;
+    end else if (mshr_waiter || waiter_ahead) begin
+      pf_drop = PF_DROP_MSHR_WAITER;
+    end else if (!pf_slice_room) begin
+      pf_drop = PF_DROP_SLICE_CAP;
+    end else if (!pf_part_room[part]) begin
+      pf_drop = PF_DROP_PART_CAP;
+    end else begin
+      pf_drop = PF_DROP_NONE;
+    end
+  end
+
+  always_comb begin
+    if (prefetch) begin
+      a_pf_never_held : assert (!replay && !park);
+      a_pf_present : assert ((pf_kind == PF_EVT_PRESENT) == pf_present);
+      a_pf_allocated : assert (pf_allocate == (!pf_present && pf_drop == PF_DROP_NONE));
+      a_pf_event : assert (pf_kind == (pf_present ? PF_EVT_PRESENT :
+                                       pf_allocate ? PF_EVT_FILLED : PF_EVT_DROPPED));
+      a_pf_reason : assert (pf_reason == (pf_present ? PF_DROP_NONE : pf_drop));
+    end
+    if (prefetch && !pf_allocate) begin
+      a_pf_idle : assert (!go && !mshr_cmd_valid);
+    end
+    if (pf_allocate) begin
+      a_pf_victim_allowed : assert (allowed[way]);
+      a_pf_alloc_row :
+      assert (go && next_tags[way].valid && !next_tags[way].dirty &&
+              next_tags[way].owner == part && next_states[way].pending &&
+              !next_states[way].prot && !next_states[way].prefetched);
+      a_pf_alloc_cmd : assert (mshr_cmd_valid && mshr_cmd == MSHR_ALLOC_FILL);
+    end
+  end
+
+  // An unused prefetch's line is filled as the set's first victim, and a
+  // demand read hit on it counts as useful and clears the bit
+  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_prefetched
+    always_comb begin
+      if (go && op == OP_FIXUP && inject_fixup == FIXUP_FILL_DONE && inject_way == WAY_W'(w)) begin
+        a_pf_fill_mark : assert (next_states[w].prefetched == inject_prefetched);
+        if (inject_prefetched) begin
+          a_pf_fill_rrpv : assert (next_states[w].rrpv == '1);
+        end
+      end
+      if (go && request && op != OP_PREFETCH && outcome == SER_HIT && match[w]) begin
+        a_pf_hit_clears : assert (!next_states[w].prefetched);
+      end
+    end
+  end
+
+  always_comb begin
+    a_pf_useful_hit :
+    assert (useful_hit == (go && (op == OP_READ || op == OP_WRITE) && !write && !mshr_match &&
+                           (|(match & ~pending_ways & prefetched_ways))));
   end
 
 endmodule

@@ -61,7 +61,19 @@ module mnd_chk_formal_mshr
     input logic [  INDEX_W-1:0] xfer_entry,
     input logic [NUM_MSHRS-1:0] write_busy,
     // Fills whose line-out found an uncorrectable word
-    input logic [NUM_MSHRS-1:0] fill_spoiled
+    input logic [NUM_MSHRS-1:0] fill_spoiled,
+
+    // Prefetch limits, hold and mark, and fill-done fix-ups. They read as no
+    // prefetch until the bind connects them.
+    input logic [   PART_W-1:0] cmd_part          = '0,
+    input logic                 cmd_pf_useful     = 1'b0,
+    input logic                 s4_pf_free_ok     = 1'b0,
+    input logic [NUM_MSHRS-1:0] pf_hold           = '0,
+    input logic [NUM_MSHRS-1:0] pf_mark           = '0,
+    input logic                 inject_valid      = 1'b0,
+    input mnd_fixup_e           inject_fixup      = FIXUP_FILL_DONE,
+    input logic [   MSHR_W-1:0] inject_mshr       = '0,
+    input logic                 inject_prefetched = 1'b0
 );
 
   // Reset and the two edges after it
@@ -369,6 +381,115 @@ module mnd_chk_formal_mshr
   else $error("S4 allocation answer with every MSHR taken");
 
   // ==========================================================================
+  // Prefetch entries
+  // ==========================================================================
+  localparam int unsigned PF_MIN_FREE = pf_min_free(NUM_MSHRS);
+  localparam int unsigned PF_SLICE_CAP = pf_slice_cap(NUM_MSHRS);
+  localparam int unsigned PF_PART_CAP = pf_part_cap(NUM_MSHRS);
+  localparam int unsigned HOLD_W = $clog2(NUM_MSHRS + 1);
+
+  logic                                 alloc_prefetch;
+  logic [NUM_MSHRS-1:0]                 pf_hold_q;
+  logic [NUM_MSHRS-1:0]                 pf_mark_q;
+  logic [   PART_W-1:0]                 pf_part_q      [NUM_MSHRS];
+  logic [   HOLD_W-1:0]                 free_count;
+  logic [   HOLD_W-1:0]                 hold_count;
+  logic [NUM_PARTS-1:0][    HOLD_W-1:0] part_hold_count;
+
+  assign alloc_prefetch = alloc & (cmd_kind == MSHR_ALLOC_FILL) & cmd_prefetch;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pf_hold_q <= '0;
+      pf_mark_q <= '0;
+    end else begin
+      for (int entry = 0; entry < NUM_MSHRS; entry++) begin
+        if (freed[entry]) begin
+          pf_hold_q[entry] <= 1'b0;
+          pf_mark_q[entry] <= 1'b0;
+        end
+        if (merge && cmd_entry == INDEX_W'(entry)) begin
+          pf_mark_q[entry] <= 1'b0;
+        end
+        if (alloc && alloc_entry == INDEX_W'(entry)) begin
+          pf_hold_q[entry] <= alloc_prefetch;
+          pf_mark_q[entry] <= alloc_prefetch;
+          pf_part_q[entry] <= cmd_part;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    free_count = '0;
+    hold_count = '0;
+    part_hold_count = '0;
+    for (int entry = 0; entry < NUM_MSHRS; entry++) begin
+      free_count = free_count + HOLD_W'(~busy_q[entry]);
+      hold_count = hold_count + HOLD_W'(pf_hold_q[entry]);
+      for (int part = 0; part < NUM_PARTS; part++) begin
+        part_hold_count[part] = part_hold_count[part] +
+            HOLD_W'(pf_hold_q[entry] && pf_part_q[entry] == PART_W'(part));
+      end
+    end
+  end
+
+  // The file drops the hold and the mark as the entry frees, a cycle before
+  // the shadow sees the entry free
+  a_pf_hold_kept :
+  assert property (@(posedge clk) disable iff (reset) pf_hold == (pf_hold_q & ~freed))
+  else $error("prefetch hold lost or duplicated (%b, shadow %b)", pf_hold, pf_hold_q);
+
+  a_pf_mark_kept :
+  assert property (@(posedge clk) disable iff (reset) pf_mark == (pf_mark_q & ~freed))
+  else $error("prefetch mark lost or duplicated (%b, shadow %b)", pf_mark, pf_mark_q);
+
+  a_pf_merge_clears :
+  assert property (@(posedge clk) disable iff (reset) merge |=> !pf_mark[$past(cmd_entry)])
+  else $error("demand merge left the prefetch mark set");
+
+  a_pf_useful :
+  assert property (@(posedge clk) disable iff (reset)
+      cmd_pf_useful == (merge && !cmd_write && pf_mark_q[cmd_entry]))
+  else $error("useful merge of a prefetch misreported");
+
+  a_pf_slice_cap :
+  assert property (@(posedge clk) disable iff (reset) hold_count <= HOLD_W'(PF_SLICE_CAP))
+  else $error("%0d MSHRs hold prefetches, above the slice cap", hold_count);
+
+  for (genvar part = 0; part < NUM_PARTS; part++) begin : g_pf_part
+    a_pf_part_cap :
+    assert property (@(posedge clk) disable iff (reset)
+        part_hold_count[part] <= HOLD_W'(PF_PART_CAP))
+    else $error("partition %0d holds %0d prefetch MSHRs", part, part_hold_count[part]);
+  end
+
+  a_pf_free_kept :
+  assert property (@(posedge clk) disable iff (reset)
+      s4_valid && s4_pf_free_ok |=> free_count >= HOLD_W'(PF_MIN_FREE))
+  else $error("prefetch allowed with %0d MSHRs free", free_count);
+
+  a_pf_fixup_mark :
+  assert property (@(posedge clk) disable iff (reset)
+      inject_valid |->
+      inject_prefetched == (inject_fixup == FIXUP_FILL_DONE && pf_mark_q[INDEX_W'(inject_mshr)]))
+  else $error("fix-up of MSHR %0d carries a wrong prefetched flag", inject_mshr);
+
+  for (genvar entry = 0; entry < NUM_MSHRS; entry++) begin : g_pf_entry
+    a_pf_no_target :
+    assert property (@(posedge clk) disable iff (reset) pf_mark_q[entry] |-> entry_targets[entry] == '0)
+    else $error("prefetch MSHR %0d holds a read target before any merge", entry);
+
+    // With no target to deliver, a prefetch entry frees at its retire once
+    // its victim's write has left, as a fill with its targets sent does
+    a_pf_retire_frees :
+    assert property (@(posedge clk) disable iff (reset)
+        retire && cmd_entry == INDEX_W'(entry) && pf_mark_q[entry] && !write_busy[entry] |=>
+            entry_free[entry])
+    else $error("prefetch MSHR %0d held past its retire", entry);
+  end
+
+  // ==========================================================================
   // Reach of the antecedents
   // ==========================================================================
   // With +FORMAL_REACH a run prints how often each property's antecedent
@@ -387,6 +508,11 @@ module mnd_chk_formal_mshr
   int unsigned reach_merge_read;
   int unsigned reach_merge_write;
   int unsigned reach_alloc_ok;
+  int unsigned reach_pf_hold;
+  int unsigned reach_pf_merge;
+  int unsigned reach_pf_free_ok;
+  int unsigned reach_pf_fixup;
+  int unsigned reach_pf_retire;
 
   always_ff @(posedge clk) begin
     if (reset) begin
@@ -404,6 +530,11 @@ module mnd_chk_formal_mshr
       reach_merge_read  <= 0;
       reach_merge_write <= 0;
       reach_alloc_ok    <= 0;
+      reach_pf_hold     <= 0;
+      reach_pf_merge    <= 0;
+      reach_pf_free_ok  <= 0;
+      reach_pf_fixup    <= 0;
+      reach_pf_retire   <= 0;
     end else begin
       reach_alloc <= reach_alloc + 32'(alloc);
       reach_busy <= reach_busy + 32'(|busy_q);
@@ -419,6 +550,11 @@ module mnd_chk_formal_mshr
       reach_merge_read <= reach_merge_read + 32'(s4_valid && s4_match && s4_merge_ok && !s4_write);
       reach_merge_write <= reach_merge_write + 32'(s4_valid && s4_match && s4_merge_ok && s4_write);
       reach_alloc_ok <= reach_alloc_ok + 32'(s4_valid && s4_alloc_ok);
+      reach_pf_hold <= reach_pf_hold + 32'(pf_hold_q != '0);
+      reach_pf_merge <= reach_pf_merge + 32'(merge && pf_mark_q[cmd_entry]);
+      reach_pf_free_ok <= reach_pf_free_ok + 32'(s4_valid && s4_pf_free_ok);
+      reach_pf_fixup <= reach_pf_fixup + 32'(inject_valid && inject_prefetched);
+      reach_pf_retire <= reach_pf_retire + 32'(retire && pf_mark_q[cmd_entry]);
     end
   end
 
@@ -439,6 +575,16 @@ module mnd_chk_formal_mshr
       $display("formal reach %m a_merge_read_room %0d", reach_merge_read);
       $display("formal reach %m a_merge_write_order %0d", reach_merge_write);
       $display("formal reach %m a_alloc_room %0d", reach_alloc_ok);
+      $display("formal reach %m a_pf_hold_kept %0d", reach_pf_hold);
+      $display("formal reach %m a_pf_mark_kept %0d", reach_pf_hold);
+      $display("formal reach %m a_pf_slice_cap %0d", reach_pf_hold);
+      $display("formal reach %m a_pf_part_cap %0d", reach_pf_hold);
+      $display("formal reach %m a_pf_no_target %0d", reach_pf_hold);
+      $display("formal reach %m a_pf_merge_clears %0d", reach_pf_merge);
+      $display("formal reach %m a_pf_useful %0d", reach_pf_merge);
+      $display("formal reach %m a_pf_free_kept %0d", reach_pf_free_ok);
+      $display("formal reach %m a_pf_fixup_mark %0d", reach_pf_fixup);
+      $display("formal reach %m a_pf_retire_frees %0d", reach_pf_retire);
     end
   end
 

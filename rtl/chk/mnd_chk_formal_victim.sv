@@ -50,7 +50,29 @@ module mnd_chk_formal_victim
     input logic [NUM_WAYS-1:0][RRPV_W-1:0] select_rrpv,
     input logic                            select_found,
     input logic [NUM_WAYS-1:0]             select_onehot,
-    input logic [   WAY_W-1:0]             select_way
+    input logic [   WAY_W-1:0]             select_way,
+
+    // Prefetch: the S4 answers it is decided on, its holds and its event.
+    // The rules are off until the bind connects them and sets pf_bound.
+    input logic                 pf_bound           = 1'b0,
+    input logic                 replay             = 1'b0,
+    input logic                 park               = 1'b0,
+    input logic                 read_alloc         = 1'b0,
+    input logic                 inflight_line_busy = 1'b0,
+    input logic                 replay_marker      = 1'b0,
+    input logic                 park_marker        = 1'b0,
+    input logic                 mshr_match         = 1'b0,
+    input logic                 mshr_waiter        = 1'b0,
+    input logic                 waiter_ahead       = 1'b0,
+    input logic                 poisoned           = 1'b0,
+    input logic                 pf_free_ok         = 1'b0,
+    input logic                 pf_slice_room      = 1'b0,
+    input logic [NUM_PARTS-1:0] pf_part_room       = '0,
+    input logic                 pf_valid           = 1'b0,
+    input mnd_pf_evt_e          pf_kind            = PF_EVT_DROPPED,
+    input mnd_pf_drop_e         pf_reason          = PF_DROP_NONE,
+    input logic                 inject_prefetched  = 1'b0,
+    input logic                 useful_hit         = 1'b0
 );
 
   // Reset and the two edges after it
@@ -284,6 +306,118 @@ module mnd_chk_formal_victim
   else $error("victim does not have the highest RRPV among the candidates");
 
   // ==========================================================================
+  // Prefetch
+  // ==========================================================================
+  // A prefetch is present, dropped by the first rule that applies, or
+  // allocated. Only an allocation writes the row or sends an MSHR command,
+  // and a prefetch never replays or parks.
+  logic         prefetch;
+  logic         pf_present;
+  logic         pf_allocate;
+  mnd_pf_drop_e pf_drop;
+  logic         fill_fixup;
+  logic [NUM_WAYS-1:0] pending_ways;
+  logic [NUM_WAYS-1:0] prefetched_ways;
+  logic [NUM_WAYS-1:0] next_prefetched_ways;
+
+  assign prefetch    = pf_bound & valid & pf_valid & (op == OP_PREFETCH);
+  assign pf_present  = (|match) | mshr_match | inflight_line_busy | replay_marker | park_marker;
+  assign pf_allocate = prefetch & (outcome == SER_MISS_ALLOC);
+  assign fill_fixup  = pf_bound & go & (op == OP_FIXUP) & (inject_fixup == FIXUP_FILL_DONE);
+
+  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_prefetched_way
+    assign pending_ways[w]    = states[w].pending;
+    assign prefetched_ways[w]      = states[w].prefetched;
+    assign next_prefetched_ways[w] = next_states[w].prefetched;
+  end
+
+  always_comb begin
+    if (poisoned) begin
+      pf_drop = PF_DROP_POISON;
+    end else if (!read_alloc) begin
+      pf_drop = PF_DROP_NO_ALLOC;
+    end else if (!(|allowed)) begin
+      pf_drop = PF_DROP_NO_VICTIM;
+    end else if (!pf_free_ok) begin
+      pf_drop = PF_DROP_MSHR_FREE;
+    end else if (mshr_waiter || waiter_ahead) begin
+      pf_drop = PF_DROP_MSHR_WAITER;
+    end else if (!pf_slice_room) begin
+      pf_drop = PF_DROP_SLICE_CAP;
+    end else if (!pf_part_room[part]) begin
+      pf_drop = PF_DROP_PART_CAP;
+    end else begin
+      pf_drop = PF_DROP_NONE;
+    end
+  end
+
+  a_pf_never_held :
+  assert property (@(posedge clk) disable iff (reset) prefetch |-> !replay && !park)
+  else $error("prefetch replayed or parked");
+
+  a_pf_present :
+  assert property (@(posedge clk) disable iff (reset)
+      prefetch |-> (pf_kind == PF_EVT_PRESENT) == pf_present)
+  else $error("prefetch presence misjudged");
+
+  a_pf_allocated :
+  assert property (@(posedge clk) disable iff (reset)
+      prefetch |-> pf_allocate == (!pf_present && pf_drop == PF_DROP_NONE))
+  else $error("prefetch allocated against its limits, or dropped within them");
+
+  a_pf_event :
+  assert property (@(posedge clk) disable iff (reset)
+      prefetch |-> pf_kind == (pf_present ? PF_EVT_PRESENT :
+                               pf_allocate ? PF_EVT_FILLED : PF_EVT_DROPPED))
+  else $error("prefetch event %s does not match its outcome", pf_kind.name());
+
+  a_pf_reason :
+  assert property (@(posedge clk) disable iff (reset)
+      prefetch |-> pf_reason == (pf_present ? PF_DROP_NONE : pf_drop))
+  else $error("prefetch drop reason %s, expected %s", pf_reason.name(), pf_drop.name());
+
+  a_pf_idle :
+  assert property (@(posedge clk) disable iff (reset)
+      prefetch && !pf_allocate |-> !go && !mshr_cmd_valid)
+  else $error("present or dropped prefetch wrote the row or sent an MSHR command");
+
+  a_pf_victim_allowed :
+  assert property (@(posedge clk) disable iff (reset) pf_allocate |-> allowed[way])
+  else $error("prefetch replaced way %0d, pending, protected, in flight or not its own", way);
+
+  a_pf_alloc_row :
+  assert property (@(posedge clk) disable iff (reset)
+      pf_allocate |-> go && next_tags[way].valid && !next_tags[way].dirty &&
+                      next_tags[way].owner == part && next_states[way].pending &&
+                      !next_states[way].prot && !next_states[way].prefetched)
+  else $error("prefetch allocation wrote way %0d wrongly", way);
+
+  a_pf_alloc_cmd :
+  assert property (@(posedge clk) disable iff (reset)
+      pf_allocate |-> mshr_cmd_valid && mshr_cmd == MSHR_ALLOC_FILL)
+  else $error("prefetch allocation without MSHR_ALLOC_FILL");
+
+  // An unused prefetch's line is filled as the set's first victim, and a
+  // demand read hit on it counts as useful and clears the bit
+  a_pf_fill_mark :
+  assert property (@(posedge clk) disable iff (reset)
+      fill_fixup |-> next_states[inject_way].prefetched == inject_prefetched &&
+                     (!inject_prefetched || next_states[inject_way].rrpv == '1))
+  else $error("fill-done fix-up of way %0d wrote the prefetched state wrongly", inject_way);
+
+  a_pf_hit_clears :
+  assert property (@(posedge clk) disable iff (reset)
+      pf_bound && go && valid && (op == OP_READ || op == OP_WRITE) && outcome == SER_HIT |->
+          (match & next_prefetched_ways) == '0)
+  else $error("demand hit left the prefetched state of its way set");
+
+  a_pf_useful_hit :
+  assert property (@(posedge clk) disable iff (reset)
+      pf_bound && valid |-> useful_hit == (go && (op == OP_READ || op == OP_WRITE) && !write &&
+                                           !mshr_match && |(match & ~pending_ways & prefetched_ways)))
+  else $error("useful hit misreported");
+
+  // ==========================================================================
   // Reach of the antecedents
   // ==========================================================================
   // With +FORMAL_REACH a run prints how often each property's antecedent
@@ -300,6 +434,9 @@ module mnd_chk_formal_victim
   int unsigned reach_fill;
   int unsigned reach_empty_first;
   int unsigned reach_oldest;
+  int unsigned reach_prefetch;
+  int unsigned reach_pf_allocate;
+  int unsigned reach_pf_fill;
 
   logic [NUM_WAYS-1:0] states_prot;
   logic [NUM_WAYS-1:0] next_states_prot;
@@ -325,6 +462,9 @@ module mnd_chk_formal_victim
       reach_fill           <= 0;
       reach_empty_first    <= 0;
       reach_oldest         <= 0;
+      reach_prefetch       <= 0;
+      reach_pf_allocate    <= 0;
+      reach_pf_fill        <= 0;
     end else begin
       reach_request <= reach_request + 32'(request);
       reach_allocate <= reach_allocate + 32'(allocate);
@@ -337,6 +477,9 @@ module mnd_chk_formal_victim
       reach_nofill_dirty <= reach_nofill_dirty + 32'(go && nofill && victim_dirty);
       reach_fill <= reach_fill + 32'(allocate && !nofill);
       reach_empty_first <= reach_empty_first + 32'(request && |empty_candidates);
+      reach_prefetch <= reach_prefetch + 32'(prefetch);
+      reach_pf_allocate <= reach_pf_allocate + 32'(pf_allocate);
+      reach_pf_fill <= reach_pf_fill + 32'(fill_fixup && inject_prefetched);
       reach_oldest <= reach_oldest +
           32'(request && select_found && select_valid[select_way] && !(&select_candidates));
     end
@@ -360,6 +503,16 @@ module mnd_chk_formal_victim
       $display("formal reach %m a_select_way %0d", reach_allocate);
       $display("formal reach %m a_select_empty_first %0d", reach_empty_first);
       $display("formal reach %m a_select_oldest %0d", reach_oldest);
+      $display("formal reach %m a_pf_never_held %0d", reach_prefetch);
+      $display("formal reach %m a_pf_present %0d", reach_prefetch);
+      $display("formal reach %m a_pf_allocated %0d", reach_prefetch);
+      $display("formal reach %m a_pf_event %0d", reach_prefetch);
+      $display("formal reach %m a_pf_reason %0d", reach_prefetch);
+      $display("formal reach %m a_pf_idle %0d", reach_prefetch);
+      $display("formal reach %m a_pf_victim_allowed %0d", reach_pf_allocate);
+      $display("formal reach %m a_pf_alloc_row %0d", reach_pf_allocate);
+      $display("formal reach %m a_pf_alloc_cmd %0d", reach_pf_allocate);
+      $display("formal reach %m a_pf_fill_mark %0d", reach_pf_fill);
     end
   end
 
