@@ -70,7 +70,7 @@ FAULTS := msg-fill-order msg-write-order msg-merge-order msg-clean-miss \
 
 fault.msg-fill-order.model     := mnd_slice_msg
 fault.msg-fill-order.sed       := /rule "fill issue"/,/==>/s@& write_order.*count = 0@\& true@
-fault.msg-fill-order.error     := read returned data other than the last write before it
+fault.msg-fill-order.error     := no read and write of one line outstanding at memory
 
 fault.msg-write-order.model    := mnd_slice_msg
 fault.msg-write-order.sed      := /rule "write-back issue"/,/==>/s@& order_head(.*@\& true@
@@ -110,7 +110,7 @@ fault.pipe-forward-s1.error    := fill-pending line chosen as victim
 
 fault.pipe-s4-line.model       := mnd_lookup_pipe
 fault.pipe-s4-line.sed         := /^function s5_claims_line/,/^end;/s@return s5_passes()@return false \& s5_passes()@
-fault.pipe-s4-line.error       := second allocation of a line
+fault.pipe-s4-line.error       := fill-pending line without its MSHR in S4
 
 fault.pipe-s4-mshr.model       := mnd_lookup_pipe
 fault.pipe-s4-mshr.sed         := /^function s5_takes_mshr/,/^end;/s@return stages@return false \& stages@

@@ -522,15 +522,16 @@ end;
 
 -- The row as S5 writes it in this cycle. S4 compares on it when S5 writes
 -- its set, so an op behind a prefetch misses on the line the prefetch
--- replaces, and a prefetch takes its victim from it.
-function s4_row(victim : way_t) : row_t;
+-- replaces, and a prefetch takes its victim from it. A demand op in S4 sees
+-- only the write of a prefetch, since S5 keeps the way that it hits (R5).
+function s4_row(victim : way_t; whole : boolean) : row_t;
 var
   current : row_t;
   s5      : request_t;
   w       : way_t;
 begin
   current := stages[4].row;
-  if stages[5].valid then
+  if stages[5].valid & (whole | stages[5].outcome = O_PF_ALLOCATE) then
     if stages[5].fixup then
       w := mshrs[stages[5].mshr].way;
       current[w].state := W_VALID;
@@ -576,7 +577,7 @@ function s4_candidate(victim : way_t; p : port_t; w : way_t) : boolean;
 var
   current : row_t;
 begin
-  current := s4_row(victim);
+  current := s4_row(victim, true);
   return in_mask(p, w) & !in_flight_way(w) & !s5_busy_way(victim, w)
        & (current[w].state = W_INVALID
           | (current[w].state = W_VALID & current[w].readers = 0))
@@ -587,7 +588,7 @@ function s4_victim_choice(victim : way_t; p : port_t; w : way_t) : boolean;
 var
   current : row_t;
 begin
-  current := s4_row(victim);
+  current := s4_row(victim, true);
   return s4_candidate(victim, p, w)
        & (current[w].state = W_INVALID
           | !exists other : way_t do
@@ -639,7 +640,7 @@ begin
   part := requests[r].part;
 
   if s4_line_held(r, line) | in_flight_line(line) | s5_claims_line(line)
-     | find_mshr(line) != MSHR_COUNT | row_way(s4_row(victim), line) != WAY_COUNT then
+     | find_mshr(line) != MSHR_COUNT | row_way(s4_row(victim, true), line) != WAY_COUNT then
     return O_PF_PRESENT;
   end;
   if !exists w : way_t do s4_candidate(victim, part, w) end then
@@ -694,7 +695,7 @@ begin
     return O_PARK_LINE;
   end;
 
-  current := s4_row(victim);
+  current := s4_row(victim, false);
   w := row_way(current, line);
   if w != WAY_COUNT then
     assert current[w].state = W_VALID "fill-pending line without its MSHR in S4";
@@ -1205,7 +1206,7 @@ begin
   if stages[4].valid then
     outcome := decide(victim);
     if outcome = O_HIT then
-      hit_way := row_way(s4_row(victim), requests[stages[4].request].line);
+      hit_way := row_way(s4_row(victim, false), requests[stages[4].request].line);
     elsif outcome = O_PF_ALLOCATE then
       hit_way := pf_victim;
     end;
