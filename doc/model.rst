@@ -244,9 +244,11 @@ below in this order.
    start of the cycle and from the outcome that S5 holds. A request held in
    S5 already holds its line and, when parked for an MSHR, counts as an
    MSHR waiter. A request passing in S5 holds its line and its MSHR and no
-   longer holds a place in the held list. S4 compares on the row as S5
-   writes it in this cycle, takes the way that S5 hits or replaces as busy,
-   and chooses the victim of a prefetch from that row.
+   longer holds a place in the held list. A prefetch in S4 compares on the
+   row as S5 writes it in this cycle, takes the way that S5 hits or
+   replaces as busy, and chooses its victim from that row. A demand request
+   in S4 compares on the row as an allocating prefetch in S5 writes it, and
+   S5 keeps the way that a demand request in S4 hits (R5).
 2. S1 reads the row, which returns the old row if S5 writes in this cycle.
 3. S5 applies the outcome that S4 registered in the cycle before. A held
    request is replayed or parked. A passing request is serialized, and S5
@@ -500,15 +502,16 @@ once (``make -C model -j2``) on a machine loaded well beyond its cores.
 Model            States     Rules fired     Time      Result
 ===============  =========  ==============  ========  ==========
 mnd_slice_msg    656,295    1,811,367       188 s     No error
-mnd_lookup_pipe  1,200,601  2,438,392       151 s     No error
+mnd_lookup_pipe  1,200,601  2,438,392       221 s     No error
 ===============  =========  ==============  ========  ==========
 
-The times include the liveness proof. Without the prefetch programs the same
-machine took 256 s for the message model (608,756 states) and 145 s for the
-pipeline model (995,557 states). Every cover of section 3 was reached. The
-seven prefetch faults of section 7 were run on the final models and failed
-as listed. The other faults were last run after the S4 split, and not again
-after the change of the MSHR release or the prefetcher.
+The times include the liveness proof. The pipeline model's time is from a
+run beside the formal proofs, and an earlier run of the same states alone
+took 151 s. Without the prefetch programs the same machine took 256 s for
+the message model (608,756 states) and 145 s for the pipeline model
+(995,557 states). Every cover of section 3 was reached. ``make -C model
+faults`` was run on the final models, and every fault of section 7 failed as
+listed.
 
 5 Rules for the specification
 =============================
@@ -871,7 +874,9 @@ message, which is the invariant or error text of the model. The faults are tests
      - Reported failure
    * - msg-fill-order
      - Fill read issued without waiting for earlier writes of its line
-     - read returned data other than the last write before it
+     - invariant "no read and write of one line outstanding at memory"
+       (before program 18 was added, the shortest trace ended in "read
+       returned data other than the last write before it")
    * - msg-write-order
      - Write-back issued without heading its line's write queue
      - clean completed while memory held stale data
@@ -903,7 +908,8 @@ message, which is the invariant or error text of the model. The faults are tests
      - fill-pending line chosen as victim
    * - pipe-s4-line
      - S4 ignores the line of the request in S5
-     - second allocation of a line
+     - fill-pending line without its MSHR in S4 (before program 9 was
+       added, the shortest trace ended in "second allocation of a line")
    * - pipe-s4-mshr
      - S4 counts the MSHR taken in S5 as free
      - S5 has no MSHR for a miss passed by S4
@@ -941,7 +947,9 @@ message, which is the invariant or error text of the model. The faults are tests
      - Op in S4 does not compare on the row that a prefetch in S5 writes
      - S5 cannot carry out a hit decided in S4
 
-All twenty-three faults fail as listed. Removing the oldest-first MSHR rule or the
+All twenty-three faults fail as listed. The shortest traces of
+msg-fill-order and pipe-s4-line now start from a prefetch program and end in
+an earlier check of the same rule. Removing the oldest-first MSHR rule or the
 refetch priority makes no check fail, because the liveness property does not
 cover starvation (section 8).
 
