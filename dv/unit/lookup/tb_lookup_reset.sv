@@ -166,6 +166,7 @@ module tb_lookup_reset;
     rdata.ready           = 1'b1;
     wack.ready            = 1'b1;
     slice_req.valid       = 1'b0;
+    slice_req.prefetch    = 1'b0;
     slice_req.req         = '0;
     slice_req.wdata       = '0;
   end

@@ -236,6 +236,7 @@ module tb_mnd_lookup_pipe;
 
   initial begin
     slice_req.valid = 1'b0;
+    slice_req.prefetch = 1'b0;
     slice_req.req   = '0;
     slice_req.wdata = '0;
   end
