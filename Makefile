@@ -116,8 +116,9 @@ FORMAL_FILES   := $(basename $(notdir $(wildcard formal/*.sby)))
 
 # The order proof at its full depth takes far longer than the CI budget since
 # the write slots joined it, so CI runs the same harness at a shallower bound.
-# Both bounds are tasks of order.sby, so they read one file list.
-FORMAL_CI      := $(filter-out order,$(FORMAL_PROOFS))
+# Both bounds are tasks of order.sby, so they read one file list. The cover of
+# a prefetch MSHR's whole life takes about ten minutes and runs in make formal.
+FORMAL_CI      := $(filter-out order mshr_cover,$(FORMAL_PROOFS))
 FORMAL_SBY_order_short  := order
 FORMAL_TASK_order       := full
 FORMAL_TASK_order_short := short
