@@ -1049,9 +1049,10 @@ step, so a stream read in bursts with gaps stays one stream. From the
 confirming step on, each demand line of the stream issues prefetches of the
 lines up to DISTANCE lines beyond it, each line once, within the demand
 line's 4 KiB page. A stream continues into the adjacent page only after a
-demand read of the stream reaches that page. A partition issues at most 24
-prefetches at one port in any 88 cycles, and further lines of its streams
-wait. A prefetch is stamped when the port issues it, with its partition's
+demand read of the stream reaches that page. A port stamps at most 24
+prefetches of one partition in any 88 cycles, and further lines of its
+streams wait. With the 4 that the port's queue can hold, at most 28
+prefetches of one partition are issued at one port in any 88 cycles. A prefetch is stamped when the port issues it, with its partition's
 active settings, CTRL.PART_EN and the current generation, and it is served
 under that stamp. A prefetch whose line the demand stream has overtaken is
 not offered to the router later than four cycles after the read line request

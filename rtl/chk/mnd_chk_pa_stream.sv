@@ -154,20 +154,25 @@ module mnd_chk_pa_stream
   end
 
   // An entry takes a new line only from a request of its own partition
+  // The previous cycle's entry and request are kept in registers of the
+  // checker, so both simulators compare the same sampled values.
   for (genvar e = 0; e < PF_ENTRIES; e++) begin : g_entry
-    logic [LINE_ADDR_W-1:0] last;
+    logic                   valid_q;
+    logic [LINE_ADDR_W-1:0] last_q;
+    logic                   owner_request_q;
+    logic [     PART_W-1:0] request_part_q;
 
-    assign last = entry_last[e];
+    always_ff @(posedge clk) begin
+      valid_q         <= entry_valid[e];
+      last_q          <= entry_last[e];
+      owner_request_q <= cand_valid && cand_part == PART_W'(e >> MEMBER_W);
+      request_part_q  <= cand_part;
+    end
 
     a_trained_by_owner :
-    assert property (@(posedge clk) disable iff (reset) entry_valid[e] && (!$past(
-        entry_valid[e]
-    ) || last != $past(
-        last
-    )) |-> $past(
-        cand_valid && cand_part == PART_W'(e >> MEMBER_W)
-    ))
-    else $error("stream entry %0d trained by a request of partition %0d", e, $past(cand_part));
+    assert property (@(posedge clk) disable iff (reset)
+                     entry_valid[e] && (!valid_q || entry_last[e] != last_q) |-> owner_request_q)
+    else $error("stream entry %0d trained by a request of partition %0d", e, request_part_q);
   end
 
   // ==========================================================================
