@@ -25,6 +25,23 @@ typedef struct {
   bit     part_en;
 } part_en_change_t;
 
+typedef struct {
+  longint cycle;
+  bit     enable;
+} pf_change_t;
+
+// Settings a prefetch may carry.  A prefetch is stamped when its port issues
+// it, which the records do not show, so every value in force since the
+// oldest stamp that can still be in flight is a candidate.
+typedef struct {
+  logic [MAX_WAYS-1:0] way_mask_any;
+  bit                  read_alloc_any;
+  bit                  part_en_all;
+  bit                  enable_any;
+  bit                  known;
+  longint              since;
+} pf_stamp_view_t;
+
 // Settings a line request was stamped with.  A field is known when every
 // value the request may carry agrees.
 typedef struct {
@@ -122,6 +139,20 @@ class mnd_line_model;
   bit               timer_on        [NUM_PARTS];
   int unsigned      epochs          [NUM_PARTS];
 
+  // Prefetch enable, shadow and active, with the boundaries that changed it
+  bit               pf_shadow       [NUM_PARTS];
+  bit               pf_active       [NUM_PARTS];
+  pf_change_t       pf_history      [NUM_PARTS]                [$];
+
+  // STATUS reads seen on APB: the GEN value of the last read, the setup
+  // cycle of the last read with the other value, and the oldest cycle a
+  // prefetch still in flight can have been stamped in
+  bit               status_seen;
+  bit               status_gen;
+  longint           status_last;
+  longint           status_other;
+  longint           pf_window_start;
+
   // Boundaries of each partition that wait for a sweep pass, per slice
   int unsigned      sweeps_waiting  [MAX_SLICES][NUM_PARTS];
 
@@ -136,6 +167,7 @@ class mnd_line_model;
   int unsigned      forgotten_sets;
   int unsigned      sweep_visits;
   int unsigned      violations;
+  int unsigned      pf_evictions_checked;
 
   function new(int unsigned slices, int unsigned sets, int unsigned way_count);
     num_slices  = slices;
@@ -156,8 +188,16 @@ class mnd_line_model;
     ways.delete();
     foreach (sweeps_waiting[slice, part]) sweeps_waiting[slice][part] = 0;
     part_en_history.delete();
-    part_en = 1'b0;
+    part_en         = 1'b0;
+    status_seen     = 1'b0;
+    status_gen      = 1'b0;
+    status_last     = 0;
+    status_other    = 0;
+    pf_window_start = 0;
     for (int p = 0; p < NUM_PARTS; p++) begin
+      pf_shadow[p]      = 1'b0;
+      pf_active[p]      = 1'b0;
+      pf_history[p].delete();
       shadow[p]         = reset_settings;
       active[p]         = reset_settings;
       commit_pending[p] = 1'b0;
@@ -247,6 +287,10 @@ class mnd_line_model;
     shadow[part] = decode_policy(shadow[part], policy);
   endfunction
 
+  function void write_prefetch(int part, int unsigned value);
+    pf_shadow[part] = value[0];
+  endfunction
+
   function void write_commit(int unsigned mask);
     for (int p = 0; p < NUM_PARTS; p++) if (mask[p]) commit_pending[p] = 1'b1;
   endfunction
@@ -277,11 +321,16 @@ class mnd_line_model;
       end
       if (commit_pending[p]) begin
         settings_change_t change;
+        pf_change_t       pf_change;
         commit_pending[p] = 1'b0;
         active[p]         = shadow[p];
         change.cycle      = cycle;
         change.cfg        = active[p];
         history[p].push_back(change);
+        pf_active[p]      = pf_shadow[p];
+        pf_change.cycle   = cycle;
+        pf_change.enable  = pf_active[p];
+        pf_history[p].push_back(pf_change);
       end
     end
   endfunction
@@ -360,6 +409,145 @@ class mnd_line_model;
     settings.prot_cap    = 0;
     settings.max_age     = 0;
     return settings;
+  endfunction
+
+  // ==========================================================================
+  // Prefetch stamps
+  // ==========================================================================
+
+  // A STATUS read with DRAIN_BUSY low finds no prefetch in flight that was
+  // stamped under an older generation.  The current one began after the
+  // last read that showed the other GEN value, so every prefetch recorded
+  // from now on was stamped after that read.  Two toggles between reads only
+  // take the window further back.
+  function void status_read(longint setup_cycle, bit gen, bit drain_busy);
+    if (!status_seen || gen != status_gen) begin
+      status_other = status_seen ? status_last : 0;
+      status_gen   = gen;
+    end
+    status_seen = 1'b1;
+    status_last = setup_cycle;
+    if (!drain_busy && status_other > pf_window_start) pf_window_start = status_other;
+  endfunction
+
+  // Every setting in force from a few cycles before the window start to the
+  // record, since a stamp taken in the cycles of a change may carry either
+  // value.  A prefetch leaves S5 within PF_LIFE cycles of its stamp, which
+  // bounds the window where no STATUS read has.
+  localparam longint PF_LIFE = 400;
+
+  function pf_stamp_view_t pf_stamp_of(int part, longint cycle);
+    pf_stamp_view_t view;
+    longint         from = pf_window_start;
+    if (cycle - PF_LIFE > from) from = cycle - PF_LIFE;
+    from = from - 4;
+    part_settings_t cfg = reset_settings_of();
+    bit             enable = 1'b0;
+    bit             enabled = 1'b0;
+    view.since          = from;
+    view.known          = !timer_on[part];
+    for (int i = 0; i < history[part].size(); i++) if (history[part][i].cycle <= from) cfg = history[part][i].cfg;
+    view.way_mask_any   = cfg.way_mask;
+    view.read_alloc_any = cfg.read_alloc;
+    for (int i = 0; i < history[part].size(); i++) begin
+      if (history[part][i].cycle > from && history[part][i].cycle <= cycle) begin
+        view.way_mask_any |= history[part][i].cfg.way_mask;
+        view.read_alloc_any |= history[part][i].cfg.read_alloc;
+      end
+    end
+    foreach (part_en_history[i]) if (part_en_history[i].cycle <= from) enabled = part_en_history[i].part_en;
+    view.part_en_all = enabled;
+    foreach (part_en_history[i]) begin
+      if (part_en_history[i].cycle > from && part_en_history[i].cycle <= cycle) begin
+        view.part_en_all &= part_en_history[i].part_en;
+      end
+    end
+    for (int i = 0; i < pf_history[part].size(); i++) if (pf_history[part][i].cycle <= from) enable = pf_history[part][i].enable;
+    view.enable_any = enable;
+    for (int i = 0; i < pf_history[part].size(); i++) begin
+      if (pf_history[part][i].cycle > from && pf_history[part][i].cycle <= cycle) begin
+        view.enable_any |= pf_history[part][i].enable;
+      end
+    end
+    return view;
+  endfunction
+
+  // A prefetch that allocates takes the way the record names, under the
+  // victim rules of a demand read miss: inside its stamped way mask, with
+  // READ_ALLOC, never over a protected line, and with PART_EN stamped never
+  // over a line of another partition.  A prefetch of a line the model holds
+  // should have been present.
+  function void prefetch_allocate(int slice, mnd_ser_t rec, longint cycle, string what);
+    int             part = int'(rec.part);
+    int             set = set_of(rec.line);
+    int             way = int'(rec.way);
+    int unsigned    key = way_key(slice, set, way);
+    line_addr_t     line = rec.line;
+    pf_stamp_view_t stamp = pf_stamp_of(part, cycle);
+    mnd_line_state  state = find(slice, rec.line);
+
+    residency_checked++;
+    if (state != null) begin
+      if (!state.fill_error && !fill_failed(state.line)) begin
+        violation($sformatf(
+                  "model: %s allocated at cycle %0d on resident %s, which no allocation evicted",
+                  what,
+                  cycle,
+                  state.describe()
+                  ));
+      end
+      drop(state);
+    end
+    if (way >= num_ways) begin
+      violation($sformatf("model: %s allocated way %0d of a %0d-way cache", what, way, num_ways));
+    end
+    if (stamp.known && !stamp.way_mask_any[way]) begin
+      violation($sformatf(
+                "model: %s allocated way %0d outside every way mask %04h of partition %0d since cycle %0d (slice %0d set %0d)",
+                what,
+                way,
+                stamp.way_mask_any,
+                part,
+                stamp.since,
+                slice,
+                set
+                ));
+    end
+    if (stamp.known && !stamp.read_alloc_any) begin
+      violation($sformatf(
+                "model: %s allocated while partition %0d had READ_ALLOC clear since cycle %0d",
+                what,
+                part,
+                stamp.since
+                ));
+    end
+
+    if (ways.exists(key)) begin
+      mnd_line_state victim = ways[key];
+      evictions_checked++;
+      pf_evictions_checked++;
+      if (victim.prot == PROT_SET) begin
+        violation($sformatf(
+                  "model: %s at cycle %0d evicted protected %s", what, cycle, victim.describe()));
+      end
+      if (stamp.part_en_all && victim.owner >= 0 && victim.owner != part) begin
+        violation($sformatf(
+                  "model: partition %0d evicted a line of partition %0d with partitioning on: %s at cycle %0d evicted %s, PART_EN set throughout since cycle %0d",
+                  part,
+                  victim.owner,
+                  what,
+                  cycle,
+                  victim.describe(),
+                  stamp.since
+                  ));
+      end
+      drop(victim);
+    end
+
+    state = new(line, slice, set, way, part, cycle);
+    state.fill_pending = 1'b1;
+    state.fill_error   = fill_failed(rec.line);
+    place(state, way);
   endfunction
 
   // ==========================================================================
@@ -649,8 +837,8 @@ class mnd_line_model;
 
   function void report();
     $display(
-        "line model: %0d evictions and %0d misses checked against residency, %0d stashes protected, %0d sweep visits, %0d sets forgotten, %0d violations",
-        evictions_checked, residency_checked, stashes_protected, sweep_visits, forgotten_sets,
-        violations);
+        "line model: %0d evictions (%0d by prefetches) and %0d misses checked against residency, %0d stashes protected, %0d sweep visits, %0d sets forgotten, %0d violations",
+        evictions_checked, pf_evictions_checked, residency_checked, stashes_protected,
+        sweep_visits, forgotten_sets, violations);
   endfunction
 endclass

@@ -239,9 +239,20 @@ package mnd_ref_model_pkg;
       lines = new(slices, sets, MAX_WAYS);
       maint = new(this);
       ecc_reset();
+      pf_reset();
+      pf_records       = 0;
+      pf_fills_total   = 0;
+      pf_useful_hits   = 0;
+      pf_useful_merges = 0;
+      pf_demand_merges = 0;
+      pf_demand_hits   = 0;
+      pf_fill_errors   = 0;
+      foreach (pf_slice_records[s, k]) pf_slice_records[s][k] = 0;
     endfunction
 
     `include "dv/model/mnd_ref_model_ecc.svh"
+
+    `include "dv/model/mnd_ref_model_prefetch.svh"
 
     // ========================================================================
     // Memory image
@@ -341,6 +352,7 @@ package mnd_ref_model_pkg;
         check_lines_apart(txn);
         foreach (txn.visits[v]) order_at_port(txn, txn.visits[v], cycle);
       end
+      pf_demand_accept(txn);
       read_open[port][id].push_back(txn);
       open_txns[txn.serial] = txn;
     endfunction
@@ -460,12 +472,18 @@ package mnd_ref_model_pkg;
       int             expected_slice;
       int             index;
 
+      if (rec.op == OP_PREFETCH) begin
+        prefetch_record(slice, rec, cycle);
+        return;
+      end
       if (rec.op == OP_MAINT) maint.visit(slice, rec, cycle);
       if (rec.op != OP_READ && rec.op != OP_WRITE) begin
         bit known = lines.find(slice, rec.line) != null;
         other_records++;
         lines.injected(slice, rec, cycle);
         if (rec.op == OP_FIXUP) maint.fixup(slice, rec, known);
+        if (rec.op == OP_FIXUP) pf_fixup(slice, rec);
+        if (rec.op == OP_MAINT) pf_walk(slice, rec.line);
         ecc_other_record(slice, rec, cycle);
         return;
       end
@@ -586,6 +604,7 @@ package mnd_ref_model_pkg;
       end
 
       lines.request(slice, rec, txn.user, txn.accept_cycle, cycle, txn.describe());
+      pf_demand(slice, rec, cycle);
       if (!rec.write && visit.outcome == SER_MISS_ALLOC && is_poisoned(slice, rec.line)) begin
         poisoned_fill(slice, rec.line);
       end
@@ -825,6 +844,7 @@ package mnd_ref_model_pkg;
       remap_window_last  = -1;
       maint.reset();
       ecc_reset();
+      pf_reset();
     endfunction
 
     function void final_check();
@@ -878,6 +898,7 @@ package mnd_ref_model_pkg;
                outcome_count(1, SER_HIT), outcome_count(1, SER_MISS_ALLOC), outcome_count(
                1, SER_MISS_MERGE), outcome_count(1, SER_BYPASS), other_records);
       lines.report();
+      pf_report();
     endfunction
   endclass
 endpackage
