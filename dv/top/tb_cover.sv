@@ -35,6 +35,9 @@ module tb_cover
     input mnd_count_evt_t                      count_event   [NUM_SLICES],
     input mnd_err_evt_t                        error_event   [NUM_SLICES],
     input mnd_err_sum_t                        error_summary [NUM_SLICES],
+    input mnd_pf_evt_t                         pf_event      [NUM_SLICES],
+    input mnd_pf_evt_t                         pf_timeout    [NUM_SLICES],
+    input mnd_pf_evt_t                         router_drop   [NUM_PORTS],
     input int                                  r_injected    [NUM_MEM_PORTS],
     input int                                  b_injected    [NUM_MEM_PORTS],
     input logic                                mem_resp      [NUM_MEM_PORTS]
@@ -118,6 +121,7 @@ module tb_cover
         bins write = {OP_WRITE};
         bins fixup = {OP_FIXUP};
         bins maint = {OP_MAINT};
+        bins prefetch = {OP_PREFETCH};
       }
       outcome: coverpoint ser_rec[s].outcome iff (ser_rec[s].op inside {OP_READ, OP_WRITE}) {
         bins hit = {SER_HIT};
@@ -125,6 +129,10 @@ module tb_cover
         bins miss_merge = {SER_MISS_MERGE};
         bins bypass = {SER_BYPASS};
         bins poisoned = {SER_POISONED};
+      }
+      prefetch: coverpoint ser_rec[s].outcome iff (ser_rec[s].op == OP_PREFETCH) {
+        bins miss_alloc = {SER_MISS_ALLOC};
+        bins other = {SER_OTHER};
       }
       stash: coverpoint ser_rec[s].outcome iff (ser_rec[s].stash) {
         bins hit = {SER_HIT};
@@ -211,7 +219,90 @@ module tb_cover
                error_summary[s].kinds);
       end
     end
+
+    // Outcomes, drop reasons and useful events of the prefetches, from S5
+    // and from the prefetch FIFO's time-out
+    mnd_pf_evt_t pf_seen;
+
+    covergroup cg_prefetch;
+      option.per_instance = 0;
+      kind: coverpoint pf_seen.kind {
+        bins present = {PF_EVT_PRESENT};
+        bins filled = {PF_EVT_FILLED};
+        bins dropped = {PF_EVT_DROPPED};
+        bins useful_hit = {PF_EVT_USEFUL_HIT};
+        bins useful_merge = {PF_EVT_USEFUL_MERGE};
+      }
+      reason: coverpoint pf_seen.reason iff (pf_seen.kind == PF_EVT_DROPPED) {
+        bins timeout = {PF_DROP_TIMEOUT};
+        bins poison = {PF_DROP_POISON};
+        bins no_alloc = {PF_DROP_NO_ALLOC};
+        bins no_victim = {PF_DROP_NO_VICTIM};
+        bins mshr_free = {PF_DROP_MSHR_FREE};
+        bins mshr_waiter = {PF_DROP_MSHR_WAITER};
+        bins slice_cap = {PF_DROP_SLICE_CAP};
+        bins part_cap = {PF_DROP_PART_CAP};
+      }
+    endgroup
+
+    cg_prefetch prefetch_cg = new();
+
+    always @(posedge clk) begin
+      if (rst_n && pf_event[s].valid === 1'b1) begin
+        pf_seen = pf_event[s];
+        prefetch_cg.sample();
+      end
+      if (rst_n && pf_timeout[s].valid === 1'b1) begin
+        pf_seen = pf_timeout[s];
+        prefetch_cg.sample();
+      end
+    end
+
+    // Each source reports only its own events
+    always @(posedge clk) begin
+      if (rst_n && pf_event[s].valid === 1'b1 && (pf_event[s].kind == PF_EVT_ISSUED ||
+          (pf_event[s].kind == PF_EVT_DROPPED && pf_event[s].reason inside
+          {PF_DROP_NONE, PF_DROP_REGION, PF_DROP_TIMEOUT}))) begin
+        $error("slice %0d: S5 prefetch event of kind %0d reason %0d", s, pf_event[s].kind,
+               pf_event[s].reason);
+      end
+      if (rst_n && pf_timeout[s].valid === 1'b1 && (pf_timeout[s].kind != PF_EVT_DROPPED ||
+          pf_timeout[s].reason != PF_DROP_TIMEOUT)) begin
+        $error("slice %0d: prefetch FIFO event of kind %0d reason %0d", s, pf_timeout[s].kind,
+               pf_timeout[s].reason);
+      end
+    end
   end
+
+  // ==========================================================================
+  // Prefetches dropped by the router
+  // ==========================================================================
+
+  // Only a build that names the router's drop events (see tb_top.sv) holds
+  // this point, since elsewhere nothing can hit it
+`ifdef MND_ROUTER_PF_DROP
+  logic router_region_seen;
+
+  covergroup cg_router_drop;
+    option.per_instance = 0;
+    region: coverpoint router_region_seen {bins seen = {1'b1};}
+  endgroup
+
+  cg_router_drop router_drop_cg = new();
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      router_region_seen = 1'b0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (router_drop[p].valid === 1'b1 && router_drop[p].kind == PF_EVT_DROPPED &&
+            router_drop[p].reason == PF_DROP_REGION) begin
+          router_region_seen = 1'b1;
+        end
+      end
+      if (router_region_seen) router_drop_cg.sample();
+    end
+  end
+`endif
 
   // ==========================================================================
   // Responses injected by the memory models

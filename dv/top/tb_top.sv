@@ -408,6 +408,7 @@ module tb_top
 
   logic           request_valid[NUM_SLICES];
   mnd_req_t       request      [NUM_SLICES];
+  logic           request_prefetch[NUM_SLICES];
   logic           decide_valid [NUM_SLICES];
   logic           decide_replay[NUM_SLICES];
   logic           decide_park  [NUM_SLICES];
@@ -415,11 +416,14 @@ module tb_top
   mnd_count_evt_t count_event  [NUM_SLICES];
   mnd_err_evt_t   error_event  [NUM_SLICES];
   mnd_err_sum_t   error_summary[NUM_SLICES];
+  mnd_pf_evt_t    pf_event     [NUM_SLICES];
+  mnd_pf_evt_t    pf_timeout   [NUM_SLICES];
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : cover_tap_gen
 `ifdef MND_NETLIST
     assign request_valid[s] = 1'b0;
     assign request[s]       = '0;
+    assign request_prefetch[s] = 1'b0;
     assign decide_valid[s]  = 1'b0;
     assign decide_replay[s] = 1'b0;
     assign decide_park[s]   = 1'b0;
@@ -427,9 +431,12 @@ module tb_top
     assign count_event[s]   = '0;
     assign error_event[s]   = '0;
     assign error_summary[s] = '0;
+    assign pf_event[s]      = '0;
+    assign pf_timeout[s]    = '0;
 `else
     assign request_valid[s] = dut.slice_req[s].valid;
     assign request[s]       = dut.slice_req[s].req;
+    assign request_prefetch[s] = dut.slice_req[s].prefetch;
     assign decide_valid[s]  = dut.slice_gen[s].u_slice.sched_pipe.decide_valid;
     assign decide_replay[s] = dut.slice_gen[s].u_slice.sched_pipe.decide_replay;
     assign decide_park[s]   = dut.slice_gen[s].u_slice.sched_pipe.decide_park;
@@ -437,6 +444,22 @@ module tb_top
     assign count_event[s]   = dut.slice_evt[s].count;
     assign error_event[s]   = dut.slice_evt[s].err;
     assign error_summary[s] = dut.slice_evt[s].err_sum;
+    assign pf_event[s]      = dut.slice_evt[s].pf;
+    assign pf_timeout[s]    = dut.slice_evt[s].pf_timeout;
+`endif
+  end
+
+  // The router's region drops reach the register file inside the top, and
+  // the specification names no probe for them.  MND_ROUTER_PF_DROP gives the
+  // path of the top's signal where one is known; without it the region bin
+  // of the drop cover point stays open.
+  mnd_pf_evt_t router_pf_drop[NUM_PORTS];
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : router_tap_gen
+`ifdef MND_ROUTER_PF_DROP
+    assign router_pf_drop[p] = dut.`MND_ROUTER_PF_DROP[p];
+`else
+    assign router_pf_drop[p] = '0;
 `endif
   end
 
@@ -470,6 +493,9 @@ module tb_top
       .count_event  (count_event),
       .error_event  (error_event),
       .error_summary(error_summary),
+      .pf_event     (pf_event),
+      .pf_timeout   (pf_timeout),
+      .router_drop  (router_pf_drop),
       .r_injected   (mem_r_injected),
       .b_injected   (mem_b_injected),
       .mem_resp     (mem_resp_report)
@@ -601,6 +627,9 @@ module tb_top
                                                       data, strobes));
       end else if (offset == regs("MND_PART_EPOCH_TIMER")) begin
         model.lines.write_epoch_timer(part, merge_register(address, 0, data, strobes));
+      end else if (offset == regs("MND_PART_PREFETCH")) begin
+        model.lines.write_prefetch(part, merge_register(address, regs("MND_PART_PREFETCH_RESET"),
+                                                        data, strobes));
       end
     end
   endfunction
@@ -613,6 +642,7 @@ module tb_top
       model.maint.unknown_visits.delete();
     end
   end
+
 
   // ==========================================================================
   // Reset behaviour at the ports
@@ -804,7 +834,7 @@ module tb_top
   // ==========================================================================
 
   // A build can hold one group of tests (define MND_TESTS_BASE, _MAINT,
-  // _STASH, _ECC, _ECC_RACE or _RACE), and a build without such a define
+  // _STASH, _ECC, _ECC_RACE, _RACE or _PREFETCH), and a build without such a define
   // holds them all. Each task that waits is copied into every caller by Verilator, so a
   // build of all tests becomes a function too large to compile. Tasks that no
   // test of the build calls are left out of it. MND_TESTS_COVERAGE holds only
@@ -816,12 +846,15 @@ module tb_top
 `ifndef MND_TESTS_ECC
 `ifndef MND_TESTS_ECC_RACE
 `ifndef MND_TESTS_RACE
+`ifndef MND_TESTS_PREFETCH
 `define MND_TESTS_BASE
 `define MND_TESTS_MAINT
 `define MND_TESTS_STASH
 `define MND_TESTS_ECC
 `define MND_TESTS_ECC_RACE
 `define MND_TESTS_RACE
+`define MND_TESTS_PREFETCH
+`endif
 `endif
 `endif
 `endif
@@ -881,6 +914,8 @@ module tb_top
       "mem_resp_stray":       test_mem_resp_stray();
       "mem_resp_last":        test_mem_resp_last();
       "mem_resp_reset":       test_mem_resp_reset();
+      "pf_drops":             test_pf_drops();
+      "pf_same_line":         test_pf_same_line();
 `endif
 `ifdef MND_TESTS_BASE
       "random":               test_random();
@@ -992,6 +1027,17 @@ module tb_top
       "race_walk_hold":       test_race_walk_hold();
       "race_walk_drain":      test_race_walk_drain();
 `endif
+`ifdef MND_TESTS_PREFETCH
+      "pf_random":            test_pf_random();
+      "pf_same_line":         test_pf_same_line();
+      "pf_fill_error":        test_pf_fill_error();
+      "pf_poison":            test_pf_poison();
+      "pf_protected":         test_pf_protected();
+      "pf_mshr_full":         test_pf_mshr_full();
+      "pf_timeout":           test_pf_timeout();
+      "pf_commit":            test_pf_commit();
+      "pf_remap":             test_pf_remap();
+`endif
       default:                $fatal(1, "unknown test %s in this build", test_name);
     endcase
     finish_test(test_name);
@@ -1041,6 +1087,19 @@ module tb_top
 
   `include "tests/mnd_test_stress.svh"
   `include "tests/mnd_test_ecc_refetch.svh"
+
+  // STATUS reads tell the model when the prefetches of older generations
+  // and the table of a remap are gone; the read shows its setup cycle
+  always @(posedge clk) begin
+    if (rst_n && psel && penable && !pwrite && pready === 1'b1 && pslverr === 1'b0 &&
+        int'(paddr) == regs("MND_STATUS")) begin
+      model.pf_status_read(cycle - 1, (prdata & regs("MND_STATUS_GEN")) != 0,
+                           (prdata & regs("MND_STATUS_DRAIN_BUSY")) != 0,
+                           (prdata & regs("MND_STATUS_REMAP_BUSY")) != 0);
+    end
+  end
+
+  `include "tests/mnd_test_prefetch.svh"
 
   // ==========================================================================
   // Record trace
