@@ -278,31 +278,33 @@ module tb_cover
   // Prefetches dropped by the router
   // ==========================================================================
 
-  // Only a build that names the router's drop events (see tb_top.sv) holds
-  // this point, since elsewhere nothing can hit it
-`ifdef MND_ROUTER_PF_DROP
-  logic router_region_seen;
+  mnd_pf_drop_e router_reason;
 
   covergroup cg_router_drop;
     option.per_instance = 0;
-    region: coverpoint router_region_seen {bins seen = {1'b1};}
+    reason: coverpoint router_reason {
+      bins region = {PF_DROP_REGION};
+      bins timeout = {PF_DROP_TIMEOUT};
+    }
   endgroup
 
   cg_router_drop router_drop_cg = new();
 
   always @(posedge clk) begin
     if (rst_n) begin
-      router_region_seen = 1'b0;
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (router_drop[p].valid === 1'b1 && router_drop[p].kind == PF_EVT_DROPPED &&
-            router_drop[p].reason == PF_DROP_REGION) begin
-          router_region_seen = 1'b1;
+        if (router_drop[p].valid === 1'b1) begin
+          router_reason = router_drop[p].reason;
+          router_drop_cg.sample();
+          if (router_drop[p].kind != PF_EVT_DROPPED ||
+              !(router_drop[p].reason inside {PF_DROP_REGION, PF_DROP_TIMEOUT})) begin
+            $error("port %0d: router prefetch drop of kind %0d reason %0d", p,
+                   router_drop[p].kind, router_drop[p].reason);
+          end
         end
       end
-      if (router_region_seen) router_drop_cg.sample();
     end
   end
-`endif
 
   // ==========================================================================
   // Responses injected by the memory models

@@ -449,17 +449,17 @@ module tb_top
 `endif
   end
 
-  // The router's region drops reach the register file inside the top, and
-  // the specification names no probe for them.  MND_ROUTER_PF_DROP gives the
-  // path of the top's signal where one is known; without it the region bin
-  // of the drop cover point stays open.
-  mnd_pf_evt_t router_pf_drop[NUM_PORTS];
+  // Issues and drops of each port's prefetches in the router
+  mnd_pf_evt_t router_pf_issue[NUM_PORTS];
+  mnd_pf_evt_t router_pf_drop [NUM_PORTS];
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : router_tap_gen
-`ifdef MND_ROUTER_PF_DROP
-    assign router_pf_drop[p] = dut.`MND_ROUTER_PF_DROP[p];
+`ifdef MND_NETLIST
+    assign router_pf_issue[p] = '0;
+    assign router_pf_drop[p]  = '0;
 `else
-    assign router_pf_drop[p] = '0;
+    assign router_pf_issue[p] = dut.router_pf_issue[p];
+    assign router_pf_drop[p]  = dut.router_pf_drop[p];
 `endif
   end
 

@@ -101,6 +101,11 @@ int unsigned pf_useful_hit_events  [NUM_PARTS];
 int unsigned pf_useful_merge_events[NUM_PARTS];
 int unsigned pf_reason_events [MAX_SLICES][16];
 
+// The router's events by partition: issues, region drops and wait drops
+int unsigned pf_issue_events  [NUM_PARTS];
+int unsigned pf_region_drops  [NUM_PARTS];
+int unsigned pf_router_waits  [NUM_PARTS];
+
 // Prefetch records kept for the directed tests
 typedef struct {
   int               slice;
@@ -126,6 +131,23 @@ function automatic void prefetch_clear_tallies();
     pf_useful_merge_events[p] = 0;
   end
   foreach (pf_reason_events[s, r]) pf_reason_events[s][r] = 0;
+  foreach (pf_issue_events[p]) begin
+    pf_issue_events[p] = 0;
+    pf_region_drops[p] = 0;
+    pf_router_waits[p] = 0;
+  end
+endfunction
+
+function automatic void prefetch_router_event(int port, mnd_pf_evt_t issue, mnd_pf_evt_t drop);
+  if (issue.valid === 1'b1 && issue.kind == PF_EVT_ISSUED) pf_issue_events[issue.part]++;
+  if (drop.valid === 1'b1 && drop.kind == PF_EVT_DROPPED) begin
+    if (drop.reason == PF_DROP_REGION) pf_region_drops[drop.part]++;
+    else pf_router_waits[drop.part]++;
+  end
+  if (issue.valid === 1'b1 && issue.kind != PF_EVT_ISSUED) begin
+    tb_error($sformatf("port %0d: router issue event of kind %0d at cycle %0d", port, issue.kind,
+                       cycle));
+  end
 endfunction
 
 function automatic void prefetch_event(int slice, mnd_pf_evt_t event_value);
@@ -149,6 +171,7 @@ always @(posedge clk) begin
     prefetch_clear_tallies();
     pf_seen.delete();
   end else if (monitors_on) begin
+    for (int p = 0; p < NUM_PORTS; p++) prefetch_router_event(p, router_pf_issue[p], router_pf_drop[p]);
     for (int s = 0; s < NUM_SLICES; s++) begin
       if (pf_event[s].valid === 1'b1) prefetch_event(s, pf_event[s]);
       if (pf_timeout[s].valid === 1'b1) prefetch_event(s, pf_timeout[s]);
@@ -282,6 +305,42 @@ always @(posedge clk) begin
 end
 
 // ============================================================================
+// Pacing of the stamps
+// ============================================================================
+
+// A partition stamps at most PF_WINDOW_LIMIT prefetches at a port in any
+// PF_WINDOW cycles.  The router takes them later, so its issues in a window
+// may also hold those still queued when the window began: at most the
+// queue's depth and the register at its head.
+localparam int PACE_SLACK = PF_QUEUE_DEPTH + 1;
+
+longint pf_issue_cycles[MAX_PORTS][NUM_PARTS][$];
+int     pf_pace_most;
+bit     pf_pace_reported;
+
+always @(posedge clk) begin
+  if (!rst_n || !monitors_on) begin
+    foreach (pf_issue_cycles[q, p]) pf_issue_cycles[q][p].delete();
+  end else begin
+    for (int q = 0; q < NUM_PORTS; q++) begin
+      if (router_pf_issue[q].valid === 1'b1) begin
+        automatic int p = int'(router_pf_issue[q].part);
+        pf_issue_cycles[q][p].push_back(cycle);
+        while (pf_issue_cycles[q][p][0] <= cycle - PF_WINDOW) void'(pf_issue_cycles[q][p].pop_front());
+        if (pf_issue_cycles[q][p].size() > pf_pace_most) pf_pace_most = pf_issue_cycles[q][p].size();
+        if (pf_issue_cycles[q][p].size() > PF_WINDOW_LIMIT + PACE_SLACK && !pf_pace_reported) begin
+          pf_pace_reported = 1'b1;
+          tb_error($sformatf(
+                   "port %0d issued %0d prefetches of partition %0d in the %0d cycles to cycle %0d, at most %0d stamps in that window and %0d queued before it",
+                   q, pf_issue_cycles[q][p].size(), p, PF_WINDOW, cycle, PF_WINDOW_LIMIT,
+                   PACE_SLACK));
+        end
+      end
+    end
+  end
+end
+
+// ============================================================================
 // Idle block and the counter identity
 // ============================================================================
 
@@ -330,11 +389,12 @@ typedef struct {
 pf_counts_t pf_counts[NUM_PARTS];
 
 // With the block idle, for every partition: ISSUED is PRESENT + FILLED +
-// DROPPED, FILLED and PRESENT plus the lookup drops match the records and
-// the slices' events, DROPPED holds the FIFO drops and, unless the test set
-// PF_DISABLE, nothing else, and USEFUL is what the slices reported and
-// within what the model counted.  The counters are read twice, 200 cycles
-// apart, and must not move.
+// DROPPED and the router's issues, FILLED and PRESENT plus the lookup drops
+// match the records and the slices' events, DROPPED is the lookup drops,
+// the FIFO drops and the router's drops, of which region drops only where
+// the test set PF_DISABLE, and USEFUL is what the slices reported and within
+// what the model counted.  The counters are read twice, 200 cycles apart,
+// and must not move.
 task automatic prefetch_check_counters(string where, bit region_drops = 1'b0);
   pf_counts_t first[NUM_PARTS];
   prefetch_wait_idle();
@@ -364,15 +424,17 @@ task automatic prefetch_check_counters(string where, bit region_drops = 1'b0);
     require(pf_present_events[p] + pf_s4_drops[p] == model.pf_other[p], $sformatf(
             "%s %0d present and %0d dropped in S4 by the slice events, %0d prefetch records that allocated nothing",
             name, pf_present_events[p], pf_s4_drops[p], model.pf_other[p]));
-    if (region_drops) begin
-      require(now.dropped >= pf_s4_drops[p] + pf_timeouts[p], $sformatf(
-              "%s PF_DROPPED %0d, below the %0d lookup and %0d FIFO drops of the slices", name,
-              now.dropped, pf_s4_drops[p], pf_timeouts[p]));
-    end else begin
-      require(now.dropped == pf_s4_drops[p] + pf_timeouts[p], $sformatf(
-              "%s PF_DROPPED %0d, the slices dropped %0d in lookups and %0d in their FIFOs", name,
-              now.dropped, pf_s4_drops[p], pf_timeouts[p]));
-    end
+    require(now.issued == pf_issue_events[p], $sformatf(
+            "%s PF_ISSUED %0d, the router reported %0d issues", name, now.issued,
+            pf_issue_events[p]));
+    require(now.dropped == pf_s4_drops[p] + pf_timeouts[p] + pf_region_drops[p] +
+            pf_router_waits[p], $sformatf(
+            "%s PF_DROPPED %0d, the slices dropped %0d in lookups and %0d in their FIFOs, the router %0d for regions and %0d for waiting",
+            name, now.dropped, pf_s4_drops[p], pf_timeouts[p], pf_region_drops[p],
+            pf_router_waits[p]));
+    require(region_drops || pf_region_drops[p] == 0, $sformatf(
+            "%s: the router dropped %0d prefetches for a region, and no PF_DISABLE bit was set",
+            name, pf_region_drops[p]));
     require(now.useful == events, $sformatf(
             "%s PF_USEFUL %0d, the slices reported %0d useful hits and %0d useful merges", name,
             now.useful, pf_useful_hit_events[p], pf_useful_merge_events[p]));
@@ -506,8 +568,10 @@ task automatic prefetch_restart();
   pf_seen.delete();
 endtask
 
-// The directed drop tests one after the other, for the coverage runs
+// The directed drop tests one after the other, with a reset between two,
+// for the coverage runs
 task automatic test_pf_drops();
+  int unsigned policy[NUM_PARTS];
   test_pf_poison();
   prefetch_restart();
   test_pf_protected();
@@ -515,4 +579,11 @@ task automatic test_pf_drops();
   test_pf_mshr_full();
   prefetch_restart();
   test_pf_timeout();
+  prefetch_restart();
+  test_pf_remap();
+  prefetch_restart();
+  prefetch_setup(32);
+  foreach (policy[p]) policy[p] = regs("MND_PART_POLICY_RESET");
+  commit_no_alloc(fresh_page(), policy);
+  prefetch_check_counters("pf_drops");
 endtask

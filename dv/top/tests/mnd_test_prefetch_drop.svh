@@ -307,11 +307,12 @@ endtask
 
 // A region pinned to slice 0 holds hot lines, which three ports read as
 // critical hits without a break, each read with its own ID, while the NPU
-// port streams through other pages of the region.  The slice looks up a
-// prefetch only when nothing else can go, so the prefetches wait in its
-// FIFO and are dropped after PF_FIFO_TIMEOUT cycles.  The drops come from
-// the FIFO, the FIFO check sees each one after exactly that wait, and
-// PF_DROPPED counts them.
+// port streams through other pages of the region.  The router sends a
+// prefetch only when no demand request for the slice holds a credit, and the
+// slice looks one up only when nothing else can go, so the prefetches wait
+// in the router or in the slice's FIFO and are dropped after
+// PF_FIFO_TIMEOUT cycles.  The FIFO check sees each slice drop after exactly
+// that wait, and PF_DROPPED counts the drops of both places.
 bit starve_stop = 1'b0;
 
 task automatic starve_port(int port, line_addr_t hot[$], int id_base);
@@ -332,15 +333,14 @@ task automatic test_pf_timeout();
   addr_t       base = 40'h30_0000_0000;
   line_addr_t  hot[$];
   mnd_axi_txn  stream[$];
-  int unsigned timeouts_before;
-  int unsigned timeouts;
+  int unsigned slice_drops;
+  int unsigned router_drops;
   prefetch_setup(8);
   set_memories(20, 40, 100, 0);
   pin_region(1, base, 8, 0);
   for (int i = 0; i < 48; i++) hot.push_back(line_of(base) + line_addr_t'(i));
   touch_lines(role_port(PROFILE_CPU), 1, hot, 1'b1, 40);
   prefetch_clear_counters();
-  timeouts_before = pf_reason_events[0][PF_DROP_TIMEOUT];
 
   starve_stop = 1'b0;
   fork
@@ -356,15 +356,17 @@ task automatic test_pf_timeout();
   repeat (600) @(posedge clk);
   starve_stop = 1'b1;
   wait fork;
-  timeouts = pf_reason_events[0][PF_DROP_TIMEOUT] - timeouts_before;
-  $display("pf_timeout: slice 0 dropped %0d prefetches from its FIFO, longest wait to a lookup %0d cycles",
-           timeouts, pf_fifo_waits_max);
-  require(timeouts != 0, "pf_timeout: no prefetch was dropped from the FIFO under saturating hits");
-  require(pf_timeouts[PREFETCH_PART] == timeouts, $sformatf(
-          "pf_timeout: %0d FIFO drops for the streaming partition, %0d in slice 0",
-          pf_timeouts[PREFETCH_PART], timeouts));
+  slice_drops  = pf_timeouts[PREFETCH_PART];
+  router_drops = pf_router_waits[PREFETCH_PART];
+  $display("pf_timeout: %0d prefetches dropped after waiting in slice 0, %0d in the router, longest wait to a lookup %0d cycles",
+           slice_drops, router_drops, pf_fifo_waits_max);
+  require(slice_drops + router_drops != 0,
+          "pf_timeout: no prefetch was dropped for waiting under saturating hits");
+  require(pf_reason_events[0][PF_DROP_TIMEOUT] == slice_drops, $sformatf(
+          "pf_timeout: %0d FIFO drops of the streaming partition, %0d in slice 0", slice_drops,
+          pf_reason_events[0][PF_DROP_TIMEOUT]));
   prefetch_check_counters("pf_timeout");
-  require(pf_counts[PREFETCH_PART].dropped >= timeouts, $sformatf(
-          "pf_timeout: PF_DROPPED %0d below the %0d FIFO drops", pf_counts[PREFETCH_PART].dropped,
-          timeouts));
+  require(pf_counts[PREFETCH_PART].dropped >= slice_drops + router_drops, $sformatf(
+          "pf_timeout: PF_DROPPED %0d below the %0d drops for waiting",
+          pf_counts[PREFETCH_PART].dropped, slice_drops + router_drops));
 endtask

@@ -228,6 +228,14 @@ task automatic test_pf_fill_error();
             model.pf_useful_merges - useful_before));
     settle();
     check_err_log(where);
+    begin
+      int unsigned status;
+      apb_read(regs("MND_ERRLOG_STATUS"), status);
+      require(log_field(status, "KIND") == ERR_FILL_RESP &&
+              log_field(status, "PART") == PREFETCH_PART, $sformatf(
+              "%s: error log kind %0d partition %0d, expected FILL_RESP of the prefetch's partition %0d",
+              where, log_field(status, "KIND"), log_field(status, "PART"), PREFETCH_PART));
+    end
 
     // Nothing was allocated by the failed fill
     memory.read_error.delete(target);

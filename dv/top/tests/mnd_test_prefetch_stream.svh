@@ -439,25 +439,31 @@ task automatic test_pf_commit();
            model.lines.pf_evictions_checked - checked_before);
 
   // READ_ALLOC cleared under a 64-line burst accepted before the boundary
-  begin
-    int unsigned no_alloc = prefetch_reason_total(PF_DROP_NO_ALLOC);
-    mnd_axi_txn  burst = make_txn(1'b0, addr_of(base + 64 * 12), 127, 5, BURST_INCR, 155, COMMIT_A);
-    commit_policy[COMMIT_A] = policy_word(0, 1, regs("MND_CLASS_REALTIME"));
-    apb_write(mnd_part_reg(COMMIT_A, regs("MND_PART_POLICY")), commit_policy[COMMIT_A]);
-    apb_write(regs("MND_COMMIT"), 1 << COMMIT_A);
-    send_watched(role_port(PROFILE_NPU), burst);
-    while (burst.accept_cycle < 0) @(posedge clk);
-    repeat (6) @(posedge clk);
-    epoch_advance(1 << COMMIT_A);
-    wait_txn(burst);
-    wait_settled();
-    prefetch_wait_idle();
-    $display("pf_commit: %0d prefetches dropped without READ_ALLOC",
-             prefetch_reason_total(PF_DROP_NO_ALLOC) - no_alloc);
-    require(prefetch_reason_total(PF_DROP_NO_ALLOC) > no_alloc,
-            "pf_commit: no prefetch stamped without READ_ALLOC was dropped for it");
-  end
+  commit_no_alloc(base + 64 * 12, commit_policy);
   prefetch_check_counters("pf_commit");
+endtask
+
+// A commit that clears READ_ALLOC of partition A meets a 64-line read burst
+// of A accepted before its boundary.  The lines split after the boundary
+// train a new stream, whose prefetches carry the new stamp and are dropped
+// for it (PF_DROP_NO_ALLOC).
+task automatic commit_no_alloc(line_addr_t page, int unsigned policy[NUM_PARTS]);
+  int unsigned no_alloc = prefetch_reason_total(PF_DROP_NO_ALLOC);
+  mnd_axi_txn  burst = make_txn(1'b0, addr_of(page), 127, 5, BURST_INCR, 155, COMMIT_A);
+  policy[COMMIT_A] = policy_word(0, 1, regs("MND_CLASS_REALTIME"));
+  apb_write(mnd_part_reg(COMMIT_A, regs("MND_PART_POLICY")), policy[COMMIT_A]);
+  apb_write(regs("MND_COMMIT"), 1 << COMMIT_A);
+  send_watched(role_port(PROFILE_NPU), burst);
+  while (burst.accept_cycle < 0) @(posedge clk);
+  repeat (6) @(posedge clk);
+  epoch_advance(1 << COMMIT_A);
+  wait_txn(burst);
+  wait_settled();
+  prefetch_wait_idle();
+  $display("commit_no_alloc: %0d prefetches dropped without READ_ALLOC",
+           prefetch_reason_total(PF_DROP_NO_ALLOC) - no_alloc);
+  require(prefetch_reason_total(PF_DROP_NO_ALLOC) > no_alloc,
+          "commit_no_alloc: no prefetch stamped without READ_ALLOC was dropped for it");
 endtask
 
 // ============================================================================
