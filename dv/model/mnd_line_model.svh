@@ -30,6 +30,9 @@ typedef struct {
   bit     enable;
 } pf_change_t;
 
+// Cycles from the stamp of a prefetch to its leaving S5, at most
+localparam longint PREFETCH_LIFE = 400;
+
 // Settings a prefetch may carry.  A prefetch is stamped when its port issues
 // it, which the records do not show, so every value in force since the
 // oldest stamp that can still be in flight is a candidate.
@@ -432,14 +435,12 @@ class mnd_line_model;
 
   // Every setting in force from a few cycles before the window start to the
   // record, since a stamp taken in the cycles of a change may carry either
-  // value.  A prefetch leaves S5 within PF_LIFE cycles of its stamp, which
-  // bounds the window where no STATUS read has.
-  localparam longint PF_LIFE = 400;
-
+  // value.  A prefetch leaves S5 within PREFETCH_LIFE cycles of its stamp,
+  // which bounds the window where no STATUS read has.
   function pf_stamp_view_t pf_stamp_of(int part, longint cycle);
     pf_stamp_view_t view;
     longint         from = pf_window_start;
-    if (cycle - PF_LIFE > from) from = cycle - PF_LIFE;
+    if (cycle - PREFETCH_LIFE > from) from = cycle - PREFETCH_LIFE;
     from = from - 4;
     part_settings_t cfg = reset_settings_of();
     bit             enable = 1'b0;
