@@ -1035,7 +1035,8 @@ module tb_top
       "pf_protected":         test_pf_protected();
       "pf_mshr_full":         test_pf_mshr_full();
       "pf_timeout":           test_pf_timeout();
-      "pf_commit":            test_pf_commit();
+      "pf_commit_stream":     test_pf_commit();
+      "pf_counters":          test_pf_counters();
       "pf_remap":             test_pf_remap();
 `endif
       default:                $fatal(1, "unknown test %s in this build", test_name);

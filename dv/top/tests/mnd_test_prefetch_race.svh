@@ -250,3 +250,101 @@ task automatic test_pf_fill_error();
           "fill_error: PF_USEFUL %0d for the streaming partition, %0d prefetches had reads merged",
           pf_counts[PREFETCH_PART].useful, merged_total));
 endtask
+
+// ============================================================================
+// Prefetch counters, round by round
+// ============================================================================
+
+// Each round confirms a stream of distance 1, whose one prefetch of line L
+// is issued, and then accesses L in one way.  With the block idle after the
+// round, every counter of the streaming partition has moved by exactly what
+// the round calls for, and USEFUL counts a prefetch once, for the partition
+// that issued it, on the first demand read that hits its line or merges into
+// its fill, and never after a demand write used the line first.
+typedef enum int {
+  COUNT_HIT_TWICE,
+  COUNT_MERGE_TWICE,
+  COUNT_STORE_FIRST,
+  COUNT_WRITE_HIT,
+  COUNT_PRESENT,
+  COUNT_NO_ACCESS
+} count_round_e;
+
+task automatic count_round(count_round_e kind);
+  string            where = $sformatf("pf_counters %s", kind.name());
+  int               npu = role_port(PROFILE_NPU);
+  int               cpu = role_port(PROFILE_CPU);
+  line_addr_t       page = fresh_page();
+  line_addr_t       target = page + 30;
+  mnd_axi_txn       stream[$];
+  mnd_axi_txn       first;
+  prefetch_record_t record;
+  bit               found;
+  pf_counts_t       before;
+  pf_counts_t       after;
+  int unsigned      useful = 0;
+  prefetch_wait_idle();
+  prefetch_read_counts(PREFETCH_PART, before);
+  pf_seen.delete();
+
+  if (kind == COUNT_PRESENT) begin
+    first = make_line_read(addr_of(target), 170, PREFETCH_OTHER);
+    send_watched(cpu, first);
+    wait_txn(first);
+  end
+  prefetch_stream(npu, PREFETCH_PART, target - 3, 3, 1, 171, 2, stream);
+  wait_prefetch(target, 400, record, found);
+  require(found && record.outcome == (kind == COUNT_PRESENT ? SER_OTHER : SER_MISS_ALLOC),
+          $sformatf("%s: prefetch of line %09h %s", where, target,
+                    found ? $sformatf("recorded as %s", record.outcome.name()) : "never recorded"));
+
+  // Hits come after the fill, merges while it is in flight
+  if (kind == COUNT_HIT_TWICE || kind == COUNT_WRITE_HIT) repeat (500) @(posedge clk);
+  case (kind)
+    COUNT_HIT_TWICE, COUNT_MERGE_TWICE: begin
+      mnd_axi_txn reads[2];
+      reads[0] = make_line_read(addr_of(target), 172, PREFETCH_OTHER);
+      reads[1] = make_line_read(addr_of(target), 173, PREFETCH_PART);
+      send_watched(cpu, reads[0]);
+      send_watched(cpu, reads[1]);
+      wait_txn(reads[0]);
+      wait_txn(reads[1]);
+      expect_outcome(cpu, reads[0], kind == COUNT_HIT_TWICE ? SER_HIT : SER_MISS_MERGE, where);
+      useful = 1;
+    end
+    COUNT_STORE_FIRST, COUNT_WRITE_HIT: begin
+      mnd_axi_txn write = kind == COUNT_STORE_FIRST ?
+          make_store(addr_of(target) + 16, 3, 174, PREFETCH_OTHER) :
+          make_line_write(addr_of(target), 174, PREFETCH_OTHER);
+      mnd_axi_txn read = make_line_read(addr_of(target), 175, PREFETCH_OTHER);
+      send_watched(cpu, write);
+      wait_record(write, where);
+      send_watched(cpu, read);
+      wait_txn(read);
+      expect_outcome(cpu, write, kind == COUNT_STORE_FIRST ? SER_MISS_MERGE : SER_HIT, where);
+    end
+    default: ;
+  endcase
+  prefetch_wait_idle();
+  prefetch_read_counts(PREFETCH_PART, after);
+  require(after.issued == before.issued + 1 &&
+          after.present == before.present + (kind == COUNT_PRESENT) &&
+          after.filled == before.filled + (kind != COUNT_PRESENT) &&
+          after.dropped == before.dropped && after.useful == before.useful + useful, $sformatf(
+          "%s: counters moved by ISSUED %0d PRESENT %0d FILLED %0d DROPPED %0d USEFUL %0d, expected 1 %0d %0d 0 %0d",
+          where, after.issued - before.issued, after.present - before.present,
+          after.filled - before.filled, after.dropped - before.dropped,
+          after.useful - before.useful, kind == COUNT_PRESENT, kind != COUNT_PRESENT, useful));
+endtask
+
+task automatic test_pf_counters();
+  prefetch_setup(1);
+  set_memories(150, 150, 100, 0);
+  pf_keep_records = 1'b1;
+  for (int k = 0; k <= int'(COUNT_NO_ACCESS); k++) count_round(count_round_e'(k));
+  for (int k = 0; k <= int'(COUNT_NO_ACCESS); k++) count_round(count_round_e'(k));
+  prefetch_check_counters("pf_counters");
+  require(pf_counts[PREFETCH_OTHER].useful == 0 && pf_counts[PREFETCH_OTHER].issued == 0,
+          $sformatf("pf_counters: the reading partition shows %0d issued and %0d useful",
+                    pf_counts[PREFETCH_OTHER].issued, pf_counts[PREFETCH_OTHER].useful));
+endtask
