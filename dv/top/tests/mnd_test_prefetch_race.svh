@@ -192,7 +192,7 @@ task automatic test_pf_fill_error();
     mnd_mem_state     memory = get_memory(model.memory_port_of(target));
     mnd_axi_txn       stream[$];
     mnd_axi_txn       reads[$];
-    mnd_axi_txn       after;
+    mnd_axi_txn       again;
     prefetch_record_t record;
     bit               found;
     int unsigned      useful_before = model.pf_useful_merges;
@@ -239,10 +239,10 @@ task automatic test_pf_fill_error();
 
     // Nothing was allocated by the failed fill
     memory.read_error.delete(target);
-    after = make_line_read(addr_of(target), 113, PREFETCH_PART);
-    send_watched(npu, after);
-    wait_txn(after);
-    expect_outcome(npu, after, SER_MISS_ALLOC, {where, ", read after the failed fill"});
+    again = make_line_read(addr_of(target), 113, PREFETCH_PART);
+    send_watched(npu, again);
+    wait_txn(again);
+    expect_outcome(npu, again, SER_MISS_ALLOC, {where, ", read after the failed fill"});
     settle();
   end
   prefetch_check_counters("fill_error");
@@ -280,11 +280,11 @@ task automatic count_round(count_round_e kind);
   mnd_axi_txn       first;
   prefetch_record_t record;
   bit               found;
-  pf_counts_t       before;
-  pf_counts_t       after;
+  pf_counts_t       counts_before;
+  pf_counts_t       counts_after;
   int unsigned      useful = 0;
   prefetch_wait_idle();
-  prefetch_read_counts(PREFETCH_PART, before);
+  prefetch_read_counts(PREFETCH_PART, counts_before);
   pf_seen.delete();
 
   if (kind == COUNT_PRESENT) begin
@@ -326,15 +326,15 @@ task automatic count_round(count_round_e kind);
     default: ;
   endcase
   prefetch_wait_idle();
-  prefetch_read_counts(PREFETCH_PART, after);
-  require(after.issued == before.issued + 1 &&
-          after.present == before.present + (kind == COUNT_PRESENT) &&
-          after.filled == before.filled + (kind != COUNT_PRESENT) &&
-          after.dropped == before.dropped && after.useful == before.useful + useful, $sformatf(
+  prefetch_read_counts(PREFETCH_PART, counts_after);
+  require(counts_after.issued == counts_before.issued + 1 &&
+          counts_after.present == counts_before.present + (kind == COUNT_PRESENT) &&
+          counts_after.filled == counts_before.filled + (kind != COUNT_PRESENT) &&
+          counts_after.dropped == counts_before.dropped && counts_after.useful == counts_before.useful + useful, $sformatf(
           "%s: counters moved by ISSUED %0d PRESENT %0d FILLED %0d DROPPED %0d USEFUL %0d, expected 1 %0d %0d 0 %0d",
-          where, after.issued - before.issued, after.present - before.present,
-          after.filled - before.filled, after.dropped - before.dropped,
-          after.useful - before.useful, kind == COUNT_PRESENT, kind != COUNT_PRESENT, useful));
+          where, counts_after.issued - counts_before.issued, counts_after.present - counts_before.present,
+          counts_after.filled - counts_before.filled, counts_after.dropped - counts_before.dropped,
+          counts_after.useful - counts_before.useful, kind == COUNT_PRESENT, kind != COUNT_PRESENT, useful));
 endtask
 
 task automatic test_pf_counters();
