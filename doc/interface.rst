@@ -1025,9 +1025,10 @@ demand request needs. It is dropped instead.
 A partition's prefetcher is set by its PREFETCH register (section 11.3),
 which is shadowed and committed at the partition's epoch boundary like the
 other settings. DISTANCE is the number of lines a stream is prefetched ahead
-of the newest demand read, from 1 to 32. A write stores DISTANCE clamped to
-that range, so a written 0 reads back as 1 and a value above 32 as 32, and a
-commit changes the active settings when a stored value differs. Each bit of
+of the newest demand read, from 1 to 32. PREFETCH.DISTANCE keeps the value
+written, and the commit stores it clamped to that range, so a written 0 acts
+as 1 and a value above 32 as 32. A commit changes the active settings when a
+value in force differs (section 11.3). Each bit of
 PF_DISABLE (section 11.2) refuses prefetches into its region. It is not
 shadowed, because it moves no line. It is seen by prefetches that reach the
 router's crossbar two or more cycles after the access phase of its write,
@@ -1053,11 +1054,12 @@ prefetches at one port in any 88 cycles, and further lines of its streams
 wait. A prefetch is stamped when the port issues it, with its partition's
 active settings, CTRL.PART_EN and the current generation, and it is served
 under that stamp. A prefetch whose line the demand stream has overtaken is
-not issued, except one overtaken in the cycle in which it leaves the port,
-which is issued and is then present or merged into. While a port is held
-for a remap, and at an epoch boundary of a partition whose active settings
-change, the port forgets the streams concerned and the prefetches it has not
-yet issued.
+not issued, except that one can still be issued up to four cycles after the
+read line request that overtook it was split from its burst, and it is then
+present or merged into. While a port is held for a remap, and at an epoch
+boundary of a partition whose active settings change, the port forgets the
+streams concerned and the prefetches it has not yet offered to the router.
+A prefetch already offered is issued when the router takes it.
 
 A prefetch is issued when the router accepts it. Every issued prefetch
 then ends exactly once, in one of the outcomes below, in this order of
@@ -1122,11 +1124,12 @@ Signal                              Events
 ==================================  ==========================================
 
 A prefetch counts for STATUS.DRAIN_BUSY and the generation toggle (section 6.3)
-from the cycle after it is stamped until it has left S5, and each unit's view
-of its prefetches reaches the register file two cycles later, so
+from the cycle after it is stamped until it has left S5. Each unit's view of
+its prefetches reaches the register file one cycle later, so
 STATUS.DRAIN_BUSY can stay high for up to three cycles after the last
 prefetch of an old generation has left S5, and the register file does not
-rely on the prefetches' view in the two cycles after a toggle. A prefetch
+rely on that view in the cycle of a toggle and the cycle after it (section
+11.2). A prefetch
 leaves S5 within 400 cycles of its stamp, because every wait on its way is
 bounded. A prefetch that allocated an MSHR is then a fill in flight, which
 maintenance walks, the reclaim walk and the clean step of a remap wait for as
@@ -1542,8 +1545,10 @@ errors are counted (section 8.1).
      - The line is written back without an entry. STATUS.POISON_FULL is set.
      - POISON_FULL
    * - Double-bit error in a tag or state entry
-     - The way reads as invalid with a cleared state, and the row write of the
-       next operation of the set that leaves S4 stores it invalid. Its data is
+     - The way reads as invalid, and the row write of the next operation of
+       the set that leaves S4 stores it invalid. A double-bit error in the
+       state entry also clears the state. One in the tag entry alone leaves
+       the state as stored, so a fill pending for the way keeps it. Its data is
        lost if it was dirty. The request that found it is served as a miss.
        Because the dirty bit is not trusted, the loss is reported as
        TAG_UNCORR and not as LOST_DATA.
@@ -1792,6 +1797,9 @@ the START write of the next remap.
 Bit r of PF_DISABLE refuses prefetches into region r (section 6.9). It acts
 on the active entry of the region, at once, and a prefetch into no region is
 never refused by it.
+STATUS.DRAIN_BUSY also reads 1 in the cycle after GEN toggles, because a
+prefetch stamped in the last cycle of the previous generation is not yet
+seen in that cycle.
 ERRLOG_STATUS is writable (to clear VALID and OVERFLOW) while its other fields
 are read-only. ERRLOG_ADDR holds the line address of the logged error.
 
@@ -1824,8 +1832,10 @@ Offset  Register         Bits   Field         Acc   Reset       SR   SW
 POLICY resets to 0x00002003 and PREFETCH to 0x00002000. EPOCH counts p's
 boundaries and wraps at 16 bits. PREFETCH is a shadow register like
 WAY_MASK and POLICY, and a commit that changes only PREFETCH is a change of
-the active settings (section 6.3). ACTIVE_PREFETCH.DISTANCE reads the value
-in force, 1 to 32 (section 6.9).
+the active settings (section 6.3). PREFETCH.DISTANCE reads back as written,
+and the commit stores the value in force, so ACTIVE_PREFETCH.DISTANCE reads
+1 to 32 (section 6.9). A commit whose DISTANCE acts as the one in force
+changes nothing.
 
 11.4 QoS maps
 -------------

@@ -39,6 +39,7 @@ rtl/front/mnd_regfile.sv
 rtl/front/mnd_maint_engine.sv
 rtl/slice/mnd_sched_pick.sv
 rtl/slice/mnd_sched_probe.sv
+rtl/slice/mnd_sched_prefetch.sv
 rtl/slice/mnd_slice_sched.sv
 rtl/slice/mnd_tag_store.sv
 rtl/slice/mnd_inflight_table.sv
@@ -74,6 +75,7 @@ rtl/front/mnd_pa_step.sv
 rtl/front/mnd_pa_lookup.sv
 rtl/front/mnd_pa_rob.sv
 rtl/front/mnd_pa_read.sv
+rtl/front/mnd_pa_stream.sv
 rtl/front/mnd_pa_write.sv
 rtl/front/mnd_port_adapter.sv
 rtl/front/mnd_router_input.sv

@@ -39,6 +39,10 @@ module mnd_lookup_read
     output logic                  [   NUM_WAYS-1:0] s3_own_sel,
     output logic                                    s3_cap_room,
     output logic                                    s3_cap_room_held,
+    // S2 found an error in the row, and no S5 write has replaced it since
+    output logic                                    s3_row_error,
+    // Generation of a prefetch in the S2 registers
+    output logic                  [            1:0] s2_pf_gen,
     output mnd_err_evt_t                            err_evt,
     output logic                                    init_done
 );
@@ -66,7 +70,8 @@ module mnd_lookup_read
   // The scheduler selects the set apart from the record, so the tag-row
   // address takes one mux after its bypass choice.
   assign s1_valid = sched.issue_valid;
-  assign s1_request = (sched.issue_op == OP_READ) | (sched.issue_op == OP_WRITE);
+  assign s1_request = (sched.issue_op == OP_READ) | (sched.issue_op == OP_WRITE) |
+      (sched.issue_op == OP_PREFETCH);
   assign s1_line = s1_request ? sched.issue_req.line : sched.issue_inject.line;
   assign s1_set = line_set(LINE_ADDR_W'(sched.issue_set), SET_BITS);
 
@@ -133,6 +138,9 @@ module mnd_lookup_read
     s2_set    <= s1_set;
   end
 
+  assign s2_pf_gen[0] = s2_valid & (s2_op == OP_PREFETCH) & ~s2_req.stamp.gen;
+  assign s2_pf_gen[1] = s2_valid & (s2_op == OP_PREFETCH) & s2_req.stamp.gen;
+
   assign s2_forward = s5_valid & (s5_set == s2_set);
   assign s2_tags    = s2_forward ? s5_tags : store_tags;
   assign s2_states  = s2_forward ? s5_states : store_states;
@@ -165,7 +173,7 @@ module mnd_lookup_read
     end else begin
       err_evt.valid <= s2_error;
       err_evt.kind <= |s2_uncorrectable ? ERR_TAG_UNCORR : ERR_TAG_CORR;
-      err_evt.part  <= ((s2_op == OP_READ) || (s2_op == OP_WRITE)) ? s2_req.stamp.part :
+      err_evt.part  <= ((s2_op == OP_READ) || (s2_op == OP_WRITE) || (s2_op == OP_PREFETCH)) ? s2_req.stamp.part :
           s2_inject.part;
       err_evt.line <= s2_line;
       err_evt.set <= s2_set;
@@ -178,14 +186,18 @@ module mnd_lookup_read
   // ==========================================================================
   mnd_tag_t   [NUM_WAYS-1:0] s3_tags_q;
   mnd_state_t [NUM_WAYS-1:0] s3_states_q;
+  logic                      s3_row_error_q;
   logic                      s3_forward;
   logic                      s3_request;
+  logic                      s3_prefetch;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      s3_valid <= 1'b0;
+      s3_valid       <= 1'b0;
+      s3_row_error_q <= 1'b0;
     end else begin
-      s3_valid <= s2_valid;
+      s3_valid       <= s2_valid;
+      s3_row_error_q <= s2_error;
     end
   end
 
@@ -204,7 +216,12 @@ module mnd_lookup_read
   assign s3_tags    = s3_forward ? s5_tags : s3_tags_q;
   assign s3_states  = s3_forward ? s5_states : s3_states_q;
   assign s3_match   = row_match(s3_tags, line_tag(s3_line, SET_BITS));
+
+  // Any S5 write stores whole rows with fresh check bits, so a forwarded row
+  // needs no repair
+  assign s3_row_error = s3_row_error_q & ~s3_forward;
   assign s3_request = (s3_op == OP_READ) | (s3_op == OP_WRITE);
+  assign s3_prefetch = (s3_op == OP_PREFETCH);
 
   // Walk selection of each way, and of the way this op would allocate. The
   // range compares run here so that S4 only selects.
@@ -272,9 +289,10 @@ module mnd_lookup_read
 
   // Slot pool probe for the replay and park markers, and for the MSHR
   // waiters ahead of a request or maintenance visit
-  assign sched.probe_valid = s3_valid & (s3_request | (s3_op == OP_MAINT));
+  assign sched.probe_valid = s3_valid & (s3_request | (s3_op == OP_MAINT) | s3_prefetch);
   assign sched.probe_slot = s3_slot;
   assign sched.probe_line = s3_line;
   assign sched.probe_write = s3_request & s3_req.write;
+  assign sched.probe_prefetch = s3_prefetch;
 
 endmodule

@@ -12,10 +12,7 @@ localparam int PREFETCH_PART = 5;
 localparam int PREFETCH_OTHER = 6;
 localparam int PREFETCH_THIRD = 7;
 
-function automatic int unsigned prefetch_word(bit enable, int unsigned distance);
-  return (enable ? regs("MND_PREFETCH_ENABLE") : 0) |
-      ((distance & regs("MND_PREFETCH_DISTANCE_MASK")) << regs("MND_PREFETCH_DISTANCE_SHIFT"));
-endfunction
+// PREFETCH register words come from prefetch_word of mnd_test_prefetch_perf.svh
 
 // Distance in force for a DISTANCE field value
 function automatic int unsigned prefetch_distance(int unsigned field);
