@@ -305,15 +305,14 @@ end
 // Pacing of the stamps
 // ============================================================================
 
-// A partition stamps at most PF_WINDOW_LIMIT prefetches at a port in any
-// PF_WINDOW cycles.  The router takes them later, so its issues in a window
-// may also hold those still queued when the window began: at most the
-// queue's depth and the register at its head.
-localparam int PACE_SLACK = PF_QUEUE_DEPTH + 1;
-
+// A partition issues at most PF_WINDOW_LIMIT prefetches at one port in any
+// PF_WINDOW cycles, and a prefetch is issued when the router accepts it
+// (interface section 6.9).  The pacing test turns the check on; the other
+// tests only record the most issues seen in a window.
 longint pf_issue_cycles[MAX_PORTS][NUM_PARTS][$];
-int     pf_pace_most;
-bit     pf_pace_reported;
+int     pf_pace_most = 0;
+bit     pf_pace_check = 1'b0;
+int     pf_pace_errors = 0;
 
 always @(posedge clk) begin
   if (!rst_n || !monitors_on) begin
@@ -325,12 +324,13 @@ always @(posedge clk) begin
         pf_issue_cycles[q][p].push_back(cycle);
         while (pf_issue_cycles[q][p][0] <= cycle - PF_WINDOW) void'(pf_issue_cycles[q][p].pop_front());
         if (pf_issue_cycles[q][p].size() > pf_pace_most) pf_pace_most = pf_issue_cycles[q][p].size();
-        if (pf_issue_cycles[q][p].size() > PF_WINDOW_LIMIT + PACE_SLACK && !pf_pace_reported) begin
-          pf_pace_reported = 1'b1;
-          tb_error($sformatf(
-                   "port %0d issued %0d prefetches of partition %0d in the %0d cycles to cycle %0d, at most %0d stamps in that window and %0d queued before it",
-                   q, pf_issue_cycles[q][p].size(), p, PF_WINDOW, cycle, PF_WINDOW_LIMIT,
-                   PACE_SLACK));
+        if (pf_pace_check && pf_issue_cycles[q][p].size() > PF_WINDOW_LIMIT) begin
+          pf_pace_errors++;
+          if (pf_pace_errors <= 4) begin
+            tb_error($sformatf(
+                     "port %0d issued %0d prefetches of partition %0d in the %0d cycles to cycle %0d, at most %0d allowed",
+                     q, pf_issue_cycles[q][p].size(), p, PF_WINDOW, cycle, PF_WINDOW_LIMIT));
+          end
         end
       end
     end

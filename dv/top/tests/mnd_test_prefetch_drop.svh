@@ -27,6 +27,8 @@ task automatic test_pf_poison();
   void'($value$plusargs("ROUNDS=%d", rounds));
   prefetch_setup(1);
   set_memories(20, 40, 100, 0);
+  apb_write(regs("MND_IRQ_ENABLE"), regs("MND_IRQ_ERR_UNCORR") | regs("MND_IRQ_LOST_DATA") |
+            regs("MND_IRQ_POISON_FULL"));
   check_inject_paths();
   clear_err_state();
   pf_keep_records = 1'b1;

@@ -348,3 +348,34 @@ task automatic test_pf_counters();
           $sformatf("pf_counters: the reading partition shows %0d issued and %0d useful",
                     pf_counts[PREFETCH_OTHER].issued, pf_counts[PREFETCH_OTHER].useful));
 endtask
+
+// ============================================================================
+// Pacing of a partition's prefetches at one port
+// ============================================================================
+
+// Streams of distance 32 run through fresh pages, each page's first lines
+// raising the issue limit by the whole distance, at one line every two
+// cycles on the NPU port and every three on the CPU port.  No partition may
+// have more than PF_WINDOW_LIMIT prefetches issued at one port in any
+// PF_WINDOW cycles.
+task automatic test_pf_pacing();
+  prefetch_setup(32);
+  set_memories(20, 40, 100, 0);
+  pf_pace_check = 1'b1;
+  fork
+    begin
+      mnd_axi_txn sent[$];
+      prefetch_stream(role_port(PROFILE_NPU), PREFETCH_PART, fresh_page(), 256, 1, 180, 2, sent);
+    end
+    begin
+      mnd_axi_txn sent[$];
+      prefetch_stream(role_port(PROFILE_CPU), PREFETCH_OTHER, fresh_page() + 255, 256, -1, 181, 3,
+                      sent);
+    end
+  join
+  prefetch_check_counters("pf_pacing");
+  $display("pf_pacing: at most %0d prefetches of one partition issued at one port in %0d cycles, limit %0d",
+           pf_pace_most, PF_WINDOW, PF_WINDOW_LIMIT);
+  require(pf_counts[PREFETCH_PART].issued > PF_WINDOW_LIMIT, $sformatf(
+          "pf_pacing: only %0d prefetches issued", pf_counts[PREFETCH_PART].issued));
+endtask

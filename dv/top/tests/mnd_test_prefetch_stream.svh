@@ -388,20 +388,26 @@ task automatic test_pf_commit();
   apb_write(regs("MND_CTRL"), regs("MND_CTRL_PART_EN"));
   $display("pf_commit: PART_EN set %0d cycles after the stream confirmed", cycle - confirmed);
   commit_change("pf_commit PART_EN", gen, 1'b1);
+  prefetch_stream_wait();
+
+  // A stream under the new stamp, into sets that hold B's lines
   drained = cycle;
   checked_before = model.lines.pf_evictions_checked;
+  commit_stream(base + 64 * 56, 1, 151, confirmed);
   prefetch_stream_wait();
   require(prefetches_since(COMMIT_A, drained) != 0,
           "pf_commit: no prefetch of A was looked up after PART_EN was set and drained");
 
   // Way mask of A shrunk under a confirmed stream
   commit_stream(base + 64 * 4, 3, 152, confirmed);
-  commit_masks[COMMIT_A] = 16'h00FF;
+  commit_masks[COMMIT_A] = 16'hFF00;
   read_gen(gen);
   model.maint.start_reclaim(commit_masks, cycle);
   set_partitions(1 << COMMIT_A, commit_masks, commit_policy);
   commit_change("pf_commit mask", gen, 1'b1);
+  prefetch_stream_wait();
   drained = cycle;
+  commit_stream(base + 64 * 57, 1, 152, confirmed);
   prefetch_stream_wait();
   require(prefetches_since(COMMIT_A, drained) != 0,
           "pf_commit: no prefetch of A was looked up after its mask shrank");
@@ -414,7 +420,7 @@ task automatic test_pf_commit();
   stage_prefetch(1 << COMMIT_A, commit_words);
   apb_write(regs("MND_COMMIT"), 1 << COMMIT_A);
   epoch_advance(1 << COMMIT_A);
-  commit_masks[COMMIT_A] = 16'h0FF0;
+  commit_masks[COMMIT_A] = 16'hF0F0;
   model.maint.start_reclaim(commit_masks, cycle);
   apb_write(mnd_part_reg(COMMIT_A, regs("MND_PART_WAY_MASK")), commit_masks[COMMIT_A]);
   apb_write(regs("MND_COMMIT"), 1 << COMMIT_A);
@@ -444,20 +450,35 @@ task automatic test_pf_commit();
 endtask
 
 // A commit that clears READ_ALLOC of partition A meets a 64-line read burst
-// of A accepted before its boundary.  The lines split after the boundary
-// train a new stream, whose prefetches carry the new stamp and are dropped
-// for it (PF_DROP_NO_ALLOC).
+// of A accepted before its boundary.  The NPU port first holds R while
+// sixteen 4-line reads of partition 0 take its whole reorder buffer, so the
+// burst splits only after the boundary, as R beats drain slowly.  Its lines
+// train a stream, whose prefetches carry the new stamp and are dropped for it
+// (PF_DROP_NO_ALLOC).
 task automatic commit_no_alloc(line_addr_t page, int unsigned policy[NUM_PARTS]);
-  int unsigned no_alloc = prefetch_reason_total(PF_DROP_NO_ALLOC);
-  mnd_axi_txn  burst = make_txn(1'b0, addr_of(page), 127, 5, BURST_INCR, 155, COMMIT_A);
+  int unsigned         no_alloc = prefetch_reason_total(PF_DROP_NO_ALLOC);
+  int                  npu = role_port(PROFILE_NPU);
+  mnd_axi_master_state master = get_master(npu);
+  mnd_axi_txn          burst = make_txn(1'b0, addr_of(page), 127, 5, BURST_INCR, 155, COMMIT_A);
+  mnd_axi_txn          fillers[$];
+  master.rready_percent = 0;
+  for (int i = 0; i < ROB_LINES / 4; i++) begin
+    mnd_axi_txn txn = make_txn(1'b0, addr_of(page + 64 * (i + 1)), 7, 5, BURST_INCR, 156, 0);
+    send(npu, txn);
+    fillers.push_back(txn);
+  end
+  repeat (400) @(posedge clk);
   policy[COMMIT_A] = policy_word(0, 1, regs("MND_CLASS_REALTIME"));
   apb_write(mnd_part_reg(COMMIT_A, regs("MND_PART_POLICY")), policy[COMMIT_A]);
   apb_write(regs("MND_COMMIT"), 1 << COMMIT_A);
-  send_watched(role_port(PROFILE_NPU), burst);
+  send_watched(npu, burst);
   while (burst.accept_cycle < 0) @(posedge clk);
-  repeat (6) @(posedge clk);
+  repeat (2) @(posedge clk);
   epoch_advance(1 << COMMIT_A);
+  master.rready_percent = 10;
   wait_txn(burst);
+  master.rready_percent = 100;
+  foreach (fillers[i]) wait_txn(fillers[i]);
   wait_settled();
   prefetch_wait_idle();
   $display("commit_no_alloc: %0d prefetches dropped without READ_ALLOC",
