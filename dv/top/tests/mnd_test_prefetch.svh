@@ -439,8 +439,8 @@ task automatic prefetch_check_counters(string where, bit region_drops = 1'b0);
             "%s PF_USEFUL %0d, the records show %0d useful prefetches and %0d more that may be",
             name, now.useful, sure, unsure));
   end
-  $display("%s: prefetch counters of %0d partitions checked, %0d prefetches issued in all", where,
-           NUM_PARTS, prefetch_issued_total());
+  $display("%s: prefetch counters of %0d partitions checked, %0d prefetches issued in all, at most %0d of one partition at one port in %0d cycles",
+           where, NUM_PARTS, prefetch_issued_total(), pf_pace_most, PF_WINDOW);
 endtask
 
 task automatic prefetch_read_counts(int part, output pf_counts_t counts);
