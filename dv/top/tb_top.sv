@@ -1040,6 +1040,7 @@ module tb_top
       "pf_commit_stream":     test_pf_commit();
       "pf_counters":          test_pf_counters();
       "pf_pacing":            test_pf_pacing();
+      "pf_drops":             test_pf_drops();
       "pf_remap":             test_pf_remap();
 `endif
       default:                $fatal(1, "unknown test %s in this build", test_name);
