@@ -305,10 +305,12 @@ end
 // Pacing of the stamps
 // ============================================================================
 
-// A partition issues at most PF_WINDOW_LIMIT prefetches at one port in any
-// PF_WINDOW cycles, and a prefetch is issued when the router accepts it
+// A port stamps at most PF_WINDOW_LIMIT prefetches of a partition in any
+// PF_WINDOW cycles, and with the prefetches its queue can hold, at most
+// PF_WINDOW_LIMIT + PF_QUEUE_DEPTH are issued, that is accepted by the router
 // (interface section 6.9).  The pacing test turns the check on; the other
 // tests only record the most issues seen in a window.
+localparam int unsigned PF_ISSUE_LIMIT = PF_WINDOW_LIMIT + PF_QUEUE_DEPTH;
 longint pf_issue_cycles[MAX_PORTS][NUM_PARTS][$];
 int     pf_pace_most = 0;
 bit     pf_pace_check = 1'b0;
@@ -324,12 +326,12 @@ always @(posedge clk) begin
         pf_issue_cycles[q][p].push_back(cycle);
         while (pf_issue_cycles[q][p][0] <= cycle - PF_WINDOW) void'(pf_issue_cycles[q][p].pop_front());
         if (pf_issue_cycles[q][p].size() > pf_pace_most) pf_pace_most = pf_issue_cycles[q][p].size();
-        if (pf_pace_check && pf_issue_cycles[q][p].size() > PF_WINDOW_LIMIT) begin
+        if (pf_pace_check && pf_issue_cycles[q][p].size() > PF_ISSUE_LIMIT) begin
           pf_pace_errors++;
           if (pf_pace_errors <= 4) begin
             tb_error($sformatf(
                      "port %0d issued %0d prefetches of partition %0d in the %0d cycles to cycle %0d, at most %0d allowed",
-                     q, pf_issue_cycles[q][p].size(), p, PF_WINDOW, cycle, PF_WINDOW_LIMIT));
+                     q, pf_issue_cycles[q][p].size(), p, PF_WINDOW, cycle, PF_ISSUE_LIMIT));
           end
         end
       end

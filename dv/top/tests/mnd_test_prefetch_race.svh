@@ -356,7 +356,7 @@ endtask
 // Streams of distance 32 run through fresh pages, each page's first lines
 // raising the issue limit by the whole distance, at one line every two
 // cycles on the NPU port and every three on the CPU port.  No partition may
-// have more than PF_WINDOW_LIMIT prefetches issued at one port in any
+// have more than PF_ISSUE_LIMIT prefetches issued at one port in any
 // PF_WINDOW cycles.
 task automatic test_pf_pacing();
   prefetch_setup(32);
@@ -375,7 +375,7 @@ task automatic test_pf_pacing();
   join
   prefetch_check_counters("pf_pacing");
   $display("pf_pacing: at most %0d prefetches of one partition issued at one port in %0d cycles, limit %0d",
-           pf_pace_most, PF_WINDOW, PF_WINDOW_LIMIT);
+           pf_pace_most, PF_WINDOW, PF_ISSUE_LIMIT);
   require(pf_counts[PREFETCH_PART].issued > PF_WINDOW_LIMIT, $sformatf(
           "pf_pacing: only %0d prefetches issued", pf_counts[PREFETCH_PART].issued));
 endtask
