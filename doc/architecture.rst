@@ -1660,8 +1660,17 @@ of a hashed stream, which leaves the cap one MSHR of margin and still passes
 the 22 stamps that the steady stream needs in that window. At 0.5 line per
 cycle the limit holds the prefetcher to about half of the stream's lines,
 and the others are covered only by merges behind the demand. A stream in a
-region pinned to one slice needs about 23 in that slice and is held to 4 by
-its partition's cap, so its coverage is reported and has no limit.
+region pinned to one slice is not prefetched at all when it is read at 0.25
+line per cycle or faster from one port. The port's one prefetch credit for
+that slice comes back at best four cycles after its FIFO entry issues, two
+cycles through the slice's and the router's credit registers and two to
+grant and send the next, and a grant waits for every cycle in which demand
+to the slice holds a credit. The prefetches then reach the slice no faster
+than the demand reads, the pointer never builds a lead, and each prefetch
+finds its demand read's MSHR and ends present. A second credit per port
+would let the stream run ahead until the partition's cap of 4 prefetch MSHRs
+in the slice holds it, which a trial showed at about 15 % coverage. The
+pinned figure is reported and has no limit.
 
 No prefetch evicts another partition's line, because it allocates under the
 victim rules of a demand miss and the stream tables are owned per partition.

@@ -41,7 +41,8 @@ commits while a stream issues, remaps and resets mid-stream, fill errors with
 merged reads, the stash region with and without its disable bit, and the
 coverage budget, which a small cycle model of the plan's rules recomputed.
 Row 82 is a disagreement between the specification and the release design
-that a unit test of the prefetcher found.
+that a unit test of the prefetcher found, and row 83 a budget statement that
+the coverage test's pinned stream disproved.
 
 2 Findings
 ==========
@@ -855,3 +856,15 @@ and the test or run that covers it.
      - The specification states that a tag-only error keeps the state and
        a state error clears it. The design is unchanged.
      - core_lookup_prefetch
+   * - 83
+     - A stream over a region pinned to one slice, read at 0.25 line per
+       cycle from one port, was said to be held by its partition's cap of 4
+       prefetch MSHRs. The port's single prefetch credit for the slice comes
+       back at best every four cycles and not while demand to the slice
+       holds a credit, so no prefetch leads its demand read and all end
+       present.
+     - Budget statement
+     - The one credit per port and slice is kept, and section 10.9 of the
+       plan states the pinned case. Its coverage is reported without a
+       limit.
+     - top_pf_stream (pinned figures)
