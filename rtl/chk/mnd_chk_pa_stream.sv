@@ -126,11 +126,16 @@ module mnd_chk_pa_stream
   // ==========================================================================
   for (genvar g = 0; g < 2; g++) begin : g_gen
     logic held;
+    logic held_q;
 
     assign held = |(slot_valid & (slot_gen ~^{PF_QUEUE_DEPTH{1'(g)}}));
 
+    always_ff @(posedge clk) begin
+      held_q <= held;
+    end
+
     a_gen_busy :
-    assert property (@(posedge clk) disable iff (reset) pf_gen_busy[g] == $past(held))
+    assert property (@(posedge clk) disable iff (reset) pf_gen_busy[g] == held_q)
     else $error("pf_gen_busy[%0d] does not show the queue of the cycle before", g);
   end
 
