@@ -37,7 +37,7 @@ NOT_READY  := $(filter-out $(READY),$(BUILDS))
 not_checked = $(foreach build,$(NOT_READY),\
   echo "NOT CHECKED: $(1) of build $(build), top $($(build)_TOP) is not in $($(build)_LIST) yet";)
 
-.PHONY: help lint test elab model synth pnr mutants formal formal-ci formal-listed coverage
+.PHONY: help lint test test-report elab model synth pnr mutants formal formal-ci formal-listed coverage
 .PHONY: $(addprefix pnr-,$(PNR_UNITS))
 .PHONY: help lint test elab model synth mutants formal formal-ci formal-listed coverage
 .PHONY: synth-layout equiv equiv-units equiv-routed equiv-top gatesim
@@ -47,6 +47,7 @@ not_checked = $(foreach build,$(NOT_READY),\
 help:
 	@echo "make lint      Verilator and slang on every build ($(BUILDS))"
 	@echo "make test      all tests of dv/tests.list (TESTS='name ..' picks some)"
+	@echo "make test-report   the reported figures of dv/report.list, outside CI"
 	@echo "make elab      synthesis lint: no latch, loop, undriven or multiply driven net"
 	@echo "make mutants   run the mutant table dv/mutants/mutants.tsv"
 	@echo "make coverage  line, branch and cover point coverage in Verilator (dv/coverage)"
@@ -94,6 +95,12 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 test:
 	dv/top/mnd_regs_pkg.sh --check
 	TEST_CACHE=1 dv/run_tests.sh
+
+# Figures that the specification asks to be reported without a limit run
+# outside CI, in a folder of their own.
+test-report:
+	dv/top/mnd_regs_pkg.sh --check
+	TEST_LIST=dv/report.list TEST_DIR=report KNOWN_LIST=/dev/null dv/run_tests.sh
 
 mutants:
 	dv/mutants/run.sh
