@@ -814,13 +814,13 @@ and the test or run that covers it.
      - Specification gap
      - A prefetch writes a row in which its lookup corrected or found an
        error back as found, with no other change.
-     - core_lookup
+     - core_lookup_prefetch
    * - 78
      - The state entry had no field for the prefetched mark.
      - Documentation
      - The state entry has 11 data bits and 5 check bits, a 256-bit row
        with the same macros. Sweep, scrub and visits keep the mark.
-     - core_lookup, make synth
+     - core_lookup_prefetch, make synth
    * - 79
      - The specification did not let a verifier tell present from dropped
        prefetches, left the coverage test's stream length open, and did not
@@ -838,7 +838,7 @@ and the test or run that covers it.
      - Bandwidth
      - A confirmed entry also advances on a line it has already
        issued.
-     - front_pa_stream
+     - front_pa_stream, front_port_adapter
    * - 81
      - The scheduler counted prefetches in S1 to S5 among the operations
        that the replay and park queues must be able to take, so a prefetch
