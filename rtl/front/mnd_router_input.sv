@@ -146,28 +146,23 @@ module mnd_router_input
   logic                         accept;
   logic                         stage_free;
 
-  // The ready leaves its own copy of the skid's empty flag, so that layout
-  // can place it at the pin while the flag itself stays beside the stage
-  // logic it feeds.
-  logic                         ready_q;
-  logic                         skid_valid_next;
-
-  assign port_req.ready  = ready_q;
-  assign accept          = port_req.valid & ~skid_valid_q;
-  assign stage_free      = ~stage_valid | stage_take;
-  assign skid_valid_next = skid_valid_q ? ~stage_free : accept & ~stage_free;
+  assign port_req.ready = ~skid_valid_q;
+  assign accept         = port_req.valid & ~skid_valid_q;
+  assign stage_free     = ~stage_valid | stage_take;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stage_valid  <= 1'b0;
       skid_valid_q <= 1'b0;
-      ready_q      <= 1'b1;
     end else begin
       if (stage_free) begin
         stage_valid <= skid_valid_q | accept;
       end
-      skid_valid_q <= skid_valid_next;
-      ready_q      <= ~skid_valid_next;
+      if (skid_valid_q) begin
+        skid_valid_q <= ~stage_free;
+      end else begin
+        skid_valid_q <= accept & ~stage_free;
+      end
     end
   end
 
