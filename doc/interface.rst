@@ -1114,15 +1114,15 @@ mnd_pf_evt_t with kind, drop reason and partition, valid for one cycle, and
 both can occur in the same cycle. The router reports the issue and the
 region or wait drop of each port's prefetch in the same form.
 
-==================================  ==========================================
-Signal                              Events
-==================================  ==========================================
-``mnd_llc.slice_evt[s].pf``         PRESENT, FILLED, DROPPED with its reason,
-                                    USEFUL_HIT, USEFUL_MERGE
-``mnd_llc.slice_evt[s].pf_timeout`` DROPPED (wait in the slice)
-``mnd_llc.router_pf_issue[p]``      ISSUED by port p
-``mnd_llc.router_pf_drop[p]``       DROPPED (region, or wait in the router)
-==================================  ==========================================
+=====================================  =======================================
+Signal                                 Events
+=====================================  =======================================
+``mnd_llc.slice_evt[s].pf``            PRESENT, FILLED, DROPPED with its reason,
+                                       USEFUL_HIT, USEFUL_MERGE
+``mnd_llc.slice_evt[s].pf_timeout``    DROPPED (wait in the slice)
+``mnd_llc.router_pf_issue[p]``         ISSUED by port p
+``mnd_llc.router_pf_drop[p]``          DROPPED (region, or wait in the router)
+=====================================  =======================================
 
 A prefetch counts for STATUS.DRAIN_BUSY and the generation toggle (section 6.3)
 from the cycle after it is stamped until it has left S5. Each unit's view of

@@ -241,18 +241,17 @@ corners. The clock trees reach the sinks listed below, with the latency range
 at WC that the tree builder reports and the hold buffers that repair added
 after the tree and after global routing.
 
-====================  ======  ===============  ========  ============
-Unit                  Sinks   Latency ps       Skew ps   Hold buffers
-====================  ======  ===============  ========  ============
-``mnd_slice``         53,989  477.4 to 846.1      368.7  2,759, 8,494
-``mnd_port_adapter``  14,089  179.5 to 479.5      300.0  5,804, 597
-``mnd_slice_router``  22,174  1,111.3 to         13.9  7,365, 2,435
-                              1,125.2
-``mnd_mem_xbar``       2,623  339.7 to 343.6        3.9  2,532, 170
-``mnd_mem_port``       2,597  229.1 to 233.3        4.2  1,316, 191
-``mnd_maint_engine``     308  86.3 to 87.4          1.1  187
-``mnd_regfile``        6,850  265.8 to 272.4        6.6  5,298, 443
-====================  ======  ===============  ========  ============
+====================  ======  ===================  ========  ============
+Unit                  Sinks   Latency ps           Skew ps   Hold buffers
+====================  ======  ===================  ========  ============
+``mnd_slice``         53,989  477.4 to 846.1          368.7  2,759, 8,494
+``mnd_port_adapter``  14,089  179.5 to 479.5          300.0  5,804, 597
+``mnd_slice_router``  22,174  1,111.3 to 1,125.2       13.9  7,365, 2,435
+``mnd_mem_xbar``       2,623  339.7 to 343.6            3.9  2,532, 170
+``mnd_mem_port``       2,597  229.1 to 233.3            4.2  1,316, 191
+``mnd_maint_engine``     308  86.3 to 87.4              1.1  187
+``mnd_regfile``        6,850  265.8 to 272.4            6.6  5,298, 443
+====================  ======  ===================  ========  ============
 
 The slice's and the port adapter's ranges include their macros, whose clock
 pins end branches of their own. No register array over the 4,096 bits from
@@ -296,3 +295,104 @@ rows added after that run took 5 CPU-seconds more. A last ``.ci/run`` on a
 clean clone of the release commit with the README and this chapter, on all
 eight cores, passed in 1,358 s with the same test, coverage and mutant
 counts.
+
+9 Stream prefetcher
+===================
+
+The figures of the per-partition stream prefetcher were taken on RTL commit
+{RTL}. Limits are the requirements' figures, and the coverage limit is the
+specification's (interface section 12.9).
+
+9.1 Coverage of a stream
+------------------------
+
+``top_pf_stream`` (``make test``) reads eight streams of 256 lines, one after
+another, at 0.25 line per cycle on one port with a distance of 32, first over
+a hashed footprint and then over a region pinned to one slice, each with the
+prefetcher off and on. A demand read is covered when it hits or merges into
+an MSHR that a prefetch allocated, counted from the fifth line of each
+stream. The results are listed below.
+
+===============================  ===========  ==========  =========  =========
+Stream                           Covered      Hit         Mean       99th pct.
+                                                          latency    latency
+===============================  ===========  ==========  =========  =========
+Hashed, prefetcher off           0 %          0 %         76         76
+Hashed, prefetcher on            97.61 %      1.43 %      60         106
+Pinned, prefetcher off           0 %          0 %         76         76
+Pinned, prefetcher on            0 %          0 %         76         76
+===============================  ===========  ==========  =========  =========
+
+The hashed figure passes the limit of 90 %. Most covered reads merge into a
+prefetch's MSHR rather than hit, because the issue limit of each page starts
+again at the page boundary and the stamp window holds a partition to 24
+prefetches in 88 cycles, so the lead over the demand stream stays short. The
+99th percentile is longer with the prefetcher on, because a read that meets
+a prefetch's MSHR after its fill has closed parks until the fill-done fix-up
+has passed. The pinned stream is not prefetched at all (README section 6):
+each of its 1,767 issued prefetches reached S4 after the demand read of its
+line and ended present.
+
+9.2 Release targets with prefetching on
+---------------------------------------
+
+The rows below rerun the release targets with the prefetcher on and a
+distance of 32 in every partition that is not critical, with streams in that
+traffic, and the stash region's disable bit set. The isolation rows keep the
+trace partition's prefetcher off while the thrashing partition's is on.
+
+==========================================================  ========  =======  ===========================
+Target                                                      Measured  Limit    Test
+==========================================================  ========  =======  ===========================
+Critical read hit at 60 % load, 99.9th percentile           25        32       top_lat_loaded_pf
+Critical read hit at 60 % load, maximum                     29        48       top_lat_loaded_pf
+Same, footprint twice the capacity, 99.9th percentile       30        32       top_lat_loaded_miss_pf
+Same, footprint twice the capacity, maximum                 37        48       top_lat_loaded_miss_pf
+Same, partition walks running, 99.9th percentile            25        32       top_lat_maint_pf
+Same, partition walks running, maximum                      26        48       top_lat_maint_pf
+Bulk wait in the scheduler (cycles)                         38        64       top_sched_wait_pf
+Isolation, hit rate change                                  0.00 pp   2 pp     top_isolation_pf
+Isolation, 99th percentile hit latency increase             0         4        top_isolation_pf
+Same, stream in the trace's class, hit rate change          0.13 pp   2 pp     top_isolation_thrash_pf
+Same, stream in the trace's class, latency increase         1         4        top_isolation_thrash_pf
+NPU reads of stashed lines that hit                         100.00 %  98 %     top_stash_target_pf
+Stash line rate into one slice, ISP alone                   0.500     0.5      top_stash_rate_pf
+Same, with the NPU reading each line behind                 0.333     none     top_stash_rate_pf
+Stashes with a dirty victim each, write latency 58          0.500     0.5      top_alloc_slot_budget_pf
+Read misses per cycle of one slice, clean victims           0.362     0.5      top_alloc_miss_rate_pf
+Read misses per cycle of one slice, dirty victims           0.350     0.5      top_alloc_miss_rate_pf
+==========================================================  ========  =======  ===========================
+
+The stash row with the NPU reading is the release's known limit of a slice
+asked for twice its budget, and ``top_stash_rate_pf`` is listed in
+``dv/known_failures.list`` with the same reason as ``top_stash_rate``. The
+unloaded hit and miss latencies are measured on an idle block, as before.
+
+9.3 Reported without a limit
+----------------------------
+
+``make test-report`` runs the rows of ``dv/report.list``, which the
+specification asks to be reported without a limit. Each still checks every
+read with the reference model. The figures are listed below.
+
+===============================================================  ========
+Measurement                                                       Measured
+===============================================================  ========
+Isolation trace, both prefetchers on, hashed stream: hit rate     0.00 pp
+change and 99th percentile latency increase                       and 0
+Same, pinned stream                                               0.00 pp
+                                                                  and 0
+Thrashing trace, both prefetchers on, hashed stream               0.23 pp
+                                                                  and 1
+Same, pinned stream                                               0.03 pp
+                                                                  and 3
+NPU reads of stashed lines that hit, stash region's disable      100.00 %
+bit clear
+===============================================================  ========
+
+With the disable bit clear the NPU's reads still hit, because a line that its
+prefetcher fetches ahead of the stash stays in the cache until it is read.
+The bit is still set on stash regions, because such a prefetch costs a DRAM
+read, and the stash that follows it hits a line of another partition and
+leaves it unprotected (architecture section 10.9), which this figure does
+not show.
