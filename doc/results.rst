@@ -1,6 +1,6 @@
 ..
    ============================================================================
-   results.rst : measured results of release 1.0
+   results.rst : measured results of release 1.0 and the prefetcher
    ============================================================================
 
 ===========================
@@ -14,7 +14,8 @@ RTL commit 454e3e4, the last commit that changed a synthesized source.
 run by the final ``.ci/run`` on a clean clone of commit 7c885d3, which holds
 that RTL and the final bound checkers. Later commits changed the documents
 and the tool logs and added four mutant rows, which were run on their own.
-Limits are the requirements' figures.
+Section 9 gives the figures of the stream prefetcher, which was added after
+the release. Limits are the requirements' figures.
 
 1 Tests
 =======
@@ -300,7 +301,7 @@ counts.
 ===================
 
 The figures of the per-partition stream prefetcher were taken on RTL commit
-{RTL}. Limits are the requirements' figures, and the coverage limit is the
+ce8b6c9, whose synthesized sources are those of d04e165. Limits are the requirements' figures, and the coverage limit is the
 specification's (interface section 12.9).
 
 9.1 Coverage of a stream
