@@ -162,21 +162,21 @@ module mnd_chk_pa_stream
   // The previous cycle's entry and request are kept in registers of the
   // checker, so both simulators compare the same sampled values.
   for (genvar e = 0; e < PF_ENTRIES; e++) begin : g_entry
-    logic                   valid_q;
-    logic [LINE_ADDR_W-1:0] last_q;
+    logic                   seen_valid_q;
+    logic [LINE_ADDR_W-1:0] seen_last_q;
     logic                   owner_request_q;
     logic [     PART_W-1:0] request_part_q;
 
     always_ff @(posedge clk) begin
-      valid_q         <= entry_valid[e];
-      last_q          <= entry_last[e];
+      seen_valid_q    <= entry_valid[e];
+      seen_last_q     <= entry_last[e];
       owner_request_q <= cand_valid && cand_part == PART_W'(e >> MEMBER_W);
       request_part_q  <= cand_part;
     end
 
     a_trained_by_owner :
     assert property (@(posedge clk) disable iff (reset)
-                     entry_valid[e] && (!valid_q || entry_last[e] != last_q) |-> owner_request_q)
+                     entry_valid[e] && (!seen_valid_q || entry_last[e] != seen_last_q) |-> owner_request_q)
     else $error("stream entry %0d trained by a request of partition %0d", e, request_part_q);
   end
 
