@@ -37,7 +37,7 @@ NOT_READY  := $(filter-out $(READY),$(BUILDS))
 not_checked = $(foreach build,$(NOT_READY),\
   echo "NOT CHECKED: $(1) of build $(build), top $($(build)_TOP) is not in $($(build)_LIST) yet";)
 
-.PHONY: help lint test elab model synth pnr mutants formal formal-ci formal-listed coverage
+.PHONY: help lint test test-report elab model synth pnr mutants formal formal-ci formal-listed coverage
 .PHONY: $(addprefix pnr-,$(PNR_UNITS))
 .PHONY: help lint test elab model synth mutants formal formal-ci formal-listed coverage
 .PHONY: synth-layout equiv equiv-units equiv-routed equiv-top gatesim
@@ -47,6 +47,7 @@ not_checked = $(foreach build,$(NOT_READY),\
 help:
 	@echo "make lint      Verilator and slang on every build ($(BUILDS))"
 	@echo "make test      all tests of dv/tests.list (TESTS='name ..' picks some)"
+	@echo "make test-report   the reported figures of dv/report.list, outside CI"
 	@echo "make elab      synthesis lint: no latch, loop, undriven or multiply driven net"
 	@echo "make mutants   run the mutant table dv/mutants/mutants.tsv"
 	@echo "make coverage  line, branch and cover point coverage in Verilator (dv/coverage)"
@@ -95,6 +96,12 @@ test:
 	dv/top/mnd_regs_pkg.sh --check
 	TEST_CACHE=1 dv/run_tests.sh
 
+# Figures that the specification asks to be reported without a limit run
+# outside CI, in a folder of their own.
+test-report:
+	dv/top/mnd_regs_pkg.sh --check
+	TEST_LIST=dv/report.list TEST_DIR=report KNOWN_LIST=/dev/null dv/run_tests.sh
+
 mutants:
 	dv/mutants/run.sh
 
@@ -108,7 +115,7 @@ coverage:
 # SymbiYosys proofs of the miss path, victim choice, data-array bounds and of
 # mutants proved equal to the RTL, longest first, so make -j starts it at
 # once.  Every proof of formal/ must be listed, so none is left out unnoticed.
-FORMAL_PROOFS  := order drelease dmiss dhit ddone dnofill mshr order_short answers victim \
+FORMAL_PROOFS  := order drelease dmiss dhit ddone dnofill mshr mshr_cover order_short answers victim \
                   m081_equiv m081_control m087_equiv m087_control \
                   window window_cover window_control window_quiet
 FORMAL_TIMEOUT ?= 3600
@@ -116,11 +123,18 @@ FORMAL_FILES   := $(basename $(notdir $(wildcard formal/*.sby)))
 
 # The order proof at its full depth takes far longer than the CI budget since
 # the write slots joined it, so CI runs the same harness at a shallower bound.
-# Both bounds are tasks of order.sby, so they read one file list.
-FORMAL_CI      := $(filter-out order,$(FORMAL_PROOFS))
+# Both bounds are tasks of order.sby, so they read one file list. The cover of
+# a prefetch MSHR's whole life takes about ten minutes and runs in make formal.
+FORMAL_CI      := $(filter-out order mshr_cover,$(FORMAL_PROOFS))
 FORMAL_SBY_order_short  := order
 FORMAL_TASK_order       := full
 FORMAL_TASK_order_short := short
+
+# The MSHR proof's cover task shows a prefetch entry's whole life within the
+# proof's depth
+FORMAL_SBY_mshr_cover   := mshr
+FORMAL_TASK_mshr        := proof
+FORMAL_TASK_mshr_cover  := cover
 
 # A mutant proved equal to the RTL is compared as the table applies it, so
 # its file is written from the table first. The control task drops the

@@ -40,6 +40,9 @@ parked requests, the FIFO time-out under critical hits, PART_EN and mask
 commits while a stream issues, remaps and resets mid-stream, fill errors with
 merged reads, the stash region with and without its disable bit, and the
 coverage budget, which a small cycle model of the plan's rules recomputed.
+Row 82 is a disagreement between the specification and the release design
+that a unit test of the prefetcher found, and row 83 a budget statement that
+the coverage test's pinned stream disproved.
 
 2 Findings
 ==========
@@ -811,13 +814,13 @@ and the test or run that covers it.
      - Specification gap
      - A prefetch writes a row in which its lookup corrected or found an
        error back as found, with no other change.
-     - core_lookup
+     - core_lookup_prefetch
    * - 78
      - The state entry had no field for the prefetched mark.
      - Documentation
      - The state entry has 11 data bits and 5 check bits, a 256-bit row
        with the same macros. Sweep, scrub and visits keep the mark.
-     - core_lookup, make synth
+     - core_lookup_prefetch, make synth
    * - 79
      - The specification did not let a verifier tell present from dropped
        prefetches, left the coverage test's stream length open, and did not
@@ -835,7 +838,7 @@ and the test or run that covers it.
      - Bandwidth
      - A confirmed entry also advances on a line it has already
        issued.
-     - front_pa_stream
+     - front_pa_stream, front_port_adapter
    * - 81
      - The scheduler counted prefetches in S1 to S5 among the operations
        that the replay and park queues must be able to take, so a prefetch
@@ -844,3 +847,24 @@ and the test or run that covers it.
      - Prefetches are left out of that count, because they never replay or
        park.
      - core_sched
+   * - 82
+     - The specification said that a double-bit error in a tag entry clears
+       the way's state, but the tag store keeps the state of a way whose tag
+       alone is uncorrectable. Clearing it would also clear a pending fill's
+       mark and let another miss take the way while the fill is in flight.
+     - Specification gap
+     - The specification states that a tag-only error keeps the state and
+       a state error clears it. The design is unchanged.
+     - core_lookup_prefetch
+   * - 83
+     - A stream over a region pinned to one slice, read at 0.25 line per
+       cycle from one port, was said to be held by its partition's cap of 4
+       prefetch MSHRs. The port's single prefetch credit for the slice comes
+       back at best every four cycles and not while demand to the slice
+       holds a credit, so no prefetch leads its demand read and all end
+       present.
+     - Budget statement
+     - The one credit per port and slice is kept, and section 10.9 of the
+       plan states the pinned case. Its coverage is reported without a
+       limit.
+     - top_pf_stream (pinned figures)

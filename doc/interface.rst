@@ -1049,14 +1049,15 @@ step, so a stream read in bursts with gaps stays one stream. From the
 confirming step on, each demand line of the stream issues prefetches of the
 lines up to DISTANCE lines beyond it, each line once, within the demand
 line's 4 KiB page. A stream continues into the adjacent page only after a
-demand read of the stream reaches that page. A partition issues at most 24
-prefetches at one port in any 88 cycles, and further lines of its streams
-wait. A prefetch is stamped when the port issues it, with its partition's
+demand read of the stream reaches that page. A port stamps at most 24
+prefetches of one partition in any 88 cycles, and further lines of its
+streams wait. With the 4 that the port's queue can hold, at most 28
+prefetches of one partition are issued at one port in any 88 cycles. A prefetch is stamped when the port issues it, with its partition's
 active settings, CTRL.PART_EN and the current generation, and it is served
 under that stamp. A prefetch whose line the demand stream has overtaken is
-not issued, except that one can still be issued up to four cycles after the
-read line request that overtook it was split from its burst, and it is then
-present or merged into. While a port is held for a remap, and at an epoch
+not offered to the router later than four cycles after the read line request
+that overtook it was split from its burst. One offered before then stays
+offered until the router takes it, and it is then present or merged into. While a port is held for a remap, and at an epoch
 boundary of a partition whose active settings change, the port forgets the
 streams concerned and the prefetches it has not yet offered to the router.
 A prefetch already offered is issued when the router takes it.
@@ -1113,15 +1114,15 @@ mnd_pf_evt_t with kind, drop reason and partition, valid for one cycle, and
 both can occur in the same cycle. The router reports the issue and the
 region or wait drop of each port's prefetch in the same form.
 
-==================================  ==========================================
-Signal                              Events
-==================================  ==========================================
-``mnd_llc.slice_evt[s].pf``         PRESENT, FILLED, DROPPED with its reason,
-                                    USEFUL_HIT, USEFUL_MERGE
-``mnd_llc.slice_evt[s].pf_timeout`` DROPPED (wait in the slice)
-``mnd_llc.router_pf_issue[p]``      ISSUED by port p
-``mnd_llc.router_pf_drop[p]``       DROPPED (region, or wait in the router)
-==================================  ==========================================
+=====================================  =======================================
+Signal                                 Events
+=====================================  =======================================
+``mnd_llc.slice_evt[s].pf``            PRESENT, FILLED, DROPPED with its reason,
+                                       USEFUL_HIT, USEFUL_MERGE
+``mnd_llc.slice_evt[s].pf_timeout``    DROPPED (wait in the slice)
+``mnd_llc.router_pf_issue[p]``         ISSUED by port p
+``mnd_llc.router_pf_drop[p]``          DROPPED (region, or wait in the router)
+=====================================  =======================================
 
 A prefetch counts for STATUS.DRAIN_BUSY and the generation toggle (section 6.3)
 from the cycle after it is stamped until it has left S5. Each unit's view of
