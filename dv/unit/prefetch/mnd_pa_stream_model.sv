@@ -6,6 +6,9 @@ package mnd_pa_stream_model_pkg;
   import mnd_pkg::*;
 
   localparam longint PAGE_LINES = 64'd1 << PAGE_LINES_W;
+  // Cycles after an overtaking read in which the overtaken prefetch may still
+  // be offered to the router (interface section 6.9)
+  localparam longint OVERTAKE_CYCLES = 4;
 
   // ==========================================================================
   // Stream entry
@@ -24,7 +27,8 @@ package mnd_pa_stream_model_pkg;
     longint limit;
     longint born;
     longint confirm_line;
-    // Last cycle in which one of its prefetches may still leave, -1 while live
+    // Last cycle in which one of its prefetches may first be offered, -1
+    // while live; one offered by then stays offered until the router takes it
     longint last_ok = -1;
 
     longint step_cycle[$];
@@ -91,6 +95,8 @@ package mnd_pa_stream_model_pkg;
     int              ambiguous = 0;
     int              gaps = 0;
     int              accepted = 0;
+    // Prefetches offered three or four cycles after a read overtook them
+    int              late_offers = 0;
 
     function automatic longint page_first(longint line);
       return line & ~(PAGE_LINES - 1);
@@ -186,7 +192,8 @@ package mnd_pa_stream_model_pkg;
       if (hit == null) begin
         if (order[part].size() == PF_ENTRIES_PER_PART) begin
           mnd_stream_entry victim = order[part].pop_front();
-          victim.last_ok = cycle + 2;
+          // Replaced as if overtaken: offered at most four cycles after the read
+          victim.last_ok = cycle + OVERTAKE_CYCLES;
           replacements++;
         end
         hit              = new();
@@ -226,8 +233,8 @@ package mnd_pa_stream_model_pkg;
       hit.add_step(cycle);
     endfunction
 
-    // Entries of a partition forgotten; their prefetches may leave up to and
-    // including last_ok
+    // Entries of a partition forgotten; their prefetches may be offered up to
+    // and including last_ok
     function automatic void clear_part(int part, longint last_ok);
       for (int i = 0; i < order[part].size(); i++) order[part][i].last_ok = last_ok;
       order[part].delete();
@@ -237,9 +244,11 @@ package mnd_pa_stream_model_pkg;
       for (int p = 0; p < NUM_PARTS; p++) clear_part(p, last_ok);
     endfunction
 
-    function automatic void prune(longint cycle);
+    // Forgotten entries are kept while a prefetch offered since the given
+    // cycle may still be taken
+    function automatic void prune(longint offered_since);
       for (int i = entries.size() - 1; i >= 0; i--) begin
-        if (entries[i].last_ok >= 0 && entries[i].last_ok < cycle - 16) entries.delete(i);
+        if (entries[i].last_ok >= 0 && entries[i].last_ok < offered_since - 16) entries.delete(i);
       end
     endfunction
 
@@ -247,19 +256,21 @@ package mnd_pa_stream_model_pkg;
     // A prefetch leaving the unit
     // ------------------------------------------------------------------------
 
-    // The entry that may have issued the line, or null with the reason. A
-    // line counts against the state trained two cycles before it leaves for
-    // its limit (the training register and the table update), and three
-    // cycles before for overtaking, because the queue's compare is registered.
-    function automatic string verdict(mnd_stream_entry entry, longint cycle, longint line);
-      int     over_step = entry.step_at(cycle - 3);
-      int     now_step = entry.step_at(cycle);
+    // The entry that may have issued the line, or null with the reason. All
+    // cycles are those in which the prefetch was first offered to the router,
+    // which it then stays until taken. A line counts against the state
+    // trained two cycles before for its limit (the training register and the
+    // table update). A read that overtook the line more than OVERTAKE_CYCLES
+    // cycles before the offer must have discarded it.
+    function automatic string verdict(mnd_stream_entry entry, longint offer, longint line);
+      int     over_step = entry.step_at(offer - OVERTAKE_CYCLES - 1);
+      int     now_step = entry.step_at(offer);
       longint passed = line - entry.dir;
       if (over_step >= 0 && entry.dir * (line - entry.step_last[over_step]) <= 0) begin
         int first = over_step;
         while (first > 0 && entry.dir * (line - entry.step_last[first-1]) <= 0) first--;
-        return $sformatf("line %09h left after the demand stream reached %09h in a read of cycle %0d, %s",
-                         line, entry.step_last[over_step], entry.step_cycle[first], entry.describe());
+        return $sformatf("line %09h offered in cycle %0d, after the demand stream reached %09h in a read of cycle %0d, %s",
+                         line, offer, entry.step_last[over_step], entry.step_cycle[first], entry.describe());
       end
       // Lines passed over must have been overtaken by then
       if (passed != entry.issued_upto && entry.dir * (passed - entry.step_last[now_step]) > 0) begin
@@ -269,7 +280,7 @@ package mnd_pa_stream_model_pkg;
       return "";
     endfunction
 
-    function automatic mnd_stream_entry accept(longint cycle, int part, longint line,
+    function automatic mnd_stream_entry accept(longint offer, int part, longint line,
                                                output string why);
       mnd_stream_entry candidates[$];
       mnd_stream_entry found = null;
@@ -279,8 +290,8 @@ package mnd_pa_stream_model_pkg;
       foreach (entries[i]) begin
         mnd_stream_entry entry = entries[i];
         if (entry.part != part) continue;
-        if (entry.last_ok >= 0 && cycle > entry.last_ok) continue;
-        limit_step = entry.step_at(cycle - 2);
+        if (entry.last_ok >= 0 && offer > entry.last_ok) continue;
+        limit_step = entry.step_at(offer - 2);
         if (limit_step < 0 || !entry.step_conf[limit_step]) continue;
         if (entry.dir * (line - entry.issued_upto) <= 0) continue;
         if (entry.dir * (line - entry.step_limit[limit_step]) > 0) continue;
@@ -288,7 +299,8 @@ package mnd_pa_stream_model_pkg;
       end
 
       if (candidates.size() == 0) begin
-        why = $sformatf("line %09h of partition %0d matches no confirmed entry within its limit", line, part);
+        why = $sformatf("line %09h of partition %0d, offered in cycle %0d, matches no confirmed entry within its limit",
+                        line, part, offer);
         foreach (entries[i]) begin
           if (entries[i].part == part) why = {why, "\n    ", entries[i].describe(),
               $sformatf(" last_ok %0d", entries[i].last_ok)};
@@ -298,7 +310,7 @@ package mnd_pa_stream_model_pkg;
 
       // The nearest entry that may have sent the line
       foreach (candidates[i]) begin
-        string text = verdict(candidates[i], cycle, line);
+        string text = verdict(candidates[i], offer, line);
         if (text == "" && (found == null ||
                            candidates[i].dir * (line - candidates[i].issued_upto) < nearest)) begin
           found   = candidates[i];
@@ -308,6 +320,10 @@ package mnd_pa_stream_model_pkg;
       end
       if (found == null) return null;
       why = "";
+      begin
+        int step = found.step_at(offer - 3);
+        if (step >= 0 && found.dir * (line - found.step_last[step]) <= 0) late_offers++;
+      end
 
       if (nearest > 1) begin
         found.skipped += int'(nearest - 1);
@@ -342,6 +358,7 @@ package mnd_pa_stream_model_pkg;
                trainings, allocations, replacements, advances, double_steps, same_lines);
       $display("model: %0d confirmations, %0d advances over issued lines, %0d page clamps, %0d page crossings, %0d prefetches, %0d gaps",
                confirmations, jumps, page_clamps, page_crossings, accepted, gaps);
+      $display("model: %0d prefetches offered three or four cycles after a read overtook them", late_offers);
     endfunction
   endclass
 

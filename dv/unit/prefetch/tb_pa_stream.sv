@@ -128,7 +128,8 @@ module tb_pa_stream;
   logic            seen_gen    [$];
   logic            seen_accept [$];
   logic            seen_reset  [$];
-  longint          last_change [NUM_PARTS];
+  // Cycles of each partition's settings changes, oldest first
+  longint          change_log  [NUM_PARTS][$];
 
   // Prefetches that left, in order
   typedef struct {
@@ -148,12 +149,29 @@ module tb_pa_stream;
   // Last cycle with a handshake or a valid prefetch
   longint          last_busy_cycle;
 
+  // Request at the head and the cycle in which it was first offered
+  longint          offer_cycle;
+  mnd_req_t        offer_req;
+  // Prefetches taken after waiting at the head, and those of them taken in
+  // the second or a later cycle of a hold
+  int              waited_offers = 0;
+  int              held_offers = 0;
+
   // ==========================================================================
   // Monitor and checks
   // ==========================================================================
 
   logic            prev_valid;
+  logic            prev_ready;
   logic            prev_gen;
+
+  // Newest settings change of a partition at or before a cycle, -1 when none
+  function automatic longint change_upto(int part, longint c);
+    for (int i = change_log[part].size() - 1; i >= 0; i--) begin
+      if (change_log[part][i] <= c) return change_log[part][i];
+    end
+    return -1;
+  endfunction
 
   function automatic bit stamp_seen(mnd_stamp_t stamp, int part, longint from, longint to);
     for (longint s = to; s >= from && s >= 0; s--) begin
@@ -178,45 +196,54 @@ module tb_pa_stream;
     end
   endfunction
 
-  function automatic void check_leave(longint c, mnd_req_t req);
+  // A prefetch newly offered to the router. The head is a register, so one
+  // offered in the first cycle of a hold was loaded before it and counts as
+  // already offered. From the second cycle on the port offers nothing new.
+  function automatic void check_offer(longint c, mnd_req_t req);
+    if (c >= 1 && !seen_accept[c-1]) begin
+      fail($sformatf("prefetch of line %09h first offered with cfg.accept low in the cycle before",
+                     longint'(req.line)));
+    end
+    if (trace) $display("trace %0d: offer line %09h partition %0d", c, longint'(req.line), req.stamp.part);
+  endfunction
+
+  function automatic void check_leave(longint c, longint offer, mnd_req_t req);
     mnd_stream_entry entry;
     string           why;
     int              part = int'(req.stamp.part);
     longint          line = longint'(req.line);
     longint          from;
+    longint          change;
     leave_t          record;
 
     if (req.write !== 1'b0 || req.port !== PORT_W'(PORT) || req.tag !== '0 || req.axi_id !== '0) begin
       fail($sformatf("prefetch of line %09h: write %b port %0d tag %0d id %0d, expected 0, %0d, 0, 0",
                      line, req.write, req.port, req.tag, req.axi_id, PORT));
     end
-    // The first cycle of a hold is left out: cfg.accept comes from a register
-    // of the register file, and gating pf_req.valid with it in the same cycle
-    // would pass a signal through the unit (architecture section 2.1)
-    if (!seen_accept[c] && c >= 1 && !seen_accept[c-1]) begin
-      fail($sformatf("prefetch of line %09h left in the second cycle or later of cfg.accept low", line));
-    end
 
-    entry = model.accept(c, part, line, why);
+    entry = model.accept(offer, part, line, why);
     if (entry == null) begin
       fail($sformatf("prefetch not expected: %s", why));
       record.entry = -1;
     end else begin
       // Stamp from one cycle between the training that made the line due and
-      // the cycle before it left, and never from before a settings change
-      from = entry.issuable_from(line);
-      if (last_change[part] >= 0 && last_change[part] > from) from = last_change[part];
-      if (!stamp_seen(req.stamp, part, from, c - 1)) begin
-        fail($sformatf("prefetch of line %09h stamped part_en %b gen %b cfg %h, no cycle from %0d to %0d had these settings of partition %0d",
-                       line, req.stamp.part_en, req.stamp.gen, req.stamp.cfg, from, c - 1, part));
+      // the cycle before it was offered, and never from before a settings
+      // change that came before the offer
+      from   = entry.issuable_from(line);
+      change = change_upto(part, offer - 1);
+      if (change > from) from = change;
+      if (!stamp_seen(req.stamp, part, from, offer - 1)) begin
+        fail($sformatf("prefetch of line %09h offered in cycle %0d stamped part_en %b gen %b cfg %h, no cycle from %0d to %0d had these settings of partition %0d",
+                       line, offer, req.stamp.part_en, req.stamp.gen, req.stamp.cfg, from, offer - 1,
+                       part));
       end
       record.entry = entry.id;
       stamp_from.push_back(from);
       check_window(part, c);
     end
     if (trace) begin
-      $display("trace %0d: prefetch line %09h partition %0d gen %b part_en %b entry %0d", c, line,
-               part, req.stamp.gen, req.stamp.part_en, record.entry);
+      $display("trace %0d: prefetch line %09h partition %0d gen %b part_en %b entry %0d offered %0d",
+               c, line, part, req.stamp.gen, req.stamp.part_en, record.entry, offer);
     end
     record.cycle   = c;
     record.part    = part;
@@ -241,7 +268,27 @@ module tb_pa_stream;
     end
 
     if (rst_n) begin
-      if (pf_req.valid === 1'b1 && pf_req.ready === 1'b1) check_leave(c, pf_req.req);
+      // An offered prefetch stays, unchanged, until the router takes it
+      if (prev_valid && prev_ready !== 1'b1) begin
+        if (pf_req.valid !== 1'b1) begin
+          fail($sformatf("prefetch of line %09h offered from cycle %0d withdrawn before the router took it",
+                         longint'(offer_req.line), offer_cycle));
+        end else if (pf_req.req !== offer_req) begin
+          fail($sformatf("prefetch of line %09h offered from cycle %0d changed to line %09h before the router took it",
+                         longint'(offer_req.line), offer_cycle, longint'(pf_req.req.line)));
+          offer_req = pf_req.req;
+        end
+      end else if (pf_req.valid === 1'b1) begin
+        offer_cycle = c;
+        offer_req   = pf_req.req;
+        check_offer(c, pf_req.req);
+      end
+
+      if (pf_req.valid === 1'b1 && pf_req.ready === 1'b1) begin
+        check_leave(c, offer_cycle, pf_req.req);
+        if (offer_cycle < c) waited_offers++;
+        if (offer_cycle < c && c >= 1 && !seen_accept[c] && !seen_accept[c-1]) held_offers++;
+      end
       if (pf_req.valid === 1'b1) last_busy_cycle = c;
 
       // pf_gen_busy shows what the queue held in the previous cycle
@@ -249,23 +296,22 @@ module tb_pa_stream;
         fail($sformatf("pf_gen_busy %b after a prefetch of generation %0d was at the head",
                        pf_gen_busy, prev_gen));
       end
-      // The queue is empty from the second cycle of a hold, which the flag
-      // shows one cycle later
+      // The queue is empty from the second cycle of a hold but for a head
+      // offered before it, which the flag shows one cycle later
       if (c >= 3 && !seen_accept[c-1] && !seen_accept[c-2] && !seen_accept[c-3] &&
-          pf_gen_busy !== 2'b00) begin
-        fail($sformatf("pf_gen_busy %b with cfg.accept low for three cycles", pf_gen_busy));
-      end
-      if (c >= 1 && !seen_accept[c-1] && !accept && pf_req.valid !== 1'b0) begin
-        fail("prefetch valid in the second cycle of cfg.accept low, the queue must be empty");
+          pf_gen_busy !== (prev_valid ? 2'b01 << prev_gen : 2'b00)) begin
+        fail($sformatf("pf_gen_busy %b with cfg.accept low for three cycles, head valid %b generation %0d",
+                       pf_gen_busy, prev_valid, prev_gen));
       end
       if (pf_req.valid === 1'bx || pf_gen_busy[0] === 1'bx || pf_gen_busy[1] === 1'bx) begin
         fail("unknown value on pf_req.valid or pf_gen_busy");
       end
     end
-    for (int p = 0; p < NUM_PARTS; p++) if (part_change[p]) last_change[p] = c;
+    for (int p = 0; p < NUM_PARTS; p++) if (part_change[p]) change_log[p].push_back(c);
     prev_valid = rst_n && pf_req.valid === 1'b1;
+    prev_ready = pf_req.ready;
     prev_gen   = pf_req.req.stamp.gen;
-    if (c % 256 == 0) model.prune(c);
+    if (c % 256 == 0) model.prune(prev_valid ? offer_cycle : c);
   end
 
   // ==========================================================================
@@ -356,7 +402,7 @@ module tb_pa_stream;
     active_cfg[part]           = part_cfg;
     active_pf[part].enable     = enable;
     active_pf[part].distance   = PF_DIST_W'(distance);
-    model.clear_part(part, cycle + 1);
+    model.clear_part(part, cycle);
     idle(4);
   endtask
 
@@ -366,14 +412,16 @@ module tb_pa_stream;
     change_settings(part, value, enable, distance);
   endtask
 
-  // cfg.accept low for a number of cycles, trainings inside are ignored
-  task automatic hold_ports(int cycles, int part = -1, longint line = 0);
+  // cfg.accept low for a number of cycles, trainings inside are ignored;
+  // hold_ready, when set, is the router's ready percentage from the hold on
+  task automatic hold_ports(int cycles, int part = -1, longint line = 0, int hold_ready = -1);
     idle(4);
     @(negedge clk);
     train_valid = 1'b0;
     part_change = '0;
     accept      = 1'b0;
-    model.clear_all(cycle - 1);
+    if (hold_ready >= 0) ready_percent = hold_ready;
+    model.clear_all(cycle);
     if (trace) $display("trace %0d: cfg.accept low for %0d cycles", cycle, cycles);
     for (int i = 1; i < cycles; i++) begin
       @(negedge clk);
@@ -677,7 +725,8 @@ module tb_pa_stream;
     expect_lines("no training: ENABLE clear", start, 0, lines);
   endtask
 
-  // Streams and queue forgotten while cfg.accept is low
+  // Streams and queue forgotten while cfg.accept is low, the head offered
+  // before the hold kept until the router takes it
   task automatic case_hold();
     longint page = fresh_page() + 8;
     longint lines[$];
@@ -686,10 +735,30 @@ module tb_pa_stream;
     ready_percent = 0;
     demand_run(1, page, 1, 3);
     idle(20);
-    ready_percent = 60;
+    start = mark();
     hold_ports(40, 1, page + 3);
+    if (pf_req.valid !== 1'b1 || longint'(pf_req.req.line) != page + 3) begin
+      fail($sformatf("hold: head valid %b line %09h after the hold, expected line %09h offered before it",
+                     pf_req.valid, longint'(pf_req.req.line), page + 3));
+    end
+    ready_percent = 100;
+    idle(20);
+    lines = '{page + 3};
+    expect_lines("hold: only the head offered before the hold leaves", start, 1, lines);
+
+    // The same with the router taking the head during the hold
+    ready_percent = 0;
+    demand_run(1, page + 200, 1, 3);
+    idle(20);
+    start = mark();
+    hold_ports(40, 1, page + 203, 60);
+    ready_percent = 100;
+    idle(10);
+    if (left_since(start, 1) != 1) fail($sformatf("hold: %0d prefetches left across the hold, expected the head",
+                                                  left_since(start, 1)));
     ready_percent = 0;
     idle(4);
+    lines.delete();
     start = mark();
     // The stream must train again: two reads leave nothing
     demand(1, page + 40);
@@ -704,28 +773,25 @@ module tb_pa_stream;
   endtask
 
   // A settings change of one partition clears its entries and queued
-  // prefetches, and only those
+  // prefetches, and only those; its head offered before the change is kept
   task automatic case_part_change();
     longint page_a = fresh_page() + 4;
     longint page_b = fresh_page() + 4;
+    longint lines[$];
     int     start;
     int     from_b;
     set_prefetch(2, 1'b1, 32);
     set_prefetch(3, 1'b1, 32);
     ready_percent = 0;
-    demand(2, page_a);
-    demand(3, page_b);
-    demand(2, page_a + 1);
-    demand(3, page_b + 1);
-    demand(2, page_a + 2);
-    demand(3, page_b + 2);
+    demand_run(2, page_a, 1, 3);
+    demand_run(3, page_b, 1, 3);
     idle(20);
     start = mark();
     set_prefetch(2, 1'b1, 16);
     ready_percent = 100;
     drain("settings change");
-    if (left_since(start, 2) != 0) fail($sformatf("settings change: %0d prefetches of the changed partition left",
-                                                  left_since(start, 2)));
+    lines = '{page_a + 3};
+    expect_lines("settings change: only the head offered before the change", start, 2, lines);
     from_b = left_since(start, 3);
     if (from_b != 32) fail($sformatf("settings change: %0d prefetches of the other partition left, expected 32", from_b));
     start = mark();
@@ -969,8 +1035,10 @@ module tb_pa_stream;
     errors = 0;
     last_busy_cycle = 0;
     prev_valid = 1'b0;
+    prev_ready = 1'b0;
     prev_gen = 1'b0;
-    foreach (last_change[p]) last_change[p] = -1;
+    offer_cycle = 0;
+    offer_req = '0;
     void'($value$plusargs("CYCLES=%d", random_cycles));
     trace = $test$plusargs("TRACE");
     void'($value$plusargs("ERROR_LIMIT=%d", error_print_limit));
@@ -1012,6 +1080,7 @@ module tb_pa_stream;
     model.report();
     $display("random traffic: %0d settings changes, %0d holds, %0d toggles, %0d reads trained, %0d not",
              events_change, events_hold, events_toggle, trained_reads, untrained_reads);
+    $display("handshakes: %0d after waiting at the head, %0d of them inside a hold", waited_offers, held_offers);
     if (model.ambiguous != 0) fail($sformatf("%0d reads matched several entries", model.ambiguous));
     if (model.replacements == 0 || model.gaps == 0 || model.page_clamps == 0 ||
         model.double_steps == 0 || events_hold == 0 || events_change == 0) begin
