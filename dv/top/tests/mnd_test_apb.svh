@@ -34,13 +34,8 @@ function automatic register_t make_register(string name, int unsigned address, i
   return entry;
 endfunction
 
-// Prefetch counter of a partition; the register header gives its base and
-// stride
-function automatic int unsigned mnd_pf_cnt_reg(int partition, int counter);
-  return regs("MND_PF_CNT_BASE") + partition * regs("MND_PF_CNT_STRIDE") + counter;
-endfunction
-
-// PREFETCH as stored: DISTANCE is clamped to 1 .. MND_PREFETCH_DISTANCE_MAX
+// PREFETCH as the commit stores it in ACTIVE_PREFETCH: DISTANCE is clamped
+// to 1 .. MND_PREFETCH_DISTANCE_MAX
 function automatic int unsigned prefetch_stored(int unsigned written);
   int unsigned shift = regs("MND_PREFETCH_DISTANCE_SHIFT");
   int unsigned distance = (written >> shift) & regs("MND_PREFETCH_DISTANCE_MASK");
@@ -49,9 +44,14 @@ function automatic int unsigned prefetch_stored(int unsigned written);
   return (written & regs("MND_PREFETCH_ENABLE")) | (distance << shift);
 endfunction
 
-function automatic bit is_prefetch_setting(string name);
-  return name.len() > 9 && name.substr(name.len() - 9, name.len() - 1) == "_PREFETCH" &&
-      name.substr(name.len() - 16 < 0 ? 0 : name.len() - 16, name.len() - 1) != "_ACTIVE_PREFETCH";
+function automatic int unsigned prefetch_distance(int unsigned value);
+  return (value >> regs("MND_PREFETCH_DISTANCE_SHIFT")) & regs("MND_PREFETCH_DISTANCE_MASK");
+endfunction
+
+// PREFETCH as it reads back: the fields as written
+function automatic int unsigned prefetch_written(int unsigned written);
+  return written & (regs("MND_PREFETCH_ENABLE") |
+                    (regs("MND_PREFETCH_DISTANCE_MASK") << regs("MND_PREFETCH_DISTANCE_SHIFT")));
 endfunction
 
 // Every mapped register with its reset value after initialization, the bits
@@ -462,75 +462,71 @@ task automatic apb_expect(bit write, int unsigned address, int unsigned data, bi
   end
 endtask
 
-// PREFETCH stores DISTANCE clamped to 1 .. 32, the value in force reads back
-// the same after a commit and an epoch boundary, and a commit that changes
-// only PREFETCH is a change of the active settings, so GEN toggles exactly
-// when the stored value differs from the one in force
-task automatic check_prefetch_distance();
-  int unsigned shift = regs("MND_PREFETCH_DISTANCE_SHIFT");
-  int unsigned written[7] = '{0, 1, 17, 32, 33, 63, 0};
+// PREFETCH keeps DISTANCE as written, the commit stores it clamped to 1 .. 32
+// in ACTIVE_PREFETCH, and a commit that changes only PREFETCH toggles GEN
+// exactly when the clamped value differs from the one in force
+task automatic commit_prefetch(int part);
+  apb_write(regs("MND_COMMIT"), 1 << part);
+  apb_write(regs("MND_EPOCH_ADVANCE"), 1 << part);
+  repeat (16) @(posedge clk);
+endtask
+
+task automatic check_prefetch(int part, int unsigned word, int unsigned in_force, string what);
+  int unsigned stored = prefetch_stored(word);
   int unsigned status;
   int unsigned value;
   int unsigned gen_before;
-  int          part;
+  apb_write(mnd_part_reg(part, regs("MND_PART_PREFETCH")), word);
+  apb_read(mnd_part_reg(part, regs("MND_PART_PREFETCH")), value);
+  if (value != prefetch_written(word)) begin
+    tb_error($sformatf("APB: PART%0d_PREFETCH reads %08h after writing %08h (%s), expected %08h",
+                       part, value, word, what, prefetch_written(word)));
+  end
+  apb_read(mnd_part_reg(part, regs("MND_PART_ACTIVE_PREFETCH")), value);
+  if (value != in_force) begin
+    tb_error($sformatf("APB: PART%0d_ACTIVE_PREFETCH reads %08h before its epoch boundary (%s), expected %08h",
+                       part, value, what, in_force));
+  end
+  apb_read(regs("MND_STATUS"), status);
+  gen_before = status & regs("MND_STATUS_GEN");
+  commit_prefetch(part);
+  apb_read(mnd_part_reg(part, regs("MND_PART_ACTIVE_PREFETCH")), value);
+  if (value != stored) begin
+    tb_error($sformatf("APB: PART%0d_ACTIVE_PREFETCH reads %08h after %08h was committed (%s), expected %08h",
+                       part, value, word, what, stored));
+  end
+  apb_read(mnd_part_reg(part, regs("MND_PART_PREFETCH")), value);
+  if (value != prefetch_written(word)) begin
+    tb_error($sformatf("APB: PART%0d_PREFETCH reads %08h after the commit of %08h (%s)", part, value,
+                       word, what));
+  end
+  apb_read(regs("MND_STATUS"), status);
+  if (((status & regs("MND_STATUS_GEN")) != gen_before) != (stored != in_force)) begin
+    tb_error($sformatf("APB: a commit of PART%0d_PREFETCH %08h over %08h in force %s STATUS.GEN (%s)",
+                       part, word, in_force, stored != in_force ? "did not toggle" : "toggled", what));
+  end
+endtask
+
+task automatic check_prefetch_distance();
+  int unsigned shift = regs("MND_PREFETCH_DISTANCE_SHIFT");
+  int unsigned max_distance = regs("MND_PREFETCH_DISTANCE_MAX");
+  int unsigned written[7] = '{0, 1, 17, 32, 33, 63, 0};
   for (int k = 0; k < 7; k++) begin
+    int          part = k % int'(regs("MND_PARTITIONS"));
     int unsigned word = (written[k] << shift) | (k % 2 == 0 ? regs("MND_PREFETCH_ENABLE") : 0);
     int unsigned stored = prefetch_stored(word);
-    part = k % int'(regs("MND_PARTITIONS"));
-    apb_write(mnd_part_reg(part, regs("MND_PART_PREFETCH")), word);
-    apb_read(mnd_part_reg(part, regs("MND_PART_PREFETCH")), value);
-    if (value != stored) begin
-      tb_error($sformatf("APB: PART%0d_PREFETCH reads %08h after writing DISTANCE %0d, expected %08h",
-                         part, value, written[k], stored));
-    end
-    apb_read(mnd_part_reg(part, regs("MND_PART_ACTIVE_PREFETCH")), value);
-    if (value != regs("MND_PART_PREFETCH_RESET")) begin
-      tb_error($sformatf("APB: PART%0d_ACTIVE_PREFETCH %08h changed before its epoch boundary",
-                         part, value));
-    end
-    apb_read(regs("MND_STATUS"), status);
-    gen_before = status & regs("MND_STATUS_GEN");
-    apb_write(regs("MND_COMMIT"), 1 << part);
-    apb_write(regs("MND_EPOCH_ADVANCE"), 1 << part);
-    repeat (16) @(posedge clk);
-    apb_read(mnd_part_reg(part, regs("MND_PART_ACTIVE_PREFETCH")), value);
-    if (value != stored) begin
-      tb_error($sformatf("APB: PART%0d_ACTIVE_PREFETCH reads %08h after DISTANCE %0d was committed, expected %08h",
-                         part, value, written[k], stored));
-    end
-    apb_read(regs("MND_STATUS"), status);
-    if (((status & regs("MND_STATUS_GEN")) != gen_before) != (stored != regs("MND_PART_PREFETCH_RESET"))) begin
-      tb_error($sformatf("APB: a commit of PART%0d_PREFETCH %08h over %08h %s STATUS.GEN", part, stored,
-                         regs("MND_PART_PREFETCH_RESET"),
-                         stored != regs("MND_PART_PREFETCH_RESET") ? "did not toggle" : "toggled"));
-    end
+    int unsigned same = written[k];
+    check_prefetch(part, word, regs("MND_PART_PREFETCH_RESET"), "first commit");
 
-    // The same setting written again; DISTANCE 63 stores 32 when 32 is in force
-    apb_read(regs("MND_STATUS"), status);
-    gen_before = status & regs("MND_STATUS_GEN");
-    if ((stored >> shift) == regs("MND_PREFETCH_DISTANCE_MAX")) word = stored | (32'h3F << shift);
-    else word = stored;
-    apb_write(mnd_part_reg(part, regs("MND_PART_PREFETCH")), word);
-    apb_write(regs("MND_COMMIT"), 1 << part);
-    apb_write(regs("MND_EPOCH_ADVANCE"), 1 << part);
-    repeat (16) @(posedge clk);
-    apb_read(regs("MND_STATUS"), status);
-    if ((status & regs("MND_STATUS_GEN")) != gen_before) begin
-      tb_error($sformatf("APB: a commit of PART%0d_PREFETCH that left %08h in force toggled STATUS.GEN",
-                         part, stored));
-    end
+    // Another DISTANCE that acts as the one in force changes nothing
+    if (prefetch_distance(stored) == 1) same = written[k] == 0 ? 1 : 0;
+    else if (prefetch_distance(stored) == max_distance) same = written[k] == 63 ? 33 : 63;
+    check_prefetch(part, (stored & regs("MND_PREFETCH_ENABLE")) | (same << shift), stored,
+                   "same value in force");
 
-    apb_write(mnd_part_reg(part, regs("MND_PART_PREFETCH")), regs("MND_PART_PREFETCH_RESET"));
-    apb_write(regs("MND_COMMIT"), 1 << part);
-    apb_write(regs("MND_EPOCH_ADVANCE"), 1 << part);
-    repeat (16) @(posedge clk);
-    apb_read(mnd_part_reg(part, regs("MND_PART_ACTIVE_PREFETCH")), value);
-    if (value != regs("MND_PART_PREFETCH_RESET")) begin
-      tb_error($sformatf("APB: PART%0d_ACTIVE_PREFETCH reads %08h after the reset value was committed",
-                         part, value));
-    end
+    check_prefetch(part, regs("MND_PART_PREFETCH_RESET"), stored, "back to the reset value");
   end
-  $display("APB: PREFETCH DISTANCE clamp checked through commit and epoch boundary");
+  $display("APB: PREFETCH read back and DISTANCE clamp checked through commit and epoch boundary");
 endtask
 
 // Reset values, plain read and write of every register, the special access
@@ -569,7 +565,6 @@ task automatic test_apb_regs();
       apb_expect(1, list[i].address, pattern, 1, 0, list[i].name, value);
       apb_expect(0, list[i].address, 0, 1, 0, list[i].name, value);
       expected = pattern & list[i].rw_mask;
-      if (is_prefetch_setting(list[i].name)) expected = prefetch_stored(pattern);
       if (value != expected) begin
         tb_error($sformatf(
                  "APB: %s reads %08h after writing %08h, expected %08h",
