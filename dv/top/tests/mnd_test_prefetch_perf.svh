@@ -166,9 +166,11 @@ localparam int unsigned PF_STREAM_SPACING = 4096;
 // Eight streams of 256 lines, one after another, one line read every four
 // cycles on one port, each read with its own ID. Returns the coverage and
 // the hit share in basis points, counted from the fifth line of each stream,
-// and the latency of every read.
-task automatic pf_stream_run(string name, int port, int part, addr_t base, output int unsigned covered_bp,
-                             output int unsigned hit_bp, ref int latencies[$]);
+// and the latency of every read. With ENABLE set the watch stays on for the
+// life of the last prefetches (interface section 6.9).
+task automatic pf_stream_run(string name, int port, int part, addr_t base, bit enable,
+                             output int unsigned covered_bp, output int unsigned hit_bp,
+                             ref int latencies[$]);
   mnd_axi_master_state master = get_master(port);
   mnd_axi_txn          reads[$];
   line_addr_t          counted[$];
@@ -179,6 +181,8 @@ task automatic pf_stream_run(string name, int port, int part, addr_t base, outpu
 
   pf_demand_outcome.delete();
   pf_demand_covered.delete();
+  pf_records_prefetch = 0;
+  pf_records_filled   = 0;
   pf_watch_port = port;
   pf_watch      = 1'b1;
   for (int stream = 0; stream < PF_STREAMS; stream++) begin
@@ -200,7 +204,7 @@ task automatic pf_stream_run(string name, int port, int part, addr_t base, outpu
     end
   end
   while (master.pending != 0) @(posedge clk);
-  repeat (500) @(posedge clk);
+  if (enable) repeat (500) @(posedge clk);
   pf_watch = 1'b0;
 
   latencies.delete();
@@ -228,8 +232,7 @@ task automatic pf_counters(string name, int part);
   int unsigned value;
   string       text = "";
   foreach (names[c]) begin
-    apb_read(regs("MND_PF_CNT_BASE") + part * regs("MND_PF_CNT_STRIDE") +
-             regs({"MND_PF_CNT_", names[c]}), value);
+    apb_read(mnd_pf_cnt_reg(part, regs({"MND_PF_CNT_", names[c]})), value);
     text = {text, $sformatf(" %s %0d", names[c], value)};
   end
   $display("%s: prefetch counters of partition %0d:%s", name, part, text);
@@ -259,14 +262,14 @@ task automatic test_pf_stream();
 
   // Hashed streams, ENABLE clear and set
   prefetch_set(1 << part, 1'b0, PREFETCH_DISTANCE);
-  pf_stream_run("pf_stream hashed, ENABLE clear", port, part, hashed_off, covered_bp, hit_bp,
+  pf_stream_run("pf_stream hashed, ENABLE clear", port, part, hashed_off, 1'b0, covered_bp, hit_bp,
                 latencies);
   report_figure("pf_stream_hashed_off_hit_share_bp", int'(hit_bp));
   report_figure("pf_stream_hashed_off_latency_mean", mean_of(latencies));
   report_figure("pf_stream_hashed_off_latency_p99", percentile(latencies, 990));
 
   prefetch_set(1 << part, 1'b1, PREFETCH_DISTANCE);
-  pf_stream_run("pf_stream hashed, ENABLE set", port, part, hashed_on, covered_bp, hit_bp,
+  pf_stream_run("pf_stream hashed, ENABLE set", port, part, hashed_on, 1'b1, covered_bp, hit_bp,
                 latencies);
   pf_counters("pf_stream hashed", part);
   report_figure("pf_stream_hashed_on_hit_share_bp", int'(hit_bp));
@@ -276,14 +279,14 @@ task automatic test_pf_stream();
 
   // A stream in a region pinned to one slice
   prefetch_set(1 << part, 1'b0, PREFETCH_DISTANCE);
-  pf_stream_run("pf_stream pinned, ENABLE clear", port, part, pinned_off, covered_bp, hit_bp,
+  pf_stream_run("pf_stream pinned, ENABLE clear", port, part, pinned_off, 1'b0, covered_bp, hit_bp,
                 latencies);
   report_figure("pf_stream_pinned_off_hit_share_bp", int'(hit_bp));
   report_figure("pf_stream_pinned_off_latency_mean", mean_of(latencies));
   report_figure("pf_stream_pinned_off_latency_p99", percentile(latencies, 990));
 
   prefetch_set(1 << part, 1'b1, PREFETCH_DISTANCE);
-  pf_stream_run("pf_stream pinned, ENABLE set", port, part, pinned_on, covered_bp, hit_bp,
+  pf_stream_run("pf_stream pinned, ENABLE set", port, part, pinned_on, 1'b1, covered_bp, hit_bp,
                 latencies);
   pf_counters("pf_stream pinned", part);
   report_figure("pf_stream_pinned_on_coverage_bp", int'(covered_bp));
