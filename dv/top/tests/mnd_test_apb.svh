@@ -44,7 +44,7 @@ function automatic int unsigned prefetch_stored(int unsigned written);
   return (written & regs("MND_PREFETCH_ENABLE")) | (distance << shift);
 endfunction
 
-function automatic int unsigned prefetch_distance(int unsigned value);
+function automatic int unsigned prefetch_field_distance(int unsigned value);
   return (value >> regs("MND_PREFETCH_DISTANCE_SHIFT")) & regs("MND_PREFETCH_DISTANCE_MASK");
 endfunction
 
@@ -519,8 +519,8 @@ task automatic check_prefetch_distance();
     check_prefetch(part, word, regs("MND_PART_PREFETCH_RESET"), "first commit");
 
     // Another DISTANCE that acts as the one in force changes nothing
-    if (prefetch_distance(stored) == 1) same = written[k] == 0 ? 1 : 0;
-    else if (prefetch_distance(stored) == max_distance) same = written[k] == 63 ? 33 : 63;
+    if (prefetch_field_distance(stored) == 1) same = written[k] == 0 ? 1 : 0;
+    else if (prefetch_field_distance(stored) == max_distance) same = written[k] == 63 ? 33 : 63;
     check_prefetch(part, (stored & regs("MND_PREFETCH_ENABLE")) | (same << shift), stored,
                    "same value in force");
 
