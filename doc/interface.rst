@@ -393,8 +393,8 @@ its transactions were accepted, and the router keeps the order of one port
 and one class towards each slice. Two line requests of one port, one class
 and one line are therefore serialized in issue order. In particular, writes
 with one AWID to one line are serialized in AW order, and reads with one ARID
-to one line in AR order. The order between classes, between channels and
-between different IDs is free.
+to one line in AR order. The order between classes and between channels is
+free.
 
 4 Memory port behaviour
 =======================
@@ -1639,10 +1639,12 @@ The block has one clock domain and one reset. rst_n is synchronous and active
 low, and it must be held low for at least one clock cycle. It is registered
 once at the top of the block and once more for each unit, so every register
 of the block takes the reset two cycles after rst_n. Reset ends at the second
-clock edge that samples rst_n high. A reset clears all control state in one
-cycle. RAM contents are not reset. A reset of the block is also a reset of the
-AXI4 masters and memory models and of the APB4 master attached to it, as AXI4
-requires, and transactions in flight are dropped on both sides.
+clock edge that samples rst_n high. Cycles after reset are numbered from
+cycle 0, which ends at the first edge that samples rst_n high, so reset ends
+with cycle 1. A reset clears all control state in one cycle. RAM contents
+are not reset. A reset of the block is also a reset of the AXI4 masters and
+memory models and of the APB4 master attached to it, as AXI4 requires, and
+transactions in flight are dropped on both sides.
 
 No port accepts a transfer while the logic behind it is in reset. While rst_n
 is low, ARREADY, AWREADY, WREADY and PREADY are low. From the first clock edge
@@ -1658,11 +1660,12 @@ below.
 Part                                 After reset
 ===================================  =========================================
 Requester ports                      Idle. No transaction outstanding. AR and
-                                     AW accepted only after INIT_DONE.
+                                     AW accepted from the cycle in which
+                                     STATUS.INIT_DONE is set.
 Memory ports                         Idle. No operation outstanding.
 APB4                                 Accepts transfers from the end of reset.
-                                     PREADY is low in the first cycle after
-                                     rst_n rises.
+                                     The first setup phase must be in cycle
+                                     2 or later.
 Registers                            Reset values of section 11
 QoS maps                             All entries partition 0
 Partition settings                   Shadow and active at reset values,
@@ -1683,14 +1686,12 @@ victim buffers, reorder buffers
 
 After reset each slice sweeps its tag and state arrays, writing one set
 invalid per cycle. The sweep takes NUM_SETS cycles (512 at full size, 64 in
-the layout build), and all slices sweep in parallel. Cycles after reset are
-counted from the first rising edge of clk at which rst_n is sampled high,
-which is cycle 0. STATUS.INIT_DONE is set from cycle NUM_SETS + 3 (515 at full
-size, 67 in the layout build), so a read of STATUS returns it set when its
-setup phase is in that cycle or later, and clear when it is earlier. ARREADY
-and AWREADY are low before that cycle. An AR or AW presented in the first
-cycle after reset is therefore accepted at the edge of cycle NUM_SETS + 3, the
-first cycle of INIT_DONE, and then completes normally.
+the layout build), and all slices sweep in parallel. STATUS.INIT_DONE is set
+from cycle NUM_SETS + 3 (515 at full size, 67 in the layout build), so a read
+of STATUS returns it set when its setup phase is in that cycle or later, and
+clear when it is earlier. ARREADY and AWREADY rise in the same cycle, so an AR
+or AW presented earlier has its handshake in cycle NUM_SETS + 3 and then
+completes normally.
 
 11 Register map
 ===============
@@ -2009,10 +2010,10 @@ PROT_CAP 8, MAX_AGE 15) writes a stream of full-line stash writes with a
 reader count of 1 to a region pinned to one slice. The NPU partition (way mask
 0xFF00) reads each stashed line once, in order, lagging the ISP by fewer lines
 than PROT_CAP times NUM_SETS (4,096 at full size), while the bulk port streams
-a thrashing pattern at 60% load in a third partition. A read of a stashed line
-counts as a hit when no memory read of that line is issued between the
-stash's serialization and the read's. At least 98% of the NPU's reads of
-stashed lines must hit.
+a thrashing pattern at 60% load in a third partition with way mask 0xFF00. A
+read of a stashed line counts as a hit when no memory read of that line is
+issued between the stash's serialization and the read's. At least 98% of the
+NPU's reads of stashed lines must hit.
 
 12.7 Completion bound
 ---------------------
@@ -2071,8 +2072,8 @@ Here N is the number of its line requests, and A is the number of line
 requests of earlier transactions of the same port, in any class and on either
 channel, that are still outstanding when it is accepted. Each cycle in which
 a requester port holds RVALID high with RREADY low, or BVALID high with BREADY
-low, extends the bound by one cycle. The testbench watchdog checks this bound
-for each transaction.
+low, extends the bound of that port's transactions by one cycle. The
+testbench watchdog checks this bound for each transaction.
 
 12.8 Stash line rate
 --------------------
