@@ -50,10 +50,18 @@ There the trace hits 67.79 % alone and 67.44 % beside the stream (35 basis
 points), with a 99th percentile of 28 and 29 cycles, while the stream writes
 back 3,616 dirty lines.
 
-The memory side of one slice is measured by ``top_alloc_miss_rate`` (read
-misses of one slice at the DRAM model's 58 cycles) and
-``top_alloc_slot_budget`` (full-line stashes with a dirty victim each). Their
-figures are listed below against the budget of 0.5 line per cycle per slice.
+The memory side of one slice is measured by ``top_alloc_miss_rate`` and
+``top_alloc_slot_budget`` (full-line stashes with a dirty victim each). In
+``top_alloc_miss_rate`` all four ports read consecutive lines of a region
+pinned to one slice in 8-line INCR bursts, with up to six bursts outstanding
+per port, in a partition with one way. Each pass reads NUM_SETS lines, one
+per set, so every read misses and evicts the line of the pass before. The
+DRAM model answers in 58 cycles without backpressure. With clean victims
+each measured pass follows a read pass, and with dirty victims it follows a
+full-line write pass over the NUM_SETS lines before it, so every miss writes
+a line back. The rate is taken over the middle three quarters of a pass's
+misses and averaged over two passes. The figures of both tests are listed
+below against the budget of 0.5 line per cycle per slice.
 
 ==============================================  ========  ======
 Measurement                                     Measured  Budget
@@ -358,7 +366,7 @@ Same, stream in the trace's class, hit rate change          0.13 pp   2 pp     t
 Same, stream in the trace's class, latency increase         1         4        top_isolation_thrash_pf
 NPU reads of stashed lines that hit                         100.00 %  98 %     top_stash_target_pf
 Stash line rate into one slice, ISP alone                   0.500     0.5      top_stash_rate_pf
-Same, with the NPU reading each line behind                 0.333     none     top_stash_rate_pf
+Same, with the NPU reading each line behind                 0.333     0.5      top_stash_rate_pf
 Stashes with a dirty victim each, write latency 58          0.500     0.5      top_alloc_slot_budget_pf
 Read misses per cycle of one slice, clean victims           0.362     0.5      top_alloc_miss_rate_pf
 Read misses per cycle of one slice, dirty victims           0.350     0.5      top_alloc_miss_rate_pf
