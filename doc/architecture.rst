@@ -1273,11 +1273,11 @@ only with a life of 62 cycles and 32 MSHRs with 64. Both are shorter than
 the DRAM latency plus the registered path to memory and back, and shorter
 than the miss latency that the target allows (hit latency plus the DRAM
 latency plus 8), so the budget is not met at the DRAM model's latency and
-the shortfall is listed as a known issue. top_alloc_miss_rate measures the
-rate and the average life of read-miss MSHRs, which under its stream of read
-misses of one slice come to 0.361 misses per cycle at 82 cycles with clean
-victims and 0.356 at 83 with dirty ones, the extra cycles being R beats that
-wait in the memory crossbar for the slice. At full port load a slice sees
+the shortfall is listed as a known issue. top_alloc_miss_rate (make test)
+measures the rate and the average life of read-miss MSHRs on the stream given
+in results section 1. They come to 0.361 misses per cycle at 81.8 cycles with
+clean victims and 0.349 at 82.6 with dirty ones, the extra cycles being R
+beats that wait in the memory crossbar. At full port load a slice sees
 0.25 line requests per cycle if every request misses, which the MSHRs cover.
 A dirty victim is read on the array's victim port at allocation and
 sent as two W beats soon after, so it adds nothing to the life unless its
