@@ -15,6 +15,17 @@ lint_slang = slang -q -Wextra -Werror -f $(5) --top $(1) \
   $(addprefix -G,$(2)) -y $(4) $(addprefix -f ,$(3))
 
 # ============================================================================
+# Unit parameters
+# ============================================================================
+
+# Elaborated design as JSON, from which each instance's parameters are read.
+# A unit elaborated alone keeps its interface ports unconnected.
+# $(1) top, $(2) NAME=VALUE parameters, $(3) file list, $(4) macro model
+# folder, $(5) output file
+elab_dump = slang -q --allow-toplevel-iface-ports --top $(1) \
+  $(addprefix -G,$(2)) -y $(4) -f $(3) --ast-json $(5)
+
+# ============================================================================
 # Elaboration check
 # ============================================================================
 
