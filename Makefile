@@ -55,6 +55,7 @@ help:
 	@echo "make model     protocol models (model/)"
 	@echo "make synth     full-size synthesis at the slow corner, unit by unit, into $(BUILD_DIR)/synth"
 	@echo "make synth-whole   the same build in one run, into $(BUILD_DIR)/synth_whole"
+	@echo "make unit-params   each unit's parameters against its instances in the full and layout builds"
 	@echo "make pnr       layout build, unit by unit, placed and routed into $(BUILD_DIR)/pnr"
 	@echo "make equiv     layout build synthesized and proved equal to its RTL"
 	@echo "make equiv-units   the same proof for each unit synthesized by make pnr"
@@ -85,6 +86,34 @@ elab: $(addprefix elab-,$(READY))
 
 $(addprefix elab-,$(BUILDS)): elab-%:
 	$(call elab_check,$($*_TOP),$($*_PARAMS),$($*_LIST),$(MACRO_MODELS))
+
+# ============================================================================
+# Unit parameters
+# ============================================================================
+
+# Synthesis and layout build each unit alone, so each unit is elaborated with
+# the parameters it is built with and compared with every instance of it in
+# mnd_llc: the layout build against pnr/units.mk, the full build against the
+# module defaults. Copies of a unit may differ only in an index constant
+# (*_INDEX), and one copy must match the unit exactly.
+PARAMS_DIR         := $(BUILD_DIR)/params
+layout_unit_params  = $($(1)_PARAMS)
+full_unit_params    =
+
+.PHONY: unit-params unit-params-layout unit-params-full
+
+unit-params: unit-params-layout unit-params-full
+
+unit-params-layout unit-params-full: unit-params-%:
+	@rm -rf $(PARAMS_DIR)/$* && mkdir -p $(PARAMS_DIR)/$*
+	@$(call elab_dump,$($*_TOP),$($*_PARAMS),$($*_LIST),$(MODEL_DIR),$(PARAMS_DIR)/$*/$($*_TOP).json) \
+	  > $(PARAMS_DIR)/$*/$($*_TOP).log 2>&1 || { echo "FAIL   $* build elaboration, see $(PARAMS_DIR)/$*/$($*_TOP).log"; exit 1; }
+	@$(foreach unit,$(PNR_UNITS),\
+	  $(call elab_dump,$($(unit)_TOP),$(call $*_unit_params,$(unit)),$($*_LIST),$(MODEL_DIR),$(PARAMS_DIR)/$*/$(unit).json) \
+	  > $(PARAMS_DIR)/$*/$(unit).log 2>&1 || { echo "FAIL   $* $(unit) elaboration, see $(PARAMS_DIR)/$*/$(unit).log"; exit 1; };)
+	@python3 pnr/check_params.py --build $* --design $(PARAMS_DIR)/$*/$($*_TOP).json \
+	  $(foreach unit,$(PNR_UNITS),--unit $(unit) $($(unit)_TOP) $(PARAMS_DIR)/$*/$(unit).json); \
+	code=$$?; rm -f $(PARAMS_DIR)/$*/*.json; exit $$code
 
 # ============================================================================
 # Tests and mutants
@@ -205,9 +234,9 @@ model:
 # The full build does not fit one run in 24 GiB, so each distinct unit of
 # mnd_llc is synthesized alone at full size, and the top with every unit as a
 # black box. The units' parameter defaults are the full-size values that
-# mnd_llc passes them, so no parameter is given. The eight slices and the four
-# port adapters differ only in the index constants, of which index 0 is
-# built. SYNTH_PARALLEL runs go at once, at high effort, since at the default
+# mnd_llc passes them, so no parameter is given, and unit-params-full checks
+# this first. The eight slices and the four port adapters differ only in the
+# index constants, of which index 0 is built. SYNTH_PARALLEL runs go at once, at high effort, since at the default
 # effort paths that no change touched moved by up to 400 ps between runs. A run that fails leaves no summary,
 # and syn/summary.py then fails the target, as it does on negative slack by
 # the synthesizer's estimate of the layout, which counts the buffering of
@@ -225,7 +254,7 @@ synth_params     = effort=$(SYNTH_EFFORT) $(if $(filter top,$(1)),$(full_PARAMS)
 
 .PHONY: $(addprefix synth-,$(SYNTH_RUNS)) synth-whole
 
-synth:
+synth: unit-params-full
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME must name the flow scripts folder"; exit 1; }
 	@rm -rf $(SYNTH_DIR) && mkdir -p $(SYNTH_DIR)
 	@echo "$$(git log -1 --format=%h -- rtl ':!rtl/chk' ':!rtl/lint')$$(git diff --quiet HEAD -- rtl ':!rtl/chk' ':!rtl/lint' || echo -modified)" > $(SYNTH_DIR)/commit
@@ -271,7 +300,7 @@ PNR_INPUTS  := $(filter %.sv,$(file < $(layout_LIST))) $(layout_LIST) $(SYNTH_SD
                tools/synth.tcl tools/flow.mk
 PNR_DONE    := $(foreach unit,$(PNR_UNITS),$(BUILD_DIR)/pnr/$(unit)/seconds)
 
-pnr: $(PNR_DONE)
+pnr: unit-params-layout $(PNR_DONE)
 	python3 pnr/summary.py --units $(PNR_UNITS) --tops $(foreach unit,$(PNR_UNITS),$($(unit)_TOP)) \
 	  --build $(BUILD_DIR)/pnr | tee $(BUILD_DIR)/pnr/summary.txt; exit $${PIPESTATUS[0]}
 
