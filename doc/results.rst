@@ -204,11 +204,12 @@ constraints of ``syn/mnd_llc.sdc`` at 2,604 ps, with minimum and maximum
 delays on every port. The port delays refer to the clock pin of one of the
 unit's flip-flops, so they follow the unit's clock tree at each corner. Hold
 repair aims 20 ps past zero. Units that the layout build holds several times
-are laid out once. Slack is taken after extraction of the routed wires at the
-slow corner (WC, 0.63 V, 100 C) and the fast corner (BC, 0.77 V, 25 C). The
-size of each unit on the release RTL is listed below. Cells are counted after
-synthesis and after routing (with buffers and taps, without fill), area and
-die are in um2 and utilization in percent.
+are laid out once. The memory port of these figures took its default of eight
+slices, not the layout build's two. Slack is taken after extraction of the
+routed wires at the slow corner (WC, 0.63 V, 100 C) and the fast corner (BC,
+0.77 V, 25 C). The size of each unit on the release RTL is listed below.
+Cells are counted after synthesis and after routing (with buffers and taps,
+without fill), area and die are in um2 and utilization in percent.
 
 ====================  =======  =======  ======  ======  =========  =====  ===
 Unit                  Synth.   Routed   Macros  Area    Die        Util.  DRC
@@ -263,16 +264,16 @@ The excerpts of the layout logs are kept in ``tools/logs/pnr_units.txt``.
 =======================================
 
 ``make equiv-routed`` proves each routed unit netlist equal to the unit's RTL,
-both of the release RTL, with the SRAM macros compared at their pins. Every
-register is free in these proofs, so the points compared are the unit's
-outputs and the macro input pins. All seven pass: the slice with 15,702 points
-in 322 s, the port adapter with 3,022 in 36 s, the router with 2,486 in 39 s,
-the register file with 3,029 in 11 s and the other three in 3 s or less.
-``make equiv-top`` proves the top of the layout build, its reset stages,
-port gates and wiring, with every unit as a black box, equal to its RTL
-(39,868 points, 1,605 outputs and 38,263 box pins, 4 s). ``make equiv`` on
-the whole layout netlist and ``make equiv-units`` were not run on this RTL.
-The excerpts are kept in ``tools/logs/equiv_layout.txt``.
+both of the release RTL and at the sizes of section 6, with the SRAM macros
+compared at their pins. Every register is free in these proofs, so the points
+compared are the unit's outputs and the macro input pins. All seven pass: the
+slice with 15,702 points in 322 s, the port adapter with 3,022 in 36 s, the
+router with 2,486 in 39 s, the register file with 3,029 in 11 s and the other
+three in 3 s or less. ``make equiv-top`` proves the top of the layout build,
+its reset stages, port gates and wiring, with every unit as a black box, equal
+to its RTL (39,868 points, 1,605 outputs and 38,263 box pins, 4 s).
+``make equiv`` on the whole layout netlist and ``make equiv-units`` were not
+run on this RTL. The excerpts are kept in ``tools/logs/equiv_layout.txt``.
 
 ``make gatesim`` runs test ``port_order`` on the synthesized layout netlist
 (931,411 cells, synthesized in 461 s) from X in four states, without timing.
