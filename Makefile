@@ -236,9 +236,10 @@ model:
 # black box. The units' parameter defaults are the full-size values that
 # mnd_llc passes them, so no parameter is given, and unit-params-full checks
 # this first. The eight slices and the four port adapters differ only in the
-# index constants, of which index 0 is built. SYNTH_PARALLEL runs go at once, at high effort, since at the default
-# effort paths that no change touched moved by up to 400 ps between runs. A run that fails leaves no summary,
-# and syn/summary.py then fails the target, as it does on negative slack by
+# index constants, of which index 0 is built. SYNTH_PARALLEL runs go at once,
+# at high effort, since at the default effort paths that no change touched
+# moved by up to 400 ps between runs. A run that fails leaves no summary, and
+# syn/summary.py then fails the target, as it does on negative slack by
 # the synthesizer's estimate of the layout, which counts the buffering of
 # high fan-out nets. The slack before buffering is listed beside it. The port
 # delays of syn/mnd_llc.sdc bound every path that crosses a unit's ports.
