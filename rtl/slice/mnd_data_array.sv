@@ -407,9 +407,15 @@ module mnd_data_array
   logic [PAIRS-1:0]            refetch;
 
   for (genvar p = 0; p < PAIRS; p++) begin : g_return
+    // The return kind qualifies the read banks, because the payload has no
+    // reset and a short reset does not flush it
+    logic returning;
+
+    assign returning = (ret_kind_q[p] != BANK_IDLE);
+
     for (genvar b = 0; b < BEATS; b++) begin : g_beat
-      assign beat_corrected[p][b]     = ret_q[p].read_bank[b] & |read_single[p][b];
-      assign beat_uncorrectable[p][b] = ret_q[p].read_bank[b] & |read_double[p][b];
+      assign beat_corrected[p][b]     = returning & ret_q[p].read_bank[b] & |read_single[p][b];
+      assign beat_uncorrectable[p][b] = returning & ret_q[p].read_bank[b] & |read_double[p][b];
     end
 
     assign read_refetch[p] = (ret_kind_q[p] == BANK_HIT_READ) & ~ret_q[p].dirty &
