@@ -21,6 +21,7 @@ module tb_mnd_data_array;
   localparam int unsigned READ_LATENCY = 3;
   localparam int unsigned TILE_DEPTH = 64;
   localparam int unsigned TILE_WIDTH = 256;
+  localparam int unsigned QUIET_CYCLES = 16;
 
   // Word error state kept by the model
   localparam int unsigned ERROR_NONE = 0;
@@ -1251,9 +1252,34 @@ module tb_mnd_data_array;
     wait_idle();
   endtask
 
+  // No output may move after reset until a request arrives, whatever the
+  // registers without reset held at power-up
+  task automatic quiet_after_reset();
+    for (int after = 0; after < QUIET_CYCLES; after++) begin
+      @(posedge clk);
+      #1;
+      for (int p = 0; p < 2; p++) begin
+        if (err_evt[p].valid) begin
+          $error("error event of kind %s on pair %0d, cycle %0d after reset with no request",
+                 err_evt[p].kind.name(), p, after);
+          errors++;
+        end
+      end
+      if (rdata.valid || darray.done_valid || darray.fill_done || darray.victim_valid ||
+          scrub.valid || fixup.valid) begin
+        $error("output after reset with no request: rdata %0b done %0b fill %0b victim %0b",
+               rdata.valid, darray.done_valid, darray.fill_done, darray.victim_valid,
+               " scrub %0b fixup %0b", scrub.valid, fixup.valid);
+        errors++;
+      end
+    end
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
+  int unsigned reset_cycles;
+
   initial begin
     errors = 0;
     cycle = 0;
@@ -1269,10 +1295,13 @@ module tb_mnd_data_array;
     scrub_hold = 1'b0;
     foreach (inflight_busy[e]) inflight_busy[e] = 1'b0;
     foreach (line_busy[i]) line_busy[i] = 1'b0;
+    // +RESET_CYCLES=1 gives the shortest reset that the interface allows
+    if (!$value$plusargs("RESET_CYCLES=%d", reset_cycles)) reset_cycles = 4;
     rst_n = 1'b0;
-    repeat (4) @(posedge clk);
+    repeat (reset_cycles) @(posedge clk);
     #1 rst_n = 1'b1;
 
+    quiet_after_reset();
     fill_all();
     read_all();
     check_read_latency();
