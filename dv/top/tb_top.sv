@@ -463,13 +463,18 @@ module tb_top
 `endif
   end
 
+  // Cover points and their checks start once the block's own reset has
+  // ended.  After a short pulse its registers still hold old or random values
+  // for RESET_STAGES edges after rst_n rises.
+  logic block_active;
+
   tb_cover #(
       .NUM_PORTS    (NUM_PORTS),
       .NUM_SLICES   (NUM_SLICES),
       .NUM_MEM_PORTS(NUM_MEM_PORTS)
   ) u_cover (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (block_active),
       .arvalid      (s_arvalid),
       .arready      (s_arready),
       .arburst      (s_arburst),
@@ -695,6 +700,7 @@ module tb_top
 
   assign ready_barred = (!rst_n && cycle > 1) || (rst_n && high_edges == 0 && cycle > 1);
   assign in_reset     = (!rst_n && low_edges != 0) || (rst_n && high_edges == 0 && cycle > 1);
+  assign block_active = rst_n && high_edges >= RESET_STAGES;
 
   always @(posedge clk) begin
     if (ready_barred) begin
