@@ -901,7 +901,8 @@ module tb_top
     string test_name;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
     configure_from_plusargs();
-    apply_reset(16);
+    if (test_name == "powerup_short_reset") power_up_reset();
+    else apply_reset(16);
     $display("test %s: %0d ports, %0d slices, %0d memory ports, %0d sets, seed-driven stimulus",
              test_name, NUM_PORTS, NUM_SLICES, NUM_MEM_PORTS, NUM_SETS);
     case (test_name)
@@ -934,6 +935,7 @@ module tb_top
       "fill_error":           test_fill_error();
       "reset_traffic":        test_reset_traffic();
       "reset_first":          test_reset_first();
+      "powerup_short_reset":  test_powerup_short_reset();
       "apb_regs":             test_apb_regs();
       "apb_secure":           test_apb_secure();
       "lat_unloaded":         test_lat_unloaded();
