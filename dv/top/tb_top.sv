@@ -463,13 +463,18 @@ module tb_top
 `endif
   end
 
+  // Cover points and their checks start once the block's own reset has
+  // ended.  After a short pulse its registers still hold old or random values
+  // for RESET_STAGES edges after rst_n rises.
+  logic block_active;
+
   tb_cover #(
       .NUM_PORTS    (NUM_PORTS),
       .NUM_SLICES   (NUM_SLICES),
       .NUM_MEM_PORTS(NUM_MEM_PORTS)
   ) u_cover (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (block_active),
       .arvalid      (s_arvalid),
       .arready      (s_arready),
       .arburst      (s_arburst),
@@ -695,6 +700,7 @@ module tb_top
 
   assign ready_barred = (!rst_n && cycle > 1) || (rst_n && high_edges == 0 && cycle > 1);
   assign in_reset     = (!rst_n && low_edges != 0) || (rst_n && high_edges == 0 && cycle > 1);
+  assign block_active = rst_n && high_edges >= RESET_STAGES;
 
   always @(posedge clk) begin
     if (ready_barred) begin
@@ -895,7 +901,8 @@ module tb_top
     string test_name;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
     configure_from_plusargs();
-    apply_reset(16);
+    if (test_name == "powerup_short_reset") power_up_reset();
+    else apply_reset(16);
     $display("test %s: %0d ports, %0d slices, %0d memory ports, %0d sets, seed-driven stimulus",
              test_name, NUM_PORTS, NUM_SLICES, NUM_MEM_PORTS, NUM_SETS);
     case (test_name)
@@ -928,6 +935,7 @@ module tb_top
       "fill_error":           test_fill_error();
       "reset_traffic":        test_reset_traffic();
       "reset_first":          test_reset_first();
+      "powerup_short_reset":  test_powerup_short_reset();
       "apb_regs":             test_apb_regs();
       "apb_secure":           test_apb_secure();
       "lat_unloaded":         test_lat_unloaded();
