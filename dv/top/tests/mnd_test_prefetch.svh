@@ -324,7 +324,11 @@ always @(posedge clk) begin
       if (router_pf_issue[q].valid === 1'b1) begin
         automatic int p = int'(router_pf_issue[q].part);
         pf_issue_cycles[q][p].push_back(cycle);
-        while (pf_issue_cycles[q][p][0] <= cycle - PF_WINDOW) void'(pf_issue_cycles[q][p].pop_front());
+        // Added, not subtracted, because PF_WINDOW is unsigned and the
+        // difference wraps in the first cycles of a run
+        while (pf_issue_cycles[q][p][0] + longint'(PF_WINDOW) <= cycle) begin
+          void'(pf_issue_cycles[q][p].pop_front());
+        end
         if (pf_issue_cycles[q][p].size() > pf_pace_most) pf_pace_most = pf_issue_cycles[q][p].size();
         if (pf_pace_check && pf_issue_cycles[q][p].size() > PF_ISSUE_LIMIT) begin
           pf_pace_errors++;
