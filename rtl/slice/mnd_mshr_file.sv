@@ -611,12 +611,10 @@ module mnd_mshr_file
 
           // The entry closes as its last beat is written. A merge already
           // past S4 then still lands, and its row read holds the buffer's port
-          // or its row is forwarded to the fill write's read.
-          if (kind_alloc[entry] && (fill_complete[entry] ||
-                                    (beat_event[entry] && beats_q[entry][~mem_beat]))) begin
-            closed_q[entry] <= 1'b1;
-          end
-          if (kind_bypass_read[entry] && fill_complete[entry] && targets_empty[entry]) begin
+          // or its row is forwarded to the fill write's read. A bypass read
+          // closes here too, while its reads may still wait to be sent,
+          // because a later read must not take a failed fill's response.
+          if (fill_complete[entry] || (beat_event[entry] && beats_q[entry][~mem_beat])) begin
             closed_q[entry] <= 1'b1;
           end
 
