@@ -180,9 +180,10 @@ module mnd_fv_mshr_props
     end
   end
 
-  // An allocating entry closes to merges with its last fill beat, so no
-  // merge reaches S5 from the second cycle after that beat on. The same rule
-  // runs in simulation as a_no_merge_after_fill of the MSHR checker.
+  // An entry closes to merges with its last fill beat, whether it allocates
+  // or bypasses, so no merge reaches S5 from the second cycle after that beat
+  // on. The same rule runs in simulation as a_no_merge_after_fill of the MSHR
+  // checker.
   logic [NUM_MSHRS-1:0] fill_read_q;
   logic [NUM_MSHRS-1:0] closed_before_q;
 
@@ -193,7 +194,7 @@ module mnd_fv_mshr_props
     end else begin
       for (int entry = 0; entry < NUM_MSHRS; entry++) begin
         closed_before_q[entry] <= busy_q[entry] & fill_read_q[entry] & ~fill_owed_q[entry] &
-            (kind_q[entry] == SHADOW_ALLOC) & ~(alloc && alloc_entry == INDEX_W'(entry));
+            ~(alloc && alloc_entry == INDEX_W'(entry));
         if (alloc && alloc_entry == INDEX_W'(entry)) begin
           fill_read_q[entry] <= alloc_fill_read;
         end

@@ -502,10 +502,11 @@ module mnd_chk_mshr
     end
   end
 
+  // Every entry that fills closes with its last beat, a bypass read too, so
+  // only a merge decided in S4 in the cycle of that beat still reaches S5
   a_no_merge_after_fill :
   assert property (@(posedge clk) disable iff (reset)
-      cmd_valid && cmd_kind == MSHR_MERGE && fill_kind_q[INDEX_W'(cmd_id)] |->
-      !filled_before_q[INDEX_W'(cmd_id)])
+      cmd_valid && cmd_kind == MSHR_MERGE |-> !filled_before_q[INDEX_W'(cmd_id)])
   else $error("request merged into MSHR %0d after its last fill beat", cmd_id);
 
   a_fill_done_after_write :
