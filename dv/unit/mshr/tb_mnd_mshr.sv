@@ -1100,6 +1100,8 @@ module tb_mnd_mshr;
   mnd_fixup_e      fixup_kind       [   line_t];
   line_t           write_line_of    [1<<MSHR_W];
   longint unsigned fill_first_cycle;
+  longint unsigned fill_last_cycle;
+  int unsigned     ar_count         [   line_t];
   longint unsigned last_b_cycle     [   line_t];
   longint unsigned last_aw_cycle    [   line_t];
   longint unsigned aw_history       [   line_t] [$];
@@ -1112,6 +1114,10 @@ module tb_mnd_mshr;
           )) begin
         ar_cycle[slice_mem[0].ar.line] = now;
         ar_id[slice_mem[0].ar.line]    = slice_mem[0].ar.id;
+      end
+      if (slice_mem[0].ar_valid && slice_mem[0].ar_ready) begin
+        ar_count[slice_mem[0].ar.line] = ar_count.exists(slice_mem[0].ar.line) ?
+            ar_count[slice_mem[0].ar.line] + 1 : 1;
       end
       if (slice_mem[0].aw_valid && slice_mem[0].aw_ready) begin
         write_line_of[slice_mem[0].aw.id]   = slice_mem[0].aw.line;
@@ -1139,12 +1145,16 @@ module tb_mnd_mshr;
       if (miss_wb.mem_r_valid && !miss_wb.mem_r.last) begin
         fill_first_cycle = now;
       end
+      if (miss_wb.mem_r_valid && miss_wb.mem_r.last) begin
+        fill_last_cycle = now;
+      end
     end
   end
 
   function automatic void clear_log();
     ar_cycle.delete();
     ar_id.delete();
+    ar_count.delete();
     aw_cycle.delete();
     aw_id.delete();
     b_cycle.delete();
@@ -1350,6 +1360,66 @@ module tb_mnd_mshr;
         count_park_merge + count_hit == others_before) begin
       check_fail("close case: the sweep did not straddle the closing cycle");
     end
+  endtask
+
+  // A bypass read's fill fails while its merged reads cannot leave, because
+  // the read data port is held. A read decided some cycles after the last
+  // beat must not merge. It parks, and once the entry frees it is served by
+  // a memory read of its own, which memory answers OKAY by then.
+  task automatic bypass_close_case();
+    int unsigned delays[4] = '{0, 1, 4, 30};
+    u_memory.min_latency = 20;
+    u_memory.max_latency = 20;
+    foreach (delays[index]) begin
+      line_t       line;
+      op_t         op;
+      int unsigned parks_before;
+      int unsigned reads;
+      clear_log();
+      read_errors_on = 1'b1;
+      rdata_ready_percent = 0;
+      line = fresh_line(index % NUM_SETS, 4'hA);
+
+      // Bypass read and two merged reads, all answered with the error
+      op = directed_op(line, 1'b0);
+      op.force_alloc = 0;
+      op.expect_match = 0;
+      directed.push_back(op);
+      for (int read = 0; read < 2; read++) begin
+        op = directed_op(line, 1'b0);
+        op.expect_match = 1;
+        op.expect_merge_ok = 1;
+        op.expect_bypass = 1;
+        directed.push_back(op);
+      end
+      fill_last_cycle = 0;
+      wait (fill_last_cycle != 0);
+
+      // Late read, which the next fill of the line answers OKAY
+      read_errors_on = 1'b0;
+      wait_cycles(delays[index]);
+      parks_before = count_park_merge;
+      op = directed_op(line, 1'b0);
+      op.force_alloc = 0;
+      op.expect_match = 1;
+      op.expect_merge_ok = 0;
+      op.expect_bypass = 1;
+      directed.push_back(op);
+      wait (directed.size() == 0);
+      wait_cycles(40);
+      rdata_ready_percent = 80;
+      wait_quiet();
+
+      if (count_park_merge == parks_before) begin
+        check_fail($sformatf("line %h: read after the bypass fill's last beat did not park", line));
+      end
+      reads = ar_count.exists(line) ? ar_count[line] : 0;
+      if (reads != 2) begin
+        check_fail($sformatf("line %h: %0d memory reads, expected 2", line, reads));
+      end
+    end
+    u_memory.min_latency = 5;
+    u_memory.max_latency = 60;
   endtask
 
   // A fill fails while the dirty victim of its way is still in the array.
@@ -1876,6 +1946,7 @@ module tb_mnd_mshr;
     u_memory.min_latency = 5;
     u_memory.max_latency = 60;
     close_case();
+    bypass_close_case();
     fill_error_victim_case(1'b1);
     fill_error_victim_case(1'b0);
     writeback_pending_case();
