@@ -582,9 +582,12 @@ or one resource, or states that the order is free.
        after such a read does not merge and waits until the MSHR retires. A
        read waits in the same way when four reads are already merged. A
        request serialized after the last fill beat has been written into the
-       MSHR's line buffer does not merge and waits until the line is written
-       into the data array. An MSHR of a bypass read takes further reads only, and one of a
-       no-allocate write takes nothing.
+       MSHR's line buffer does not merge and waits until the MSHR retires or
+       frees, which for a fill that allocates is after the line has been
+       written into the data array. This holds for a bypass read too, whose
+       merged reads may still wait for delivery. An MSHR of a bypass read
+       takes further reads only, and one of a no-allocate write takes
+       nothing.
    * - Stash against a read miss in flight
      - A stash write to a line with an allocating read miss in flight merges
        into it as a write. Reads merged before the stash get the fill data and
