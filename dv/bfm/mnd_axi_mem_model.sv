@@ -68,6 +68,7 @@ module mnd_axi_mem_model
     int                     beat;
     mnd_mem_inject          last_fault;
     mnd_mem_inject          wrong_id;
+    mnd_resp_e              beat_resp   [$];
   endclass
 
   class write_job;
@@ -244,6 +245,10 @@ module mnd_axi_mem_model
       job.last_fault.sent = 1'b1;
       state.last_inject.delete(line);
     end
+    if (state.next_read_resp.exists(line)) begin
+      job.beat_resp = state.next_read_resp[line];
+      state.next_read_resp.delete(line);
+    end
     job.wrong_id = null;
     if (state.wrong_id_inject.exists(line)) begin
       job.wrong_id = state.wrong_id_inject[line];
@@ -294,6 +299,7 @@ module mnd_axi_mem_model
     );
     line_addr_t line = line_of(address);
     line_data_t image = state.peek(line);
+    mnd_resp_e  resp = RESP_OKAY;
     if (read_jobs[chosen].beat == 0) begin
       int latency = int'(cycle - read_jobs[chosen].accept_cycle) + 1;
       state.read_latency[line] = latency;
@@ -320,13 +326,14 @@ module mnd_axi_mem_model
       rid       <= ID_W'(read_jobs[chosen].wrong_id.id);
       r_unowned <= 1'b1;
     end
-    if (state.read_error.exists(line)) begin
-      rresp <= state.read_error[line];
-      rdata <= {(DATA_W / 32) {32'hDEAD_BEEF}};
-    end else begin
-      rresp <= RESP_OKAY;
-      rdata <= image[address[LINE_OFFSET_W-1]*DATA_W+:DATA_W];
+    if (read_jobs[chosen].beat < read_jobs[chosen].beat_resp.size()) begin
+      resp = read_jobs[chosen].beat_resp[read_jobs[chosen].beat];
+    end else if (state.read_error.exists(line)) begin
+      resp = state.read_error[line];
     end
+    rresp <= resp;
+    if (resp == RESP_OKAY) rdata <= image[address[LINE_OFFSET_W-1]*DATA_W+:DATA_W];
+    else rdata <= {(DATA_W / 32) {32'hDEAD_BEEF}};
     rvalid <= 1'b1;
   endtask
 

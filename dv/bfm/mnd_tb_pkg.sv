@@ -427,6 +427,8 @@ package mnd_tb_pkg;
     int unsigned commit_delay      [line_addr_t];
     // Cycles the rest of the next read of a line waits after its first beat
     int unsigned beat_hold         [line_addr_t];
+    // Response of each beat of the next read of a line, ahead of read_error
+    mnd_resp_e   next_read_resp    [line_addr_t] [$];
 
     // Observations
     int unsigned reads                            = 0;

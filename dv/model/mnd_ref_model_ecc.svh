@@ -62,6 +62,15 @@ line_addr_t   fill_reads        [MAX_MEM_PORTS][int unsigned];
 bit           fill_failed_read  [MAX_MEM_PORTS][int unsigned];
 int           fill_part         [ line_addr_t];
 
+// Lines whose fills are followed one by one. The MSHRs that reads open on
+// such a line wait for its fill reads in serialization order, and a merged
+// read joins the newest MSHR of its line. Each read then expects, on each
+// transfer, the response of the beat of its own fill that the transfer uses.
+bit            fill_watch       [  line_addr_t];
+mnd_model_fill fill_unissued    [  line_addr_t][$];
+mnd_model_fill fill_newest      [  line_addr_t];
+mnd_model_fill fill_by_id       [MAX_MEM_PORTS][int unsigned];
+
 // Tag and state errors go to the partition of the operation that found
 // them, since an uncorrectable entry holds no owner to trust
 
@@ -87,6 +96,10 @@ function void ecc_reset();
     fill_failed_read[m].delete();
   end
   fill_part.delete();
+  fill_watch.delete();
+  fill_unissued.delete();
+  fill_newest.delete();
+  foreach (fill_by_id[m]) fill_by_id[m].delete();
 endfunction
 
 // ============================================================================
@@ -323,6 +336,17 @@ endfunction
 function void memory_read(int port, int unsigned id, line_addr_t line);
   fill_reads[port][id]       = line;
   fill_failed_read[port][id] = 1'b0;
+  if (!fill_watch.exists(line)) return;
+  if (!fill_unissued.exists(line) || fill_unissued[line].size() == 0) begin
+    tb_error($sformatf("model: memory port %0d fill read of line %09h under ID %0h, no read opened an MSHR for it",
+                       port, line, id));
+    return;
+  end
+  fill_by_id[port][id] = fill_unissued[line].pop_front();
+endfunction
+
+function void watch_fills(line_addr_t line);
+  fill_watch[line] = 1'b1;
 endfunction
 
 function void memory_read_beat(int port, int unsigned id, mnd_resp_e resp, longint cycle);
@@ -334,10 +358,49 @@ function void memory_read_beat(int port, int unsigned id, mnd_resp_e resp, longi
     return;
   end
   line = fill_reads[port][id];
+  if (fill_by_id[port].exists(id)) begin
+    mnd_model_fill fill = fill_by_id[port][id];
+    if (fill.beats_seen < BEATS) fill.resp[fill.beats_seen] = resp;
+    fill.beats_seen++;
+    if (fill.beats_seen == BEATS) begin
+      fill.last_cycle = cycle;
+      fill_by_id[port].delete(id);
+    end
+  end
   if (resp == RESP_OKAY || fill_failed_read[port][id]) return;
   fill_failed_read[port][id] = 1'b1;
   log_event(ERR_FILL_RESP, slice, fill_part.exists(line) ? fill_part[line] : 0, line,
             set_of(line), -1, cycle);
+endfunction
+
+// A read of a watched line that opens an MSHR waits for the next fill read
+// of the line, and a merged read joins the newest MSHR of the line
+function void bind_fill(int slice, mnd_ser_t rec, mnd_model_visit visit, longint cycle);
+  if (!fill_watch.exists(rec.line)) return;
+  if (visit.outcome inside {SER_BYPASS, SER_MISS_ALLOC}) begin
+    visit.fill = new(rec.line, cycle);
+    fill_unissued[rec.line].push_back(visit.fill);
+    fill_newest[rec.line] = visit.fill;
+  end else if (visit.outcome == SER_MISS_MERGE) begin
+    if (!fill_newest.exists(rec.line)) begin
+      tb_error($sformatf("model: read of line %09h merged in slice %0d at cycle %0d, no MSHR of the line was opened",
+                         rec.line, slice, cycle));
+      return;
+    end
+    visit.fill = fill_newest[rec.line];
+  end
+endfunction
+
+// Response of the fill beat that a transfer uses, which must have reached
+// the memory port before the transfer
+function mnd_resp_e fill_beat_resp(mnd_model_visit visit, int half, mnd_model_txn txn, int n,
+                                   longint cycle);
+  if (visit.fill.beats_seen <= half) begin
+    tb_error($sformatf("model: %s beat %0d returned at cycle %0d before beat %0d of its fill (MSHR of line %09h opened at cycle %0d) was taken at the memory port",
+                       txn.describe(), n, cycle, half, visit.line, visit.fill.open_cycle));
+    return RESP_OKAY;
+  end
+  return visit.fill.resp[half];
 endfunction
 
 // ============================================================================

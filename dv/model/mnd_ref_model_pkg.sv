@@ -7,6 +7,28 @@ package mnd_ref_model_pkg;
   import mnd_tb_pkg::*;
 
   // ==========================================================================
+  // One fill read of a watched line
+  // ==========================================================================
+
+  // The MSHR that a read miss or bypass opened, and the memory's response to
+  // each beat of its fill read as the beats arrive
+  class mnd_model_fill;
+    line_addr_t line;
+    longint     open_cycle;
+    int         beats_seen;
+    mnd_resp_e  resp        [BEATS];
+    longint     last_cycle;
+
+    function new(line_addr_t line_address, longint cycle);
+      line       = line_address;
+      open_cycle = cycle;
+      beats_seen = 0;
+      foreach (resp[b]) resp[b] = RESP_OKAY;
+      last_cycle = -1;
+    endfunction
+  endclass
+
+  // ==========================================================================
   // One line request of a transaction
   // ==========================================================================
 
@@ -29,6 +51,7 @@ package mnd_ref_model_pkg;
     logic [BEATS-1:0] error_beats;
     bit               data_unknown;
     bit               write_lost;
+    mnd_model_fill    fill;
 
     function new(line_addr_t line_address, int beat);
       line        = line_address;
@@ -46,6 +69,7 @@ package mnd_ref_model_pkg;
       error_beats = '0;
       data_unknown = 1'b0;
       write_lost  = 1'b0;
+      fill        = null;
     endfunction
   endclass
 
@@ -599,6 +623,7 @@ package mnd_ref_model_pkg;
         visit.snapshot = read_line(rec.line);
         visit.expect_resp = expected_read_resp(rec.line, visit.outcome);
         if (visit.ecc_resp != RESP_OKAY) visit.expect_resp = visit.ecc_resp;
+        bind_fill(slice, rec, visit, cycle);
         read_outcomes[visit.outcome] = read_outcomes.exists(visit.outcome) ?
             read_outcomes[visit.outcome] + 1 : 1;
       end
@@ -657,6 +682,9 @@ package mnd_ref_model_pkg;
       lanes   = transfer_lanes(address, txn.size);
       if (n == 0) txn.first_cycle = cycle;
       expected_resp = visit.error_beats[address[LINE_OFFSET_W-1]] ? RESP_SLVERR : visit.expect_resp;
+      if (visit.fill != null && expected_resp == RESP_OKAY) begin
+        expected_resp = fill_beat_resp(visit, address[LINE_OFFSET_W-1], txn, n, cycle);
+      end
 
       if (!visit.serialized) begin
         tb_error($sformatf(
