@@ -890,6 +890,7 @@ module tb_top
   `include "tests/mnd_test_alloc_corner.svh"
   `include "tests/mnd_test_race.svh"
   `include "tests/mnd_test_race_walk.svh"
+  `include "tests/mnd_test_bypass.svh"
 
   initial begin
     string test_name;
@@ -1028,6 +1029,7 @@ module tb_top
       "race_poison_victim":   test_race_poison_victim();
       "race_walk_hold":       test_race_walk_hold();
       "race_walk_drain":      test_race_walk_drain();
+      "bypass_late":          test_bypass_late();
 `endif
 `ifdef MND_TESTS_PREFETCH
       "pf_random":            test_pf_random();
