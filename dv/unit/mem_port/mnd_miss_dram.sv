@@ -52,6 +52,7 @@ module mnd_miss_dram
 
   typedef struct {
     logic [M_ID_W-1:0] id;
+    line_t             line;
     line_data_t        data;
     logic [1:0]        resp;
     longint unsigned   due;
@@ -92,6 +93,10 @@ module mnd_miss_dram
 
   function automatic longint unsigned pick_due();
     return now + longint'($urandom_range(max_latency, min_latency));
+  endfunction
+
+  function automatic bit beat_held(read_t read);
+    return read_beat_limit.exists(read.line) && read.beat >= read_beat_limit[read.line];
   endfunction
 
   function automatic bit own_line(line_t line);
@@ -138,6 +143,7 @@ module mnd_miss_dram
           check_fail($sformatf("memory port %0d: read %h is not a line burst", PORT_INDEX, araddr));
         end
         request.id   = arid;
+        request.line = line;
         request.data = dram_read(line);
         request.resp = read_error_line(line) ? RESP_SLVERR : RESP_OKAY;
         request.due  = pick_due();
@@ -165,7 +171,7 @@ module mnd_miss_dram
         int ready_reads[$];
         ready_reads.delete();
         foreach (reads[index]) begin
-          if (reads[index].due <= now) begin
+          if (reads[index].due <= now && !beat_held(reads[index])) begin
             ready_reads.push_back(index);
           end
         end

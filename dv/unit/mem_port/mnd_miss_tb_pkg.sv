@@ -85,4 +85,11 @@ package mnd_miss_tb_pkg;
     return write_errors_on && (line[11:8] == 4'h5);
   endfunction
 
+  // ==========================================================================
+  // Reads held back by the memory models
+  // ==========================================================================
+  // A read of a listed line sends no more beats than its count until the
+  // count is raised or the line is deleted. Beats of other reads pass it.
+  int unsigned read_beat_limit[line_t];
+
 endpackage

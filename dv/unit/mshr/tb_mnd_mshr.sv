@@ -1422,6 +1422,169 @@ module tb_mnd_mshr;
     u_memory.max_latency = 60;
   endtask
 
+  // Beat of a read at the MSHR file
+  function automatic bit r_beat(int unsigned id, bit last);
+    return miss_wb.mem_r_valid && miss_wb.mem_r.id == MSHR_W'(id) && miss_wb.mem_r.last == last;
+  endfunction
+
+  // Fill beat 0 of a line arrives and beat 1 is held at memory, while the
+  // beats of another entry's read pass in between. Every read of the line in
+  // S4 before beat 1 merges and is served from the fill, and so is a write
+  // into an allocating entry, so the line is read from memory once. Round 0
+  // meets beat 0 and both beats of the other read, round 1 follows the other
+  // read's last beat and waits up to the cycle before beat 1, and round 2
+  // merges writes and then a read.
+  task automatic between_beats_case();
+    u_memory.min_latency = 5;
+    u_memory.max_latency = 5;
+    u_memory.response_percent = 100;
+    for (int kind = 0; kind < 2; kind++) begin
+      for (int round = 0; round < 3 - kind; round++) begin
+        line_t           line;
+        line_t           other;
+        op_t             op;
+        longint unsigned opened;
+        longint unsigned first;
+        longint unsigned delay;
+        longint unsigned last_cycle;
+        longint unsigned other_first;
+        longint unsigned other_last;
+        longint unsigned line_last;
+        longint unsigned plan_cycle    [$];
+        bit              plan_write    [$];
+        int unsigned     plan_reads;
+        int unsigned     plan_next;
+        int unsigned     reads_before;
+        int unsigned     writes_before;
+        int unsigned     parks_before;
+        int unsigned     beats_before;
+        int unsigned     reads;
+
+        clear_log();
+        line = fresh_line(round % NUM_SETS, 4'h4);
+        other = fresh_line((round + 2) % NUM_SETS, 4'h4);
+        read_beat_limit[line] = 0;
+        read_beat_limit[other] = 0;
+        reads_before = count_merge_read;
+        writes_before = count_merge_write;
+        parks_before = count_park_merge;
+        beats_before = count_beats;
+
+        // Miss of the line, allocating or bypass, and the other read
+        op = directed_op(line, 1'b0);
+        op.force_alloc = (kind == 0);
+        op.expect_match = 0;
+        op.expect_alloc_ok = 1;
+        directed.push_back(op);
+        op = directed_op(other, 1'b0);
+        op.force_alloc = 1;
+        op.expect_match = 0;
+        directed.push_back(op);
+        wait (ar_cycle.exists(line) && ar_cycle.exists(other));
+        wait_cycles(20);
+
+        // Beat 0 alone, which also measures the path from memory
+        @(negedge clk);
+        opened = now;
+        read_beat_limit[line] = 1;
+        do @(negedge clk); while (!r_beat(ar_id[line], 1'b0));
+        first = now;
+        delay = first - opened;
+        if (delay < 2) begin
+          check_fail($sformatf("between-beats case: memory path of %0d cycles", delay));
+        end
+
+        // S4 cycles of the requests, and the cycle beat 1 arrives
+        plan_cycle.delete();
+        plan_write.delete();
+        case (round)
+          0: begin
+            plan_cycle = '{first + 1, first + delay, first + delay + 1};
+            plan_write = '{0, 0, 0};
+            last_cycle = first + delay + 8;
+          end
+          1: begin
+            plan_cycle = '{first + delay + 2, first + delay + 9, first + delay + 23};
+            plan_write = '{0, 0, 0};
+            last_cycle = first + delay + 24;
+          end
+          default: begin
+            plan_cycle = '{first + 1, first + delay, first + delay + 1, first + delay + 2};
+            plan_write = '{1, 1, 1, 0};
+            last_cycle = first + delay + 8;
+          end
+        endcase
+        plan_reads = 0;
+        foreach (plan_write[index]) plan_reads += !plan_write[index];
+
+        // Fix-ups are held off, so nothing else takes S4 in the window
+        inject_ready_percent = 0;
+        read_beat_limit.delete(other);
+        other_first = 0;
+        other_last  = 0;
+        line_last   = 0;
+        plan_next   = 0;
+        while (now < last_cycle) begin
+          if (r_beat(ar_id[other], 1'b0)) other_first = now;
+          if (r_beat(ar_id[other], 1'b1)) other_last = now;
+          if (r_beat(ar_id[line], 1'b1)) line_last = now;
+          foreach (plan_cycle[index]) begin
+            if (plan_cycle[index] == now && !(mshr.s4_valid && mshr.s4_line == line)) begin
+              check_fail($sformatf(
+                         "between-beats case: request %0d of line %h not in S4", index, line));
+            end
+          end
+          if (plan_next < plan_cycle.size() && plan_cycle[plan_next] == now + 1) begin
+            op = directed_op(line, plan_write[plan_next]);
+            op.be = partial_be();
+            op.expect_match = 1;
+            op.expect_merge_ok = 1;
+            op.expect_bypass = kind;
+            directed.push_back(op);
+            plan_next++;
+          end
+          if (now + delay == last_cycle) read_beat_limit.delete(line);
+          @(negedge clk);
+        end
+        if (r_beat(ar_id[line], 1'b1)) line_last = now;
+        inject_ready_percent = 70;
+        wait_quiet();
+
+        if (plan_next != plan_cycle.size() || other_first != first + delay ||
+            other_last != first + delay + 1 || line_last != last_cycle) begin
+          check_fail($sformatf("between-beats case: line %h beats off the plan", line));
+        end
+        if (count_merge_read - reads_before != plan_reads ||
+            count_merge_write - writes_before != plan_cycle.size() - plan_reads ||
+            count_park_merge != parks_before) begin
+          check_fail($sformatf(
+                     "line %h: %0d reads and %0d writes merged between the fill beats, %0d parked",
+                     line,
+                     count_merge_read - reads_before,
+                     count_merge_write - writes_before,
+                     count_park_merge - parks_before
+                     ));
+        end
+
+        // Two beats each for the miss, the other read and every merged read
+        if (count_beats - beats_before != 2 * (plan_reads + 2)) begin
+          check_fail($sformatf(
+                     "line %h: %0d read beats delivered, expected %0d",
+                     line,
+                     count_beats - beats_before,
+                     2 * (plan_reads + 2)
+                     ));
+        end
+        reads = ar_count.exists(line) ? ar_count[line] : 0;
+        if (reads != 1) begin
+          check_fail($sformatf("line %h: %0d memory reads, expected 1", line, reads));
+        end
+      end
+    end
+    u_memory.min_latency = 5;
+    u_memory.max_latency = 60;
+  endtask
+
   // A fill fails while the dirty victim of its way is still in the array.
   // The error fix-up waits for the victim, the merged bytes go to memory
   // once the victim's write-back has left the entry's victim-buffer entry,
@@ -1947,6 +2110,7 @@ module tb_mnd_mshr;
     u_memory.max_latency = 60;
     close_case();
     bypass_close_case();
+    between_beats_case();
     fill_error_victim_case(1'b1);
     fill_error_victim_case(1'b0);
     writeback_pending_case();
