@@ -207,14 +207,11 @@ module mnd_writeback
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       taken_entry_q <= '0;
+      taken_slot_q  <= '0;
     end else begin
       taken_entry_q <= write_issue;
+      taken_slot_q  <= slot_take;
     end
-  end
-
-  // Read only through a bit of taken_entry_q, so it needs no reset
-  always_ff @(posedge clk) begin
-    taken_slot_q <= slot_take;
   end
 
   assign fill_slot_dep = slot_fill_same_line & ~slot_release;
