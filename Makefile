@@ -116,7 +116,8 @@ coverage:
 # mutants proved equal to the RTL, longest first, so make -j starts it at
 # once.  Every proof of formal/ must be listed, so none is left out unnoticed.
 FORMAL_PROOFS  := order drelease dmiss dhit ddone dnofill mshr mshr_cover order_short answers victim \
-                  m081_equiv m081_control m087_equiv m087_control \
+                  m081_equiv m081_control m087_equiv m087_control m111_equiv m111_control \
+                  m132_equiv m132_control m136_equiv m136_control \
                   window window_cover window_control window_quiet
 FORMAL_TIMEOUT ?= 3600
 FORMAL_FILES   := $(basename $(notdir $(wildcard formal/*.sby)))
@@ -125,7 +126,10 @@ FORMAL_FILES   := $(basename $(notdir $(wildcard formal/*.sby)))
 # the write slots joined it, so CI runs the same harness at a shallower bound.
 # Both bounds are tasks of order.sby, so they read one file list. The cover of
 # a prefetch MSHR's whole life takes about ten minutes and runs in make formal.
-FORMAL_CI      := $(filter-out order mshr_cover,$(FORMAL_PROOFS))
+# The mutant miters run in CI through make mutants, which runs the proofs of
+# every row in dv/mutants/proved.list, so formal-ci leaves them out.
+FORMAL_MITERS  := $(filter m0% m1%,$(FORMAL_PROOFS))
+FORMAL_CI      := $(filter-out order mshr_cover $(FORMAL_MITERS),$(FORMAL_PROOFS))
 FORMAL_SBY_order_short  := order
 FORMAL_TASK_order       := full
 FORMAL_TASK_order_short := short
@@ -137,9 +141,9 @@ FORMAL_TASK_mshr        := proof
 FORMAL_TASK_mshr_cover  := cover
 
 # A mutant proved equal to the RTL is compared as the table applies it, so
-# its file is written from the table first. The control task drops the
-# harness's input assumption and must fail, so a miter that cannot tell the
-# two apart is caught.
+# its file is written from the table first. The control task frees a register
+# that hides the mutated one, or drops the harness's input assumption, and
+# must fail, so a miter that cannot tell the two apart is caught.
 FORMAL_MUTANT_m081_equiv   := m081
 FORMAL_MUTANT_m081_control := m081
 FORMAL_SBY_m081_equiv      := m081_equiv
@@ -154,6 +158,27 @@ FORMAL_SBY_m087_control    := m087_equiv
 FORMAL_TASK_m087_equiv     := proof
 FORMAL_TASK_m087_control   := control
 FORMAL_EXPECT_m087_control := FAIL
+FORMAL_MUTANT_m111_equiv   := m111
+FORMAL_MUTANT_m111_control := m111
+FORMAL_SBY_m111_equiv      := m111_equiv
+FORMAL_SBY_m111_control    := m111_equiv
+FORMAL_TASK_m111_equiv     := proof
+FORMAL_TASK_m111_control   := control
+FORMAL_EXPECT_m111_control := FAIL
+FORMAL_MUTANT_m132_equiv   := m132
+FORMAL_MUTANT_m132_control := m132
+FORMAL_SBY_m132_equiv      := m132_equiv
+FORMAL_SBY_m132_control    := m132_equiv
+FORMAL_TASK_m132_equiv     := proof
+FORMAL_TASK_m132_control   := control
+FORMAL_EXPECT_m132_control := FAIL
+FORMAL_MUTANT_m136_equiv   := m136
+FORMAL_MUTANT_m136_control := m136
+FORMAL_SBY_m136_equiv      := m136_equiv
+FORMAL_SBY_m136_control    := m136_equiv
+FORMAL_TASK_m136_equiv     := proof
+FORMAL_TASK_m136_control   := control
+FORMAL_EXPECT_m136_control := FAIL
 
 # The checker reset window is proved with its controls, so a guard that never
 # opens, or opens without a reset, fails here.

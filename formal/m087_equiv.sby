@@ -2,9 +2,10 @@
 # m087_equiv.sby : mutant m087 proved equal to the MSHR file
 # ============================================================================
 
-# The miter of m081_equiv.sby applied to the MSHR file at 4 entries. Every
-# register but poisoned_q becomes a shared input (its Q) and a compared output
-# (its D), so only poisoned_q and the harness's own registers keep a reset.
+# The MSHR file and its mutated copy at 4 entries, given flat ports by a
+# harness. Every register but poisoned_q becomes a shared input (its Q) and a
+# compared output (its D), so only poisoned_q and the harness's own registers
+# keep a reset.
 # The control task drops the write-back unit's read assumption and must find
 # the difference.
 
