@@ -110,7 +110,7 @@ wait
 # Summary
 # ============================================================================
 
-killed=0 survived=0 stale=0 opened=0 equal=0 stale_ids=" "
+killed=0 survived=0 stale=0 opened=0 equal=0 waived_count=0 stale_ids=" "
 for id in "${ids[@]}"; do
   result=$(cat "$out/$id/result")
   case $result in
@@ -130,6 +130,7 @@ for id in "${ids[@]}"; do
       echo "STALE     $id ${where[$id]}: $result, so the row leaves the table (PRUNE=1)" ;;
     *)
       if [[ -n ${waived[$id]:-} ]]; then
+        waived_count=$((waived_count + 1))
         echo "WAIVED    $id ${where[$id]}: $result, ${waived[$id]}"
       elif [[ -n ${open[$id]:-} && $result == pass ]]; then
         opened=$((opened + 1))
@@ -151,5 +152,5 @@ fi
 for id in "${ids[@]}"; do cat "$out/$id"/run/*/cpu 2> /dev/null; done |
   awk '{ total += $1 } END { printf "CPU time of the mutant runs: %.0f s\n", total }'
 ((${#ids[@]})) || echo "mutants: the table has no rows yet"
-echo "mutants: $killed killed, $survived survived, $opened open, $equal proved, $stale stale"
+echo "mutants: ${#ids[@]} rows, $killed killed, $equal proved, $waived_count waived, $opened open, $survived survived, $stale stale"
 ((survived == 0 && stale == 0))
