@@ -14,7 +14,9 @@ The write ID ports of the order properties are 6 bits wide, as in the
 product.
 Each proof is a harness module (``formal/mnd_fv_*.sv``) that drives the unit
 from free inputs under the assumptions its neighbours guarantee, and a
-properties module that holds one assertion of one expression per rule.
+properties module that holds one assertion of one expression per rule. The
+miters of mutants proved equal to the RTL are described at the end of this
+section, and all but that of m087 run on full-size units.
 ``make formal-NAME`` runs one proof, and ``make formal`` runs them all.
 
 The split of S4, in which S5 applies the S4 outcome to the slot pool and the
@@ -99,27 +101,62 @@ one or two proofs at a time on a loaded machine.
      - 58
      - Yes
    * - m081_equiv
-     - Mutant m081 (reset value of ``wake_late_q``) equal to the scheduler
-       under the slice's reset and decide timing
-     - Unbounded (PDR)
-     - 104
-     - Yes
+     - Mutant m081 (reset value of ``wake_late_q``) equal to the full-size
+       slice
+     - Unbounded (3-step signal correspondence, then PDR)
+     - 307
+     - Through ``make mutants``
    * - m081_control
-     - The m081 miter without the decide assumption, which must fail
+     - The m081 miter with ``s5_decide_valid`` freed from its reset, which
+       must fail
      - Counterexample expected, found at step 1
-     - 109
-     - Yes
+     - 317
+     - Through ``make mutants``
    * - m087_equiv
      - Mutant m087 (reset value of ``poisoned_q``) equal to the MSHR file
        at 4 entries, when read beats follow fill requests
      - Unbounded (PDR)
      - 15
-     - Yes
+     - Through ``make mutants``
    * - m087_control
      - The m087 miter without the read-beat assumption, which must fail
      - Counterexample expected, found at step 1
      - 17
-     - Yes
+     - Through ``make mutants``
+   * - m111_equiv
+     - Mutant m111 (reset value of ``promote_match_q``) equal to the
+       full-size reorder buffer
+     - Unbounded (PDR)
+     - 86
+     - Through ``make mutants``
+   * - m111_control
+     - The m111 miter with ``busy_q`` freed from its reset, which must fail
+     - Counterexample expected, found at step 1
+     - 67
+     - Through ``make mutants``
+   * - m132_equiv
+     - Mutant m132 (reset value of ``s4_row_error_q``) equal to the
+       full-size lookup pipeline
+     - Unbounded (PDR)
+     - 16
+     - Through ``make mutants``
+   * - m132_control
+     - The m132 miter with ``s4_valid`` freed from its reset, which must fail
+     - Counterexample expected, found at step 1
+     - 18
+     - Through ``make mutants``
+   * - m136_equiv
+     - Mutant m136 (reset value of ``taken_slot_q``) equal to the full-size
+       write-back unit
+     - Unbounded (3-step signal correspondence, then PDR)
+     - 175
+     - Through ``make mutants``
+   * - m136_control
+     - The m136 miter with ``taken_entry_q`` freed from its reset, which
+       must fail
+     - Counterexample expected, found at step 1
+     - 169
+     - Through ``make mutants``
    * - window
      - The checker reset window, after a first reset, is the reset and its
        two edges, and its level form is the reset alone
@@ -176,38 +213,83 @@ MSHR_ALLOC_FILL. A fill-done fix-up writes the prefetched flag it carries and
 then RRPV 3, a demand hit clears the flag, and a demand read hit on a
 prefetched way is reported useful.
 
-A mutant that survives because it cannot change what the design does is proved
-equal to the RTL by a miter (``formal/m081_equiv.sby``). The unit and its
-mutated copy, written from the mutant table by ``dv/mutants/apply.sh``, are
-flattened, and every register of both except the mutated one is turned into a
-shared input for its output and a compared output for its next value. The
-miter therefore holds from any common state, and only the mutated register and
-the harness's own registers keep their resets. The harness
-(``formal/mnd_fv_sched_ports.sv``) gives the scheduler flat ports and one
-assumption of the slice: no S4 decision arrives in the first cycle after a
-reset, because ``decide_valid`` is a register of the lookup pipeline reset by
-an equal copy of the scheduler's reset. The control task drops that assumption
-and must find the difference, so a miter that cannot tell the two copies apart
-fails. The write-data RAM of the scheduler is read through a proof model of
-its register-file macro (``formal/mnd_fv_regfile_64x64.sv``). This proof
-compares two designs, so it has no simulation twin. An equivalence check with
-eqy was not run, because eqy takes no input assumption and the control task
-shows that the two schedulers differ without one.
+A mutant that survives because it cannot change what the design does is
+proved equal to the RTL by a miter (``formal/mNNN_equiv.sby``). The unit and
+its mutated copy, written from the mutant table by ``dv/mutants/apply.sh``,
+are built by separate runs of Yosys, so that registers with no name in the
+RTL get the same generated name in both. The reader turns the unit's
+interface ports into flat ports, and each RAM macro is cut out as an empty
+cell (``formal/mnd_fv_macro_cuts.sv``), so that every array is the same free
+memory in both copies. The write-back unit's victim buffer is read instead
+through the proof model of its macro (``formal/mnd_fv_regfile_32x46.sv``). Every register of both copies except the mutated one
+and those that decide whether its value is read is turned into a shared
+input for its output and a compared output for its next value. The miter
+therefore holds from any common state of the other registers. The kept
+registers start at zero in both copies and may be reset in any cycle, and
+undefined values are taken as zero in both. The control task frees one kept
+register from its reset and must find the difference, so a miter that cannot
+tell the two copies apart fails. These proofs compare two designs, so they
+have no simulation twin. An equivalence check with eqy was not run.
 
-Mutant m087 is proved the same way by ``formal/m087_equiv.sby``, whose harness
-(``formal/mnd_fv_mshr_ports.sv``) gives the MSHR file flat ports at 4 entries,
-the size of the mshr proof. The flag ``poisoned_q`` is read only for a memory
-read beat, and every allocation writes it. The harness assumes that a beat of
-an entry arrives only after a fill request took that entry, while it was free,
-since the last reset. This holds because the write-back unit issues a memory
-read only for a fill request and memory answers only the reads it was sent,
-and the mshr proof checks that an allocation takes a free entry. The read rule
-itself is not proved here. No beat is read in the first cycle of a trace, in
-either task, because both copies then hold unknown registers. The control task
-drops the fill-request assumption and finds the reset value at step 1. The
-product's 32 entries were not run, because at that depth the line buffer is
-built from register-file macros, which the miter would have to read through
-proof models.
+The four miters below run on full-size units and keep the registers listed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 18 24 30
+
+   * - Mutant
+     - Unit
+     - Mutated register
+     - Kept with it
+     - Why its reset value is never read
+   * - m081
+     - Slice
+     - ``wake_late_q`` of the scheduler
+     - ``s5_decide_valid`` of the lookup pipeline and the slice's reset
+       copies (freed in the control task: ``s5_decide_valid``)
+     - Read only by a park decided in the first cycle after reset, and S5
+       decides nothing in that cycle
+   * - m111
+     - Reorder buffer
+     - ``promote_match_q``
+     - ``busy_q`` (freed in the control task)
+     - Read only through ``busy_q``, which the same reset clears
+   * - m132
+     - Lookup pipeline
+     - ``s4_row_error_q``
+     - ``s4_valid`` (freed in the control task)
+     - Read only under ``s4_valid``, which the same reset clears
+   * - m136
+     - Write-back unit
+     - ``taken_slot_q``
+     - ``taken_entry_q`` (freed in the control task)
+     - Read only through a bit of ``taken_entry_q``, which the same reset
+       clears
+
+The slice of m081 holds every unit, so the S5 register that gates the
+scheduler's decisions and the reset copies of both units are the design's
+own, and the proof needs no input assumption. The lookup pipeline keeps a
+copy of ``s4_line`` for the timing of the MSHR file. That register is exposed
+under its port's name and leaves a register with no reader behind, which the
+register counts of the m081 and m132 scripts include. The m081 and m136
+miters take signal correspondence by 3-step induction (``scorr`` of ABC)
+before PDR, because PDR alone had not finished after four minutes on the
+write-back unit. The control tasks run a bounded check to depth 3.
+
+Mutant m087 is proved by an earlier form of the miter, ``formal/m087_equiv.sby``,
+whose harness (``formal/mnd_fv_mshr_ports.sv``) gives the MSHR file flat
+ports at 4 entries, the size of the mshr proof. The flag ``poisoned_q`` is
+read only for a memory read beat, and every allocation writes it. The harness
+assumes that a beat of an entry arrives only after a fill request took that
+entry, while it was free, since the last reset. This holds in the block
+because the write-back unit issues a memory read only for a fill request and
+the memory ports drop a response whose ID has no read outstanding, and the
+mshr proof checks that an allocation takes a free entry. A miter without the
+assumption would have to hold the memory ports and the slice together, which
+was not tried. The read rule itself is not proved here. No beat is read in
+the first cycle of a trace, in either task, because both copies then hold
+unknown registers. The control task drops the fill-request assumption and
+finds the reset value at step 1.
 
 The bound checkers take their reset from ``rtl/chk/mnd_chk_reset_window.sv``,
 which ``formal/window.sby`` proves on its own. The window holds every rule
