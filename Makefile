@@ -144,10 +144,10 @@ coverage:
 # SymbiYosys proofs of the miss path, victim choice, data-array bounds and of
 # mutants proved equal to the RTL, longest first, so make -j starts it at
 # once.  Every proof of formal/ must be listed, so none is left out unnoticed.
+MUTANT_ROWS    := m081 m087 m111 m132 m136
+FORMAL_MITERS  := $(foreach row,$(MUTANT_ROWS),$(row)_equiv $(row)_control)
 FORMAL_PROOFS  := order drelease dmiss dhit ddone dnofill mshr mshr_cover order_short answers victim \
-                  m081_equiv m081_control m087_equiv m087_control m111_equiv m111_control \
-                  m132_equiv m132_control m136_equiv m136_control \
-                  window window_cover window_control window_quiet
+                  $(FORMAL_MITERS) window window_cover window_control window_quiet
 FORMAL_TIMEOUT ?= 3600
 FORMAL_FILES   := $(basename $(notdir $(wildcard formal/*.sby)))
 
@@ -157,7 +157,6 @@ FORMAL_FILES   := $(basename $(notdir $(wildcard formal/*.sby)))
 # a prefetch MSHR's whole life takes about ten minutes and runs in make formal.
 # The mutant miters run in CI through make mutants, which runs the proofs of
 # every row in dv/mutants/proved.list, so formal-ci leaves them out.
-FORMAL_MITERS  := $(filter m0% m1%,$(FORMAL_PROOFS))
 FORMAL_CI      := $(filter-out order mshr_cover $(FORMAL_MITERS),$(FORMAL_PROOFS))
 FORMAL_SBY_order_short  := order
 FORMAL_TASK_order       := full
@@ -173,41 +172,16 @@ FORMAL_TASK_mshr_cover  := cover
 # its file is written from the table first. The control task frees a register
 # that hides the mutated one, or drops the harness's input assumption, and
 # must fail, so a miter that cannot tell the two apart is caught.
-FORMAL_MUTANT_m081_equiv   := m081
-FORMAL_MUTANT_m081_control := m081
-FORMAL_SBY_m081_equiv      := m081_equiv
-FORMAL_SBY_m081_control    := m081_equiv
-FORMAL_TASK_m081_equiv     := proof
-FORMAL_TASK_m081_control   := control
-FORMAL_EXPECT_m081_control := FAIL
-FORMAL_MUTANT_m087_equiv   := m087
-FORMAL_MUTANT_m087_control := m087
-FORMAL_SBY_m087_equiv      := m087_equiv
-FORMAL_SBY_m087_control    := m087_equiv
-FORMAL_TASK_m087_equiv     := proof
-FORMAL_TASK_m087_control   := control
-FORMAL_EXPECT_m087_control := FAIL
-FORMAL_MUTANT_m111_equiv   := m111
-FORMAL_MUTANT_m111_control := m111
-FORMAL_SBY_m111_equiv      := m111_equiv
-FORMAL_SBY_m111_control    := m111_equiv
-FORMAL_TASK_m111_equiv     := proof
-FORMAL_TASK_m111_control   := control
-FORMAL_EXPECT_m111_control := FAIL
-FORMAL_MUTANT_m132_equiv   := m132
-FORMAL_MUTANT_m132_control := m132
-FORMAL_SBY_m132_equiv      := m132_equiv
-FORMAL_SBY_m132_control    := m132_equiv
-FORMAL_TASK_m132_equiv     := proof
-FORMAL_TASK_m132_control   := control
-FORMAL_EXPECT_m132_control := FAIL
-FORMAL_MUTANT_m136_equiv   := m136
-FORMAL_MUTANT_m136_control := m136
-FORMAL_SBY_m136_equiv      := m136_equiv
-FORMAL_SBY_m136_control    := m136_equiv
-FORMAL_TASK_m136_equiv     := proof
-FORMAL_TASK_m136_control   := control
-FORMAL_EXPECT_m136_control := FAIL
+define mutant_miter
+FORMAL_MUTANT_$(1)_equiv   := $(1)
+FORMAL_MUTANT_$(1)_control := $(1)
+FORMAL_SBY_$(1)_equiv      := $(1)_equiv
+FORMAL_SBY_$(1)_control    := $(1)_equiv
+FORMAL_TASK_$(1)_equiv     := proof
+FORMAL_TASK_$(1)_control   := control
+FORMAL_EXPECT_$(1)_control := FAIL
+endef
+$(foreach row,$(MUTANT_ROWS),$(eval $(call mutant_miter,$(row))))
 
 # The checker reset window is proved with its controls, so a guard that never
 # opens, or opens without a reset, fails here.
