@@ -196,7 +196,7 @@ module mnd_mshr_lineout
     assign stage_fill_used[word] = ~stage_has_write | ~&buffer_merge.be[word*(WORD_W/8)+:WORD_W/8];
   end
 
-  assign stage_merge_corrected = stage_has_write & (|buffer_merge_single);
+  assign stage_merge_corrected = stage_fill_busy & stage_has_write & (|buffer_merge_single);
   assign stage_merge_uncorrectable = stage_has_write & (|buffer_merge_double);
   assign stage_fill_corrected = |(buffer_fill_single & stage_fill_used);
   assign stage_fill_uncorrectable = |(buffer_fill_double & stage_fill_used);
