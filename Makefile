@@ -261,8 +261,7 @@ synth: unit-params-full
 	-@$(MAKE) --no-print-directory -k -j$(SYNTH_PARALLEL) $(addprefix synth-,$(SYNTH_RUNS))
 	@python3 syn/summary.py --build $(SYNTH_DIR) --runs $(SYNTH_RUNS) | tee $(SYNTH_DIR)/summary.txt; exit $${PIPESTATUS[0]}
 
-# The whole full build in one run, outside make synth. Two runs peaked at 7.0
-# and 8.1 GB.
+# The whole full build in one run, outside make synth, in about 9 GB
 synth-whole:
 	@test -n "$(FLOW_HOME)" || { echo "synth-whole: FLOW_HOME must name the flow scripts folder"; exit 1; }
 	@rm -rf $(BUILD_DIR)/synth_whole/whole && mkdir -p $(BUILD_DIR)/synth_whole/whole
