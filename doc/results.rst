@@ -7,15 +7,15 @@
 Minden-LLC Measured Results
 ===========================
 
-This chapter gives the figures of release 1.0 with the make target that
-measured each and the way it was measured. All figures were taken on its RTL,
-RTL commit 454e3e4, the last commit that changed a synthesized source.
-``make test``, ``make coverage``, the mutant rows and ``make formal-ci`` were
-run by the final ``.ci/run`` on a clean clone of commit 7c885d3, which holds
-that RTL and the final bound checkers. Later commits changed the documents
-and the tool logs and added four mutant rows, which were run on their own.
-Section 9 gives the figures of the stream prefetcher, which was added after
-the release. Limits are the requirements' figures.
+This chapter gives the measured figures with the make target that measured
+each and the way it was measured. Sections 1 to 8 hold the figures of
+release 1.0, taken on its RTL, RTL commit 454e3e4. Of these, ``make test``,
+``make coverage``, the mutant rows and ``make formal-ci`` were run by
+``.ci/run`` on a clean clone of commit 7c885d3, which holds that RTL and its
+bound checkers, and the excerpts of its synthesis, layout, equivalence and
+netlist runs are kept in ``tools/logs/`` at commit 449d17d. Section 9 gives
+the figures of the stream prefetcher and section 10 the sign-off runs on the
+current RTL. Limits are the requirements' figures.
 
 1 Tests
 =======
@@ -191,7 +191,7 @@ from the request input through the scheduler's bypass decision to the read
 reservation counters of the response queues. That path drives nets of
 fan-out 122, 89 and 80 that are left to layout, and the same path meets in
 the layout build (section 6). Runs of logically equal RTL moved this figure
-by up to 400 ps. The summary is kept in ``tools/logs/synth_units.txt``.
+by up to 400 ps.
 
 ``make synth-whole`` synthesizes the full build in one run at the default
 medium effort. On the release RTL it takes 2,698,389 cells (550,850
@@ -199,8 +199,7 @@ registers) and 741 CPU-seconds in a peak of 8.8 GB, and meets the clock by
 the estimate of the layout with 1.3 ps to spare. Before buffering its worst
 path misses by 243.5 ps, from the router's read beat register into port
 adapter 1's reorder buffer select, a path between two units that ``make
-synth`` bounds from both ends by the port split. The summary is kept in
-``tools/logs/synth_whole.txt``.
+synth`` bounds from both ends by the port split.
 
 6 Layout
 ========
@@ -266,7 +265,6 @@ Unit                  Sinks   Latency ps           Skew ps   Hold buffers
 The slice's and the port adapter's ranges include their macros, whose clock
 pins end branches of their own. No register array over the 4,096 bits from
 which the RAM wrapper builds an array from macros sits outside the wrapper.
-The excerpts of the layout logs are kept in ``tools/logs/pnr_units.txt``.
 
 7 Equivalence and gate-level simulation
 =======================================
@@ -281,7 +279,7 @@ three in 3 s or less. ``make equiv-top`` proves the top of the layout build,
 its reset stages, port gates and wiring, with every unit as a black box, equal
 to its RTL (39,868 points, 1,605 outputs and 38,263 box pins, 4 s).
 ``make equiv`` on the whole layout netlist and ``make equiv-units`` were not
-run on this RTL. The excerpts are kept in ``tools/logs/equiv_layout.txt``.
+run on this RTL.
 
 ``make gatesim`` runs test ``port_order`` on the synthesized layout netlist
 (931,411 cells, synthesized in 461 s) from X in four states, without timing.
@@ -406,3 +404,56 @@ The bit is still set on stash regions, because such a prefetch costs a DRAM
 read, and the stash that follows it hits a line of another partition and
 leaves it unprotected (architecture section 10.9), which this figure does
 not show.
+
+10 Sign-off runs on the current RTL
+===================================
+
+The runs below were made on RTL commit bb27b3c. RTL commit 46ae771 changed
+only the slice's MSHR line-out stage, and on it ``make synth``, ``make
+synth-whole``, ``make pnr`` and the slice's ``make equiv-routed`` were run
+again, with the figures given in the README, section 5. Each unit of
+``pnr/units.mk`` was laid out at the parameters of its instances in the
+layout build, the memory port at two slices, as ``make unit-params`` checks.
+
+``make synth`` passes on every unit at full size by the estimate of the
+layout, as listed below in ps. The slice's worst path before buffering runs
+from the write-back unit's slot dependence flags into its AR register.
+
+==================  =======  ========  ==========
+Unit                Cells    Estimate  Before
+                                       buffering
+==================  =======  ========  ==========
+Slice               264,334       2.5      -147.0
+Port adapter         80,821      14.4       -96.0
+Slice router        164,333       2.6       333.9
+Memory crossbar      45,993       6.0       169.1
+Memory port          10,601      58.4       417.6
+Maintenance engine    1,551     395.0       421.2
+Register file        44,922       3.5         0.3
+Top (units boxed)        92     220.3     1,378.9
+==================  =======  ========  ==========
+
+``make pnr`` routes every unit with no DRC violation. The worst slack of each
+unit at both corners is listed below in ps. The router alone misses, on its
+ready outputs to the port adapters (README section 6, item 15).
+
+====================  =======  ========  =======  ========  =======
+Unit                  Routed   WC setup  WC hold  BC setup  BC hold
+                      cells
+====================  =======  ========  =======  ========  =======
+``mnd_slice``         333,673     182.4     17.7     553.3     13.2
+``mnd_port_adapter``  112,185     159.7     44.6     407.2     13.2
+``mnd_slice_router``  295,056    -120.4     24.2     250.4     -0.1
+``mnd_mem_xbar``       22,368     361.9     40.6     581.3     26.1
+``mnd_mem_port``       12,426     544.7     65.0     669.5     19.0
+``mnd_maint_engine``    1,780     549.9     44.9     675.4     18.4
+``mnd_regfile``        56,649     164.4     52.8     451.6     10.1
+====================  =======  ========  =======  ========  =======
+
+``make equiv-routed`` proves all seven routed unit netlists equal to their
+RTL (the slice with 15,730 points in 273 s, the memory port at two slices
+with 729), and ``make equiv-top`` proves the top with the units as black
+boxes (43,264 points). ``make gatesim`` passes ``port_order`` in 2,119
+cycles on the layout netlist of ``make synth-layout`` (1,027,136 cells) from
+X, with every control output known out of reset. The excerpts are kept in
+``tools/logs/``.
