@@ -408,10 +408,17 @@ not show.
 10 Sign-off runs on the current RTL
 ===================================
 
-The runs below were made on RTL commit bb27b3c. RTL commit 46ae771 changed
-only the slice's MSHR line-out stage, and on it ``make synth``, ``make
-synth-whole``, ``make pnr`` and the slice's ``make equiv-routed`` were run
-again, with the figures given in the README, section 5. Each unit of
+The tables below were made on RTL commit bb27b3c. RTL commit 46ae771
+changed only the slice's MSHR line-out stage, and on it ``make synth``,
+``make synth-whole``, ``make pnr`` and the slice's ``make equiv-routed`` were
+run again. On 46ae771 the slice takes 263,498 cells in ``make synth`` and
+meets by the estimate with 9.6 ps, missing by 19.3 ps before buffering.
+``make synth-whole`` takes 2,801,115 cells in 7.8 GB and meets by the
+estimate with 10.8 ps, missing by 299.8 ps before buffering. In ``make pnr``
+the slice routes to 334,122 cells with worst slacks of 257.9 ps (WC setup),
+39.2 (WC hold), 542.8 (BC setup) and 20.9 (BC hold), and the other six units
+give the figures of the table below. The slice's routed netlist is proved
+equal to its RTL in 241 s. Each unit of
 ``pnr/units.mk`` was laid out at the parameters of its instances in the
 layout build, the memory port at two slices, as ``make unit-params`` checks.
 
