@@ -245,9 +245,9 @@ The boundary of every top-level interface is listed below.
      - Added cycles
    * - mnd_req_if
      - port adapter to router input stage
-     - Request from the adapter's line-queue register. Ready is the empty
-       flag of the input stage's skid register; a request into a free stage
-       goes straight to the stage register
+     - Request from the adapter's line-queue register. Ready is a register
+       copy of the empty flag of the input stage's skid register; a request
+       into a free stage goes straight to the stage register
      - 0
    * - mnd_slice_req_if
      - router crossbar to slice
@@ -258,8 +258,8 @@ The boundary of every top-level interface is listed below.
      - slice response to router response crossbar
      - Beat from the slice's response queue or its bypass of the data
        array's output register. Ready is the empty flag of the lane's skid
-       register in the router; a beat that wins goes straight to the
-       router's output register
+       register in the router, or a register copy of it for read data; a
+       beat that wins goes straight to the router's output register
      - 0
    * - mnd_rdata_if, mnd_wack_if
      - router response crossbar to port adapter
@@ -425,14 +425,23 @@ class, one per input-queue entry, and the slice returns one with a credit
 pulse when an entry frees. Requests of one port and class keep their order to
 each slice.
 
-Each input stage has a skid register behind it, whose empty flag is the ready
-toward the port adapter (section 2.1). The response crossbar has one read
+Each input stage has a skid register behind it, whose empty flag gives the
+ready toward the port adapter (section 2.1). The response crossbar has one read
 arbiter and one acknowledgement arbiter per port, each round robin over the
 slices, and each takes one beat or one acknowledgement per cycle. Each slice
-lane has a skid register that keeps a beat passed over by the arbiter. Beats are arbitrated one at a time. Holding a
-grant until the second beat of a line deadlocked two ports whose slices shared
-one fill path, and the reorder buffer accepts beats in any order, so nothing
-needs them back to back.
+lane has a skid register that keeps a beat passed over by the arbiter. Beats
+are arbitrated one at a time. Holding a grant until the second beat of a line
+deadlocked two ports whose slices shared one fill path, and the reorder buffer
+accepts beats in any order, so nothing needs them back to back.
+
+The empty flag of an input stage's skid register enables every bit of that
+register, and a read lane's flag also selects the lane's beat, so the layout
+places the flag among hundreds of skid bits, far from the ready pin. Each of
+these readies therefore leaves a register of its own, reset to 1 and loaded
+with the empty flag's next value, which synthesis keeps apart from the flag.
+Its only other load is the prefetch accept event of a prefetch input stage,
+so the layout can place it beside the pin. An acknowledgement lane's skid
+register has few bits, and its ready is the flag itself.
 
 5 Slice
 =======

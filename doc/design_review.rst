@@ -42,7 +42,12 @@ merged reads, the stash region with and without its disable bit, and the
 coverage budget, which a small cycle model of the plan's rules recomputed.
 Row 82 is a disagreement between the specification and the release design
 that a unit test of the prefetcher found, and row 83 a budget statement that
-the coverage test's pinned stream disproved.
+the coverage test's pinned stream disproved. Rows 84 and 85 come from the
+review of the router's ready registers, each a kept copy of a skid register's
+empty flag, made against the requirements and the plan alone. The reviewer
+worked reset and a random start state, a request into a free stage and into
+a busy one, back-to-back requests without a grant, and a read lane whose full
+skid wins the arbiter, and found no fault in the design.
 
 2 Findings
 ==========
@@ -868,3 +873,18 @@ and the test or run that covers it.
        plan states the pinned case. Its coverage is reported without a
        limit.
      - top_pf_stream (pinned figures)
+   * - 84
+     - The plan said each ready register is loaded with the complement of the
+       skid register's empty flag. Built so, the ready would be 0 with the
+       skid empty after reset and would refuse every request.
+     - Plan text
+     - The plan states that the register resets to 1 and is loaded with the
+       empty flag's next value, as the RTL does.
+     - ready_copy, front_router
+   * - 85
+     - The plan said each ready register drives only its pin, but the ready
+       of a prefetch input stage also forms the router's prefetch accept
+       event.
+     - Plan text
+     - The plan names that second load. It meets timing at both corners.
+     - front_router, front_pa_stream

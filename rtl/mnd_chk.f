@@ -22,6 +22,7 @@ rtl/chk/mnd_miss_bind.sv
 rtl/chk/mnd_chk_port_adapter.sv
 rtl/chk/mnd_chk_pa_stream.sv
 rtl/chk/mnd_chk_router.sv
+rtl/chk/mnd_chk_copy.sv
 rtl/chk/mnd_chk_router_pf.sv
 rtl/chk/mnd_front_bind.sv
 rtl/chk/mnd_chk_walker.sv

@@ -89,6 +89,28 @@ bind mnd_router_xbar mnd_chk_router #(
     .pf_grant        (pf_grant)
 );
 
+// Ready registers of the router, each kept as a copy of its skid register's
+// empty flag
+bind mnd_router_input mnd_chk_copy #(
+    .N       (1),
+    .INVERTED(1'b1)
+) u_chk_ready_copy (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .original(skid_valid_q),
+    .copy    (ready_q)
+);
+
+bind mnd_router_rsp mnd_chk_copy #(
+    .N       (NUM_SLICES),
+    .INVERTED(1'b1)
+) u_chk_rdata_ready_copy (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .original(rdata_skid_valid_q),
+    .copy    (rdata_ready_q)
+);
+
 // Region drops and prefetch events of the router
 bind mnd_slice_router mnd_chk_router_pf #(
     .NUM_PORTS(NUM_PORTS)

@@ -137,7 +137,11 @@ module mnd_router_input
   // register, so it never waits for the crossbar's grant. A request taken
   // while the stage is busy and not granted waits in the skid and moves up
   // when the stage frees. A request into a free stage goes straight in, so
-  // the skid adds no cycle.
+  // the skid adds no cycle. The ready leaves a kept copy of the flag,
+  // because the flag itself enables every skid bit and would reach the pin
+  // only at the far end of that tree.
+  (* keep *)
+  logic                         ready_q;
   logic                         skid_valid_q;
   mnd_req_t                     skid_req_q;
   mnd_wdata_t                   skid_wdata_q;
@@ -146,7 +150,7 @@ module mnd_router_input
   logic                         accept;
   logic                         stage_free;
 
-  assign port_req.ready = ~skid_valid_q;
+  assign port_req.ready = ready_q;
   assign accept         = port_req.valid & ~skid_valid_q;
   assign stage_free     = ~stage_valid | stage_take;
 
@@ -154,14 +158,17 @@ module mnd_router_input
     if (!rst_n) begin
       stage_valid  <= 1'b0;
       skid_valid_q <= 1'b0;
+      ready_q      <= 1'b1;
     end else begin
       if (stage_free) begin
         stage_valid <= skid_valid_q | accept;
       end
       if (skid_valid_q) begin
         skid_valid_q <= ~stage_free;
+        ready_q      <= stage_free;
       end else begin
         skid_valid_q <= accept & ~stage_free;
+        ready_q      <= ~(accept & ~stage_free);
       end
     end
   end

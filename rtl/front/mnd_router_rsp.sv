@@ -36,7 +36,11 @@ module mnd_router_rsp
   // register, so it never depends on another slice's beat. A beat offered
   // while the skid is empty is taken; if the arbiter passes it over, the
   // skid keeps it. A beat that wins goes straight to the output register, so
-  // the lanes add no cycle.
+  // the lanes add no cycle. As in the router's input stages, the ready
+  // leaves a kept copy of the flag, because the flag itself enables every
+  // skid bit and selects the offered beat.
+  (* keep *)
+  logic       [NUM_SLICES-1:0] rdata_ready_q;
   logic       [NUM_SLICES-1:0] rdata_skid_valid_q;
   mnd_rdata_t                  rdata_skid_q       [NUM_SLICES];
   logic       [NUM_SLICES-1:0] rdata_offer;
@@ -51,7 +55,7 @@ module mnd_router_rsp
   mnd_rdata_t                  rdata_beat_q;
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_rdata_lane
-    assign rdata_ready[s]      = ~rdata_skid_valid_q[s];
+    assign rdata_ready[s]      = rdata_ready_q[s];
     assign rdata_offer[s]      = rdata_skid_valid_q[s] | rdata_valid[s];
     assign rdata_offer_beat[s] = rdata_skid_valid_q[s] ? rdata_skid_q[s] : rdata_beat[s];
     assign rdata_won[s]        = rdata_take & rdata_grant[s];
@@ -59,10 +63,13 @@ module mnd_router_rsp
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         rdata_skid_valid_q[s] <= 1'b0;
+        rdata_ready_q[s]      <= 1'b1;
       end else if (rdata_skid_valid_q[s]) begin
         rdata_skid_valid_q[s] <= ~rdata_won[s];
+        rdata_ready_q[s]      <= rdata_won[s];
       end else begin
         rdata_skid_valid_q[s] <= rdata_valid[s] & ~rdata_won[s];
+        rdata_ready_q[s]      <= ~(rdata_valid[s] & ~rdata_won[s]);
       end
     end
 
@@ -119,7 +126,8 @@ module mnd_router_rsp
   // ==========================================================================
   // Write acknowledgements
   // ==========================================================================
-  // Lanes with skid registers as for read data
+  // Lanes with skid registers as for read data. An acknowledgement has few
+  // bits, and its ready is the skid's empty flag itself.
   logic      [NUM_SLICES-1:0] wack_skid_valid_q;
   mnd_wack_t                  wack_skid_q       [NUM_SLICES];
   logic      [NUM_SLICES-1:0] wack_offer;

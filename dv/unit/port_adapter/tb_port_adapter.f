@@ -30,5 +30,6 @@ rtl/chk/mnd_common_bind.sv
 rtl/chk/mnd_chk_port_adapter.sv
 rtl/chk/mnd_chk_pa_stream.sv
 rtl/chk/mnd_chk_router.sv
+rtl/chk/mnd_chk_copy.sv
 rtl/chk/mnd_front_bind.sv
 dv/unit/port_adapter/tb_port_adapter.sv

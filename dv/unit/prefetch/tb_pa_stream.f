@@ -17,6 +17,7 @@ rtl/chk/mnd_common_bind.sv
 rtl/chk/mnd_chk_port_adapter.sv
 rtl/chk/mnd_chk_pa_stream.sv
 rtl/chk/mnd_chk_router.sv
+rtl/chk/mnd_chk_copy.sv
 rtl/chk/mnd_front_bind.sv
 dv/unit/prefetch/mnd_pa_stream_model.sv
 dv/unit/prefetch/tb_pa_stream.sv

@@ -20,6 +20,7 @@ rtl/chk/mnd_chk_onehot.sv
 rtl/chk/mnd_common_bind.sv
 rtl/chk/mnd_chk_port_adapter.sv
 rtl/chk/mnd_chk_router.sv
+rtl/chk/mnd_chk_copy.sv
 rtl/chk/mnd_chk_router_pf.sv
 rtl/chk/mnd_front_bind.sv
 dv/unit/router/tb_slice_router.sv
