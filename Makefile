@@ -147,7 +147,8 @@ coverage:
 MUTANT_ROWS    := m081 m087 m111 m132 m136
 FORMAL_MITERS  := $(foreach row,$(MUTANT_ROWS),$(row)_equiv $(row)_control)
 FORMAL_PROOFS  := order drelease dmiss dhit ddone dnofill mshr mshr_cover order_short answers victim \
-                  $(FORMAL_MITERS) window window_cover window_control window_quiet
+                  $(FORMAL_MITERS) window window_cover window_control window_quiet \
+                  ready_copy ready_copy_control
 FORMAL_TIMEOUT ?= 3600
 FORMAL_FILES   := $(basename $(notdir $(wildcard formal/*.sby)))
 
@@ -194,6 +195,14 @@ FORMAL_TASK_window_control   := control
 FORMAL_TASK_window_quiet     := quiet
 FORMAL_EXPECT_window_control := FAIL
 FORMAL_EXPECT_window_quiet   := FAIL
+
+# The router's ready registers are proved equal to the complement of their
+# skid flags. The control task faults a copy of the input stage in the run's
+# folder and must fail.
+FORMAL_SBY_ready_copy_control    := ready_copy
+FORMAL_TASK_ready_copy           := proof
+FORMAL_TASK_ready_copy_control   := control
+FORMAL_EXPECT_ready_copy_control := FAIL
 
 formal: formal-listed $(addprefix formal-,$(FORMAL_PROOFS))
 

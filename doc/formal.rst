@@ -82,7 +82,7 @@ one or two proofs at a time on a loaded machine.
        of mshr (task ``cover`` of ``mshr.sby``)
      - Cover, depth 20, reached at step 16
      - 661
-     - Yes
+     - No
    * - answers
      - Every read target answered exactly once, after its fill
      - Bounded, depth 11
@@ -176,6 +176,18 @@ one or two proofs at a time on a loaded machine.
    * - window_quiet
      - The window covers with no reset at all, which must stay unreached
      - Unreached covers expected
+     - 1
+     - Yes
+   * - ready_copy
+     - Each ready register of the router's input stages and response
+       crossbar equals the complement of its skid flag after the first reset
+     - Unbounded (induction, depth 2)
+     - 1
+     - Yes
+   * - ready_copy_control
+     - The ready_copy proof on an input stage whose ready register resets
+       to 0, which must fail
+     - Counterexample expected, found at step 1
      - 1
      - Yes
 
@@ -303,6 +315,20 @@ the cover task shows both forms open at steps 2 and 3. The control task drops
 the starting reset and must fail, and the quiet task, which never resets,
 must leave both covers unreached. The harnesses of the other proofs do not
 read the bound checkers, so the window changes none of their results.
+
+The router's input stages and response crossbar drive each ready toward a
+neighbouring unit from a kept register of its own, which is reset to 1 and
+loaded with the complement of the skid flag's next value. The ready_copy
+harness (``formal/mnd_fv_ready_copy.sv``) holds the demand input stage, the
+prefetch input stage with ``WAIT_LIMIT`` set to PF_FIFO_TIMEOUT and one
+response crossbar, all at the layout build's two slices, with every input
+free. The first reset may come in any cycle, and the harness asserts that
+every copy equals the complement of its flag in every cycle after it. It also
+reads the bound checkers of the copies (``rtl/chk/mnd_chk_copy.sv``), whose
+rule has no window after reset, so their rule is proved as bound. The control
+task reads a copy of ``mnd_router_input.sv`` in the run's folder, in which the
+sed script of ``formal/ready_copy.sby`` sets the reset value of ``ready_q`` to
+0. The run stops with an error unless the script changes exactly one line.
 
 2 Simulation twins
 ==================
