@@ -304,7 +304,7 @@ $(addprefix synth-,$(SYNTH_RUNS)): synth-%:
 PNR_CONFIG  := pnr/config.mk
 PNR_THREADS ?= 3
 PNR_INPUTS  := $(filter %.sv,$(file < $(layout_LIST))) $(layout_LIST) $(SYNTH_SDC) \
-               syn/mnd_llc.sdc $(PNR_CONFIG) pnr/corners.tcl pnr/macros.tcl pnr/spine.tcl pnr/pin_edges.tcl pnr/units.mk \
+               syn/mnd_llc.sdc $(PNR_CONFIG) pnr/corners.tcl pnr/macros.tcl pnr/spine.tcl pnr/pin_edges.tcl pnr/route_hold.tcl pnr/units.mk \
                tools/synth.tcl tools/flow.mk
 PNR_DONE    := $(foreach unit,$(PNR_UNITS),$(BUILD_DIR)/pnr/$(unit)/seconds)
 

@@ -117,7 +117,15 @@ export POST_FINAL_REPORT_TCL = $(PNR_HOME)/corners.tcl
 # Timing repair
 # ============================================================================
 
-# Hold repair aims 20 ps past zero, because the routed wires still move the
+# Hold repair aims 20 ps past zero, because the wires still move the
 # fast-corner hold slack of the output ports by a few ps after the last
-# repair (the port adapter ended at -6.7 ps when repaired to zero).
-export HOLD_SLACK_MARGIN = 20
+# repair (the port adapter ended at -6.7 ps when repaired to zero). The last
+# repair runs on the extracted wires of the detailed route (route_hold.tcl),
+# because the estimate on global routes left router outputs 20 to 50 ps short
+# of the margin.
+export HOLD_SLACK_MARGIN    = 20
+export POST_DETAIL_ROUTE_TCL = $(PNR_HOME)/route_hold.tcl
+
+# The route step drops the flow's hold margin, so route_hold.tcl reads this
+# copy of it
+export ROUTE_HOLD_MARGIN     = $(HOLD_SLACK_MARGIN)
