@@ -1,6 +1,6 @@
 ..
    ============================================================================
-   results.rst : measured results of release 1.0 and the prefetcher
+   results.rst : measured results of releases 1.0 and 1.1
    ============================================================================
 
 ===========================
@@ -408,31 +408,25 @@ not show.
 10 Sign-off runs on the current RTL
 ===================================
 
-The tables below were made on RTL commit bb27b3c. RTL commit 46ae771
-changed only the slice's MSHR line-out stage, and on it ``make synth``,
-``make synth-whole``, ``make pnr`` and the slice's ``make equiv-routed`` were
-run again. On 46ae771 the slice takes 263,498 cells in ``make synth`` and
-meets by the estimate with 9.6 ps, missing by 19.3 ps before buffering.
-``make synth-whole`` takes 2,801,115 cells in 7.8 GB and meets by the
-estimate with 10.8 ps, missing by 299.8 ps before buffering. In ``make pnr``
-the slice routes to 334,122 cells with worst slacks of 257.9 ps (WC setup),
-39.2 (WC hold), 542.8 (BC setup) and 20.9 (BC hold), and the other six units
-give the figures of the table below. The slice's routed netlist is proved
-equal to its RTL in 241 s. Each unit of
-``pnr/units.mk`` was laid out at the parameters of its instances in the
-layout build, the memory port at two slices, as ``make unit-params`` checks.
+The runs below were made on a clean clone of commit 25edb43, whose RTL
+commit 423d4e2 gives each router ready toward a port adapter and each read
+lane's ready a kept register copy of its skid flag (architecture section
+4.2), and whose layout flow repairs hold once more after detailed routing
+(below). ``make unit-params`` found each unit of ``pnr/units.mk`` at the
+parameters of its instances in the full and layout builds.
 
 ``make synth`` passes on every unit at full size by the estimate of the
 layout, as listed below in ps. The slice's worst path before buffering runs
-from the write-back unit's slot dependence flags into its AR register.
+from the write-back unit's slot dependence flags into its AR register, and
+the port adapter's from the reorder buffer into a read transaction queue.
 
 ==================  =======  ========  ==========
 Unit                Cells    Estimate  Before
                                        buffering
 ==================  =======  ========  ==========
-Slice               264,334       2.5      -147.0
+Slice               263,498       9.6       -19.3
 Port adapter         80,821      14.4       -96.0
-Slice router        164,333       2.6       333.9
+Slice router        163,746      20.1       280.5
 Memory crossbar      45,993       6.0       169.1
 Memory port          10,601      58.4       417.6
 Maintenance engine    1,551     395.0       421.2
@@ -440,27 +434,55 @@ Register file        44,922       3.5         0.3
 Top (units boxed)        92     220.3     1,378.9
 ==================  =======  ========  ==========
 
-``make pnr`` routes every unit with no DRC violation. The worst slack of each
-unit at both corners is listed below in ps. The router alone misses, on its
-ready outputs to the port adapters (README section 6, item 15).
+``make synth-whole`` takes 2,812,039 cells in 9.0 GB and 916 CPU-seconds,
+and meets by the estimate with 1.8 ps. Before buffering it misses by 413.8
+ps in port adapter 3's stream table, from the training candidate's line
+register, an inverter of fan-out 135, into an entry's distance register.
+
+The layout flow of section 6 now ends its route step with a hold repair on
+the extracted wires (``pnr/route_hold.tcl``). The estimate on global routes
+overstated the resistance of long wires, so router outputs that met the
+20 ps margin there ended 0 to 5 ps past zero at BC after detailed routing.
+One 246 um pin wire took 266 ps in the estimate and 98 ps extracted. The
+repair aims at the same 20 ps, places the new cells, and the router
+completes their nets around the wires already drawn. ``make pnr`` routes
+every unit with no DRC violation and meets setup and hold at both corners,
+as listed below in ps.
 
 ====================  =======  ========  =======  ========  =======
 Unit                  Routed   WC setup  WC hold  BC setup  BC hold
                       cells
 ====================  =======  ========  =======  ========  =======
-``mnd_slice``         333,673     182.4     17.7     553.3     13.2
-``mnd_port_adapter``  112,185     159.7     44.6     407.2     13.2
-``mnd_slice_router``  295,056    -120.4     24.2     250.4     -0.1
-``mnd_mem_xbar``       22,368     361.9     40.6     581.3     26.1
-``mnd_mem_port``       12,426     544.7     65.0     669.5     19.0
-``mnd_maint_engine``    1,780     549.9     44.9     675.4     18.4
-``mnd_regfile``        56,649     164.4     52.8     451.6     10.1
+``mnd_slice``         334,567     257.9     42.9     542.8     25.5
+``mnd_port_adapter``  113,582     151.2     45.7     407.2     25.9
+``mnd_slice_router``  292,110      78.8     26.1     311.3     25.7
+``mnd_mem_xbar``       22,477     361.8     42.0     579.6     33.3
+``mnd_mem_port``       12,470     544.7     65.9     668.5     20.7
+``mnd_maint_engine``    1,780     540.9     44.9     673.0     20.1
+``mnd_regfile``        57,066     164.5     52.9     429.4     31.3
 ====================  =======  ========  =======  ========  =======
 
+The router's die is 1,481,460 um2 at 1.7 % utilization, sized for its
+18,417 pins. Its worst WC setup path leaves a read beat register for the
+port adapter's reorder bypass, whose output time is a fifth of the cycle.
+The first ``make pnr`` of this clone stopped in the router's fill step when
+the disk ran full, after the slice and the port adapter had passed. A second
+``make pnr`` kept those two units and ran the other five.
+
 ``make equiv-routed`` proves all seven routed unit netlists equal to their
-RTL (the slice with 15,730 points in 273 s, the memory port at two slices
-with 729), and ``make equiv-top`` proves the top with the units as black
-boxes (43,264 points). ``make gatesim`` passes ``port_order`` in 2,119
-cycles on the layout netlist of ``make synth-layout`` (1,027,136 cells) from
-X, with every control output known out of reset. The excerpts are kept in
-``tools/logs/``.
+RTL (the slice with 15,730 points in 214 s, the router with 2,582 in 39 s,
+the memory port at two slices with 729), and ``make equiv-top`` proves the top with the units as black boxes
+(43,264 points). ``make gatesim`` passes ``port_order`` in 2,119 cycles on
+the layout netlist of ``make synth-layout`` (1,028,769 cells, synthesized in
+357 s) from X, with every control output known out of reset. The excerpts
+are kept in ``tools/logs/``.
+
+``.ci/run`` passed on a clean clone of commit 25edb43 with an empty HOME,
+held to two cores (``taskset -c 0,1``) while the runs above used the other
+six, in 5,448 s (90.8 minutes). ``make test`` ran 205 tests in 5,770
+CPU-seconds, 202 passing and the 3 listed known failures failing. ``make
+coverage`` gave 97.1 % of lines, 97.2 % of branches and 91 of 92 cover
+points. ``make mutants`` gave 121 of 128 rows killed, 5 proved, 2 waived and
+none open. ``make formal-ci`` passed its 15 tasks, the ready_copy proof and
+its control among them. ``make formal-order`` (depth 15) passed in 816 s and
+``make formal-mshr_cover`` in 588 s on the same clone.
